@@ -6,6 +6,7 @@ rtl/pkg/cl_ldpc_pkg.sv
 rtl/pkg/cl_job_pkg.sv
 rtl/common/cl_arb_rr.sv
 rtl/common/cl_fifo.sv
+rtl/common/cl_popcount.sv
 rtl/common/cl_ram_1p.sv
 rtl/common/cl_ram_1r1w.sv
 rtl/common/cl_rst_sync.sv

@@ -42,7 +42,13 @@ package cl_pkg;
   // Sense roles
   localparam cl_role_t CL_ROLE_READ = 6'd0;
   localparam cl_role_t CL_ROLE_SOFT_BASE = 6'd1;  // 1..5: center, -1, +1, -2, +2
-  localparam cl_role_t CL_ROLE_VALLEY_BASE = 6'd8;  // 8 + level index * 7 + position
+  localparam cl_role_t CL_ROLE_SOFT_CENTER = 6'd1;
+  localparam cl_role_t CL_ROLE_SOFT_MINUS1 = 6'd2;
+  localparam cl_role_t CL_ROLE_SOFT_PLUS1 = 6'd3;
+  localparam cl_role_t CL_ROLE_SOFT_MINUS2 = 6'd4;
+  localparam cl_role_t CL_ROLE_SOFT_PLUS2 = 6'd5;
+  // 8 + 7 x (index of the level among the page's levels) + sweep position
+  localparam cl_role_t CL_ROLE_VALLEY_BASE = 6'd8;
   localparam cl_role_t CL_ROLE_XOR_BASE = 6'd32;  // 32 + member index
 
   // Codeword geometry
@@ -62,6 +68,14 @@ package cl_pkg;
   localparam int unsigned CL_COLUMN_BITS = 7;
 
   typedef logic [CL_COLUMN_BITS-1:0] cl_column_t;
+  typedef logic [CL_ZERO_COUNT_BITS-1:0] cl_count_t;
+
+  // Ones disparity of a sense, 2 x ones - N
+  localparam int unsigned CL_DISPARITY_BITS = CL_ZERO_COUNT_BITS + 1;
+  typedef logic signed [CL_DISPARITY_BITS-1:0] cl_disparity_t;
+
+  // Latency of cl_popcount, valid in to valid out
+  localparam int unsigned CL_POPCOUNT_LATENCY = 3;
 
   // Fixed-point decoder
   localparam int unsigned CL_LLR_BITS = 4;
@@ -92,6 +106,18 @@ package cl_pkg;
   localparam int unsigned CL_GROUP_BITS = 8;
   localparam int unsigned CL_GROUP_LSB = 4;  // group = block[11:4]
   localparam int unsigned CL_XOR_MEMBERS_MAX = 31;
+  localparam int unsigned CL_PAGE_LEVELS_MAX = 3;
+  localparam int unsigned CL_SWEEP_POSITIONS = 7;
+  localparam int unsigned CL_SWEEP_SENSES_MAX = CL_PAGE_LEVELS_MAX * CL_SWEEP_POSITIONS;
+
+  // Soft slots, three planes each: h, s-1 ^ s+1, s-2 ^ s+2
+  localparam int unsigned CL_SOFT_SLOTS = 4;
+  localparam int unsigned CL_SOFT_SLOT_BITS = 2;
+  localparam int unsigned CL_SOFT_PLANES = 3;
+  localparam int unsigned CL_SOFT_SENSES = 5;
+
+  typedef logic [CL_SOFT_SLOT_BITS-1:0] cl_soft_slot_t;
+  typedef logic [CL_SOFT_SENSES-1:0] cl_soft_valid_t;  // bit r - 1 for soft role r
 
   typedef logic [CL_DIE_BITS-1:0] cl_die_t;
   typedef logic [CL_BLOCK_BITS-1:0] cl_block_t;
@@ -272,6 +298,7 @@ package cl_pkg;
     cl_page_type_e page_type;
     logic [1:0]    codeword;
     cl_offsets_t   center;
+    cl_soft_slot_t soft_slot;
   } cl_sense_cmd_t;
 
   typedef struct packed {
@@ -283,6 +310,48 @@ package cl_pkg;
     logic [CL_RETRY_INDEX_BITS-1:0] entry;
     cl_offsets_t                   offsets;
   } cl_sense_done_t;
+
+  // Claimed sense data as cl_sense takes it in, for cl_vref and cl_soft. A
+  // response ends with one tap that has last set, with or without data; ok
+  // on that tap says the status was good and exactly CL_SENSE_BEATS beats came.
+  localparam int unsigned CL_SENSE_BEAT_BITS = $clog2(CL_SENSE_BEATS);
+
+  typedef struct packed {
+    cl_jobref_t                      owner;
+    cl_role_t                        role;
+    cl_soft_slot_t                   soft_slot;
+    logic [CL_SENSE_BEAT_BITS-1:0]   beat;
+    logic                            data_valid;
+    logic                            last;
+    logic                            ok;
+    logic [CL_SENSE_DATA_BITS-1:0]   data;
+  } cl_sense_tap_t;
+
+  // Ones count of one sense from cl_vref
+  typedef struct packed {
+    cl_jobref_t owner;
+    cl_role_t   role;
+    logic       ok;
+    cl_count_t  ones;
+  } cl_vref_count_t;
+
+  // Valley search of one job, after all of its sweep senses ended good
+  typedef struct packed {
+    cl_jobref_t    owner;
+    cl_page_type_e page_type;
+    cl_offsets_t   center;
+  } cl_valley_req_t;
+
+  typedef struct packed {
+    cl_jobref_t  owner;
+    cl_offsets_t best;
+  } cl_valley_rsp_t;
+
+  // Soft slot ownership, from cl_sched to cl_soft
+  typedef struct packed {
+    cl_jobref_t    owner;
+    cl_soft_slot_t slot;
+  } cl_soft_claim_t;
 
   typedef struct packed {
     cl_job_t  job;
@@ -312,7 +381,7 @@ package cl_pkg;
     cl_dec_ctx_t   ctx;
     cl_src_e       src;
     logic [31:0]   src_addr;
-    logic [1:0]    soft_slot;
+    cl_soft_slot_t soft_slot;
     cl_llr_mode_e  mode;
     cl_die_t       die;
     cl_page_type_e page_type;
@@ -332,7 +401,7 @@ package cl_pkg;
     cl_jobref_t    owner;
     cl_src_e       src;
     logic [31:0]   src_addr;
-    logic [1:0]    soft_slot;
+    cl_soft_slot_t soft_slot;
     cl_llr_mode_e  mode;
     cl_die_t       die;
     cl_page_type_e page_type;
