@@ -327,6 +327,10 @@ package cl_pkg;
     logic [CL_SENSE_DATA_BITS-1:0]   data;
   } cl_sense_tap_t;
 
+  // Ones count of one sense from cl_vref, a fixed number of cycles after the
+  // tap with last set
+  localparam int unsigned CL_VREF_COUNT_LATENCY = 4;
+
   // Ones count of one sense from cl_vref
   typedef struct packed {
     cl_jobref_t owner;
