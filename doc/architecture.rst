@@ -86,8 +86,8 @@ Units
      - two engines, each with 512 check-node lanes, one barrel shifter, layer
        control, the hazard scoreboard, early termination, APP initialization
        and the output pass
-     - control, the two row buffers of the lanes and the rotation table, in
-       flops
+     - control, the two row buffers, the old-row and staging registers of
+       the lanes and the rotation table, in flops
      - yes, no abort
    * - cl_post
      - syndrome, CRC-32, shortened-bit and corrected-bit checks, data out,
@@ -239,12 +239,12 @@ Q FIFO read of the same edge in phase 2 (cycle u).
    * - 0
      - APP read of the column, rotation amount sampled, scoreboard bit set
    * - 1
-     - APP word out of the RAM, shifter stage A (upper amount bits), read of
-       the layer's compressed row (first edge of a layer, from the second
-       iteration on)
+     - APP word out of the RAM, shifter stage A (upper amount bits), and for
+       the first edge of a layer the start of the next layer's staging reads
    * - 2
-     - shifter stage B (lower amount bits), edge sign read, compressed row
-       captured
+     - shifter stage B (lower amount bits), edge sign read, and for the first
+       edge of a layer (from the second iteration on) the staged old rows
+       moved into the lanes' old-row register
    * - 3
      - Q = sat(P - R_old, 63), hard decision of P kept
    * - 4
@@ -252,8 +252,7 @@ Q FIFO read of the same edge in phase 2 (cycle u).
        written, min finder and row parity updated
    * - 5
      - last edge of the layer: row normalized and closed into one of two row
-       buffers, chosen by the layer's parity, and written to the compressed
-       row memory at the next free cycle of its port
+       buffers, chosen by the layer's parity
    * - 6
      - last edge: row parity result of the layer to the control
    * - u
@@ -271,6 +270,36 @@ The first write of a layer therefore comes 8 cycles after its last read (the
 D of the stall table on the Code design page), and a column at position p of
 a layer of L edges is written L + 7 cycles after it was read, 53 or 54
 cycles.
+
+Compressed rows
+^^^^^^^^^^^^^^^
+
+The compressed row of one check row is 19 bits (min1, min2, index and sign
+product), so the rows of a layer are 19 x Z bits. The row memory stores them
+as bit planes: word 19k + b holds bit b of the rows of layer k, with lane r in
+bit r. That is a 1R1W array of 114 words of Z bits, and every group of 64
+lanes sits on the same 64 bits of each word, so the plane multiplexers stay
+inside the lane groups.
+
+Both directions move one plane per cycle while the layers run.
+
+* Reads. At cycle 1 of the first edge of layer k the control starts reading
+  the 19 planes of layer k+1 into a staging register in the lanes (from the
+  last layer of the first iteration on). The last plane lands 20 cycles
+  later, and layer k+1 issues its first edge at least 46 cycles after layer
+  k, so the staging is complete in time even without stalls. At cycle 2 of
+  that first edge the staging register moves into the old-row register that
+  phase 1 uses for the whole layer.
+* Writes. When a row closes (cycle 5 of the last edge), its row buffer goes
+  out a plane per cycle. Each plane is selected and registered in the lanes
+  and written two cycles after the control issues it, 21 cycles in all, which
+  ends before the next row closes 46 or more cycles later.
+
+A layer's rows are read again only one iteration after they were written, so
+a read never meets a write of the same layer. Assertions check that the
+staging is complete at the first edge, that a store ends before the next
+close and that reads and writes never touch the same layer at once. A new
+decode clears both streams.
 
 Layer overlap and hazards
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -397,11 +426,12 @@ so that behaviour has to be confirmed for a real register file.
      - 1R1W
      - fakeregfile_128x64, 3 x 8, 2, 48
      - not built yet
-   * - compressed rows (min1, min2, index, sign product)
+   * - compressed rows (min1, min2, index, sign product, one bit plane of a
+       layer per word)
      - cl_dmem
-     - 6 x 9,728
-     - 1P
-     - fakeram7_64x28, 1 x 348, 2, 696
+     - 114 x 512
+     - 1R1W
+     - fakeregfile_128x64, 1 x 8, 2, 16
      - not built yet
    * - hard decode queue
      - cl_dmem
@@ -443,11 +473,21 @@ so that behaviour has to be confirmed for a real register file.
      - not required
 
 At Z = 256 the same rule gives 16 macros per LLR bank, 28 for the APP, 32 for
-the Q FIFO, 12 for the edge signs and 174 for the compressed rows. The
-compressed-row memory is only 6 words deep, so it uses 6 of every 64 macro
-words and needs 348 macros per engine. Spreading its access over several
-cycles per layer, in a deeper and narrower array, would bring that down to
-a handful.
+the Q FIFO, 12 for the edge signs and 4 for the compressed rows.
+
+The compressed rows used to be one word of 9,728 bits per layer, read whole
+at the first edge. No macro has that shape, and the rule tiled it onto 348
+fakeram7_64x28 macros per engine, of which only 6 of every 64 words were
+used. As bit planes streamed ahead of the layer they take 8
+fakeregfile_128x64 macros per engine (2,247 µm² by the LEF sizes), plus a
+staging register of 9,728 flops in the lanes (about 2,840 µm² at 0.29 µm² per
+DFFHQNx1 flop). Keeping all six layers in flops instead would take 58,368
+flops, about 17,000 µm² before the write enables and the read multiplexer.
+
+The other engine memories fit their macros well, so they keep their shape.
+The APP memory and the LLR banks must deliver a whole column per cycle and
+use 72 of the 128 words of their macros. The Q FIFO fills its 64-word macros
+and the edge signs use 277 of 384 words.
 
 Every array between a decode's source and data out is to carry SECDED,
 with the error handling that the Recovery ladder page gives under Memory
@@ -493,16 +533,16 @@ Budgets
        hazard stalls with the column order, 3 cycles of decision wait
      - 288.6 at 20 iterations and 300.4 at 10, from bank start to output
        start, so with initialization and pipeline fill included, and no
-       hazard stall (``perf`` run of ``make tb-engine TB_ENGINE_Z=256``)
+       hazard stall, the same at Z = 256 and Z = 512 (``perf`` run of
+       ``make tb-engine``)
    * - one codeword per 3,700 cycles per engine at 10 iterations, loading
        overlapped
      - a first iteration of 332 cycles with the pipeline fill, 9 more of
        280, and about 150 cycles of output pass and initialization, with the
        next codeword loading into the other bank
-     - 3,003 cycles (same run). The engine works one column per cycle at
-       either circulant size and the longer load at Z = 512 is hidden behind
-       the other bank's decode, so we expect the same figure at Z = 512, but
-       that build of the engine testbench has not been run yet
+     - 3,003 cycles at Z = 256 and Z = 512 (same run). The engine works one
+       column per cycle at either circulant size, and the longer load at
+       Z = 512 is hidden behind the other bank's decode
    * - at most 700 cycles from the last sense beat of a SOFT3 read to decoder
        start, at full AXI bandwidth
      - in-stream slot update, one event through cl_sched, the 144-cycle slot

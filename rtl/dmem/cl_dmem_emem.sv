@@ -12,11 +12,9 @@ module cl_dmem_emem
 
   typedef logic [CL_APP_WIDTH-1:0] app_bits_t;
   typedef logic [CL_Q_WIDTH-1:0] q_bits_t;
-  typedef logic [CL_MIN_WIDTH-1:0] min_bits_t;
 
   app_bits_t app_rdata;
   q_bits_t   q_rdata;
-  min_bits_t min_rdata;
 
   // APP values
   cl_ram_1r1w #(
@@ -60,22 +58,22 @@ module cl_dmem_emem
       .wdata_i(req_i.sign.wdata)
   );
 
-  // Compressed rows
-  cl_ram_1p #(
+  // Compressed rows, one bit plane of a layer per word
+  cl_ram_1r1w #(
       .DEPTH(CL_MIN_DEPTH),
       .WIDTH(CL_MIN_WIDTH)
   ) u_min (
       .clk_i  (clk_i),
-      .req_i  (req_i.row.req),
+      .re_i   (req_i.row.re),
+      .raddr_i(req_i.row.raddr),
+      .rdata_o(rsp_o.row),
       .we_i   (req_i.row.we),
-      .addr_i (req_i.row.addr),
-      .wdata_i(min_bits_t'(req_i.row.wdata)),
-      .rdata_o(min_rdata)
+      .waddr_i(req_i.row.waddr),
+      .wdata_i(req_i.row.wdata)
   );
 
   assign rsp_o.app = cl_app_word_t'(app_rdata);
   assign rsp_o.q   = cl_q_word_t'(q_rdata);
-  assign rsp_o.row = cl_min_word_t'(min_rdata);
 
   `CL_ASSERT(cl_dmem_emem_app_raddr,
              req_i.app.re |-> (req_i.app.raddr < cl_app_addr_t'(CL_APP_DEPTH)))
@@ -85,9 +83,12 @@ module cl_dmem_emem
              req_i.sign.re |-> (req_i.sign.raddr < cl_sign_addr_t'(CL_SIGN_DEPTH)))
   `CL_ASSERT(cl_dmem_emem_sign_waddr,
              req_i.sign.we |-> (req_i.sign.waddr < cl_sign_addr_t'(CL_SIGN_DEPTH)))
-  `CL_ASSERT(cl_dmem_emem_min_addr,
-             req_i.row.req |-> (req_i.row.addr < cl_min_addr_t'(CL_MIN_DEPTH)))
+  `CL_ASSERT(cl_dmem_emem_min_raddr,
+             req_i.row.re |-> (req_i.row.raddr < cl_min_addr_t'(CL_MIN_DEPTH)))
+  `CL_ASSERT(cl_dmem_emem_min_waddr,
+             req_i.row.we |-> (req_i.row.waddr < cl_min_addr_t'(CL_MIN_DEPTH)))
   `CL_ASSERT_KNOWN(cl_dmem_emem_enables_known, {req_i.app.re, req_i.app.we, req_i.q.re, req_i.q.we,
-                                                req_i.sign.re, req_i.sign.we, req_i.row.req})
+                                                req_i.sign.re, req_i.sign.we, req_i.row.re,
+                                                req_i.row.we})
 
 endmodule

@@ -44,17 +44,20 @@ module cl_ldpc_ctrl
     output cl_sign_addr_t sign_raddr_o,
     output logic          sign_we_o,
     output cl_sign_addr_t sign_waddr_o,
-    output logic          min_req_o,
+    output logic          min_re_o,
+    output cl_min_addr_t  min_raddr_o,
     output logic          min_we_o,
-    output cl_min_addr_t  min_addr_o,
+    output cl_min_addr_t  min_waddr_o,
 
     // Shifter and lanes
-    output logic                         shift_valid_o,
-    output cl_shift_t                    shift_amount_o,
-    output cl_ldpc_p1_ctl_t              p1_ctl_o,
-    output cl_ldpc_p2_ctl_t              p2_ctl_o,
-    input  logic            [GROUPS-1:0] parity_fail_i,
-    input  logic            [GROUPS-1:0] change_i,
+    output logic                            shift_valid_o,
+    output cl_shift_t                       shift_amount_o,
+    output cl_ldpc_p1_ctl_t                 p1_ctl_o,
+    output cl_ldpc_p2_ctl_t                 p2_ctl_o,
+    output cl_ldpc_stage_ctl_t              stage_ctl_o,
+    output cl_ldpc_store_ctl_t              store_ctl_o,
+    input  logic               [GROUPS-1:0] parity_fail_i,
+    input  logic               [GROUPS-1:0] change_i,
 
     output logic stall_o
 );
@@ -62,6 +65,8 @@ module cl_ldpc_ctrl
   localparam cl_ldpc_edge_rom_t EdgeRom = cl_ldpc_edge_rom();
   localparam int unsigned CreditBits = $clog2(CL_Q_DEPTH + 1);
   localparam cl_edge_index_t LastEdge = cl_edge_index_t'(CL_EDGES - 1);
+  localparam cl_layer_t LastLayer = cl_layer_t'(CL_LAYERS - 1);
+  localparam cl_row_plane_t LastPlane = cl_row_plane_t'(CL_ROW_BITS - 1);
 
   typedef enum logic [1:0] {
     StIdle,
@@ -123,6 +128,11 @@ module cl_ldpc_ctrl
     return (index == LastEdge) ? '0 : index + 1'b1;
   endfunction
 
+  // Plane p of layer k is word k * CL_ROW_BITS + p of the row memory
+  function automatic cl_min_addr_t row_address(cl_layer_t layer, cl_row_plane_t plane);
+    return cl_min_addr_t'(layer) * cl_min_addr_t'(CL_ROW_BITS) + cl_min_addr_t'(plane);
+  endfunction
+
   state_e                          state_q;
   state_e                          state_d;
   cl_iter_t                        limit_q;
@@ -132,7 +142,7 @@ module cl_ldpc_ctrl
   cl_ldpc_edge_t                   rd_info_q;
   cl_iter_t                        rd_iter_q;
   logic           [CL_COLUMNS-1:0] pending_q;
-  cl_shift_t                       rot_q             [CL_COLUMNS];
+  cl_shift_t                       rot_q         [CL_COLUMNS];
   logic           [CreditBits-1:0] credit_q;
   cl_q_addr_t                      q_tail_q;
   cl_q_addr_t                      q_head_q;
@@ -143,10 +153,22 @@ module cl_ldpc_ctrl
   p1_close_t                       c5_q;
   p1_tail_t                        c6_q;
 
-  // Rows closed and waiting for phase 2, and the compressed-row write
+  // Rows closed and waiting for phase 2
   logic           [           1:0] row_valid_q;
-  logic                            min_write_q;
-  cl_layer_t                       min_write_layer_q;
+
+  // Old rows of the next layer, streamed into the staging registers
+  logic                            stage_busy_q;
+  logic                            stage_full_q;
+  cl_layer_t                       stage_layer_q;
+  cl_row_plane_t                   stage_plane_q;
+
+  // Closed rows, streamed out to the row memory a plane per cycle
+  logic                            store_busy_q;
+  logic                            store_odd_q;
+  cl_layer_t                       store_layer_q;
+  cl_row_plane_t                   store_plane_q;
+  logic           [           1:0] store_we_q;
+  cl_min_addr_t   [           1:0] store_addr_q;
 
   // Phase-2 stream state
   logic                            p2_active_q;
@@ -174,7 +196,7 @@ module cl_ldpc_ctrl
   logic                            start_stream;
   logic                            pop;
   logic                            gate_ok;
-  logic                            min_read;
+  logic                            stage_start;
   logic                            decide;
   logic                            pass;
   logic                            finish;
@@ -193,8 +215,9 @@ module cl_ldpc_ctrl
   assign start_stream = running && !p2_active_q && row_valid_q[p2_info_q.layer[0]] && gate_ok;
   assign pop = p2_active_q || start_stream;
 
-  // The old-row read of a layer has a fixed slot and the row write takes any other cycle
-  assign min_read = c1_q.valid && c1_q.first && !c1_q.iter0;
+  // The first edge of a layer starts the staging of the next layer's old rows,
+  // which are needed from the second iteration on
+  assign stage_start = c1_q.valid && c1_q.first && (!c1_q.iter0 || (c1_q.layer == LastLayer));
 
   // Stop decision after the last write of an iteration
   assign decide = d3_q.valid && d3_q.iter_end;
@@ -227,8 +250,6 @@ module cl_ldpc_ctrl
       q_tail_q <= '0;
       q_head_q <= '0;
       row_valid_q <= '0;
-      min_write_q <= 1'b0;
-      min_write_layer_q <= '0;
       p2_active_q <= 1'b0;
       p2_edge_q <= '0;
       p2_info_q <= EdgeRom[0];
@@ -255,7 +276,6 @@ module cl_ldpc_ctrl
         q_tail_q <= '0;
         q_head_q <= '0;
         row_valid_q <= '0;
-        min_write_q <= 1'b0;
         p2_active_q <= 1'b0;
         p2_edge_q <= '0;
         p2_info_q <= EdgeRom[0];
@@ -293,12 +313,6 @@ module cl_ldpc_ctrl
             row_valid_q[b] <= 1'b0;
           end
         end
-        if (c5_q.valid && c5_q.last) begin
-          min_write_q <= 1'b1;
-          min_write_layer_q <= c5_q.layer;
-        end else if (!min_read) begin
-          min_write_q <= 1'b0;
-        end
 
         // Phase-2 stream
         if (pop) begin
@@ -326,6 +340,56 @@ module cl_ldpc_ctrl
           changed_q <= 1'b1;
         end
       end
+    end
+  end
+
+  // Compressed-row streams
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_busy_q <= 1'b0;
+      stage_full_q <= 1'b0;
+      stage_layer_q <= '0;
+      stage_plane_q <= '0;
+      store_busy_q <= 1'b0;
+      store_odd_q <= 1'b0;
+      store_layer_q <= '0;
+      store_plane_q <= '0;
+      store_we_q <= '0;
+      store_addr_q <= '0;
+    end else if (start_i) begin
+      stage_busy_q <= 1'b0;
+      stage_full_q <= 1'b0;
+      store_busy_q <= 1'b0;
+      store_we_q   <= '0;
+    end else begin
+      // Staging reads
+      if (stage_start) begin
+        stage_busy_q  <= 1'b1;
+        stage_full_q  <= 1'b0;
+        stage_layer_q <= (c1_q.layer == LastLayer) ? '0 : c1_q.layer + 1'b1;
+        stage_plane_q <= '0;
+      end else if (stage_busy_q) begin
+        stage_plane_q <= stage_plane_q + 1'b1;
+        if (stage_plane_q == LastPlane) begin
+          stage_busy_q <= 1'b0;
+          stage_full_q <= 1'b1;
+        end
+      end
+
+      // Row stores, written two cycles after the lanes see the plane
+      if (c5_q.valid && c5_q.last) begin
+        store_busy_q  <= 1'b1;
+        store_odd_q   <= c5_q.layer[0];
+        store_layer_q <= c5_q.layer;
+        store_plane_q <= '0;
+      end else if (store_busy_q) begin
+        store_plane_q <= store_plane_q + 1'b1;
+        if (store_plane_q == LastPlane) store_busy_q <= 1'b0;
+      end
+      store_we_q[0]   <= store_busy_q;
+      store_addr_q[0] <= row_address(store_layer_q, store_plane_q);
+      store_we_q[1]   <= store_we_q[0];
+      store_addr_q[1] <= store_addr_q[0];
     end
   end
 
@@ -403,9 +467,10 @@ module cl_ldpc_ctrl
   assign sign_raddr_o = c2_q.edge_index;
   assign sign_we_o = c4_q.valid;
   assign sign_waddr_o = c4_q.edge_index;
-  assign min_req_o = min_read || min_write_q;
-  assign min_we_o = !min_read;
-  assign min_addr_o = min_read ? c1_q.layer : min_write_layer_q;
+  assign min_re_o = stage_busy_q;
+  assign min_raddr_o = row_address(stage_layer_q, stage_plane_q);
+  assign min_we_o = store_we_q[1];
+  assign min_waddr_o = store_addr_q[1];
 
   // Rotation by the edge shift minus the stored rotation
   assign shift_valid_o = issue || pass_read_i;
@@ -421,6 +486,8 @@ module cl_ldpc_ctrl
           position: c1_q.position
       };
   assign p2_ctl_o = '{valid: pop, odd: p2_info_q.layer[0], position: p2_info_q.position};
+  assign stage_ctl_o = '{valid: stage_busy_q, plane: stage_plane_q};
+  assign store_ctl_o = '{valid: store_busy_q, odd: store_odd_q, plane: store_plane_q};
 
   assign done_o = done_q;
   assign iterations_o = iterations_q;
@@ -439,7 +506,15 @@ module cl_ldpc_ctrl
   `CL_ASSERT(cl_ldpc_ctrl_stream_exclusive, start_stream |-> !p2_active_q)
   `CL_ASSERT(cl_ldpc_ctrl_stream_layer_start, start_stream |-> p2_info_q.first)
   `CL_ASSERT(cl_ldpc_ctrl_row_single, (c5_q.valid && c5_q.last) |-> !row_valid_q[c5_q.layer[0]])
-  `CL_ASSERT(cl_ldpc_ctrl_min_single, (c5_q.valid && c5_q.last) |-> !min_write_q)
+  // A layer's old rows are staged before its first edge, and a store ends
+  // before the next row closes
+  `CL_ASSERT(
+      cl_ldpc_ctrl_stage_ready,
+      (c1_q.valid && c1_q.first && !c1_q.iter0) |-> (stage_full_q && (stage_layer_q == c1_q.layer)))
+  `CL_ASSERT(cl_ldpc_ctrl_stage_single, stage_start |-> !stage_busy_q)
+  `CL_ASSERT(cl_ldpc_ctrl_store_single, (c5_q.valid && c5_q.last) |-> !store_busy_q)
+  `CL_ASSERT(cl_ldpc_ctrl_row_rw_apart,
+             (stage_busy_q && (store_busy_q || (|store_we_q))) |-> (stage_layer_q != store_layer_q))
   `CL_ASSERT(cl_ldpc_ctrl_credit_range, credit_q <= CreditBits'(CL_Q_DEPTH))
   `CL_ASSERT(cl_ldpc_ctrl_decide_quiet, decide |-> !p2_active_q)
 

@@ -41,32 +41,34 @@ module cl_ldpc_engine
   localparam int unsigned GroupLanes = CL_LANE_GROUP;
 
   // Hand-over unit to control
-  logic                         decode_start;
-  cl_iter_t                     decode_limit;
-  logic                         decode_done;
-  cl_iter_t                     decode_iterations;
-  logic                         decode_converged;
-  logic                         pass_read;
-  cl_column_t                   pass_read_column;
-  logic                         init_read;
-  logic                         init_write;
-  cl_column_t                   init_write_column;
+  logic                            decode_start;
+  cl_iter_t                        decode_limit;
+  logic                            decode_done;
+  cl_iter_t                        decode_iterations;
+  logic                            decode_converged;
+  logic                            pass_read;
+  cl_column_t                      pass_read_column;
+  logic                            init_read;
+  logic                            init_write;
+  cl_column_t                      init_write_column;
 
   // Control to datapath
-  logic                         shift_valid;
-  cl_shift_t                    shift_amount;
-  cl_ldpc_p1_ctl_t              p1_ctl;
-  cl_ldpc_p2_ctl_t              p2_ctl;
-  logic            [Groups-1:0] parity_fail;
-  logic            [Groups-1:0] change;
+  logic                            shift_valid;
+  cl_shift_t                       shift_amount;
+  cl_ldpc_p1_ctl_t                 p1_ctl;
+  cl_ldpc_p2_ctl_t                 p2_ctl;
+  cl_ldpc_stage_ctl_t              stage_ctl;
+  cl_ldpc_store_ctl_t              store_ctl;
+  logic               [Groups-1:0] parity_fail;
+  logic               [Groups-1:0] change;
 
   // Datapath words
-  cl_app_word_t                 rotated;
-  cl_lanes_t                    rotated_hard;
-  cl_app_word_t                 app_wdata;
-  cl_q_word_t                   q_wdata;
-  cl_sign_word_t                sign_wdata;
-  cl_min_word_t                 min_wdata;
+  cl_app_word_t                    rotated;
+  cl_lanes_t                       rotated_hard;
+  cl_app_word_t                    app_wdata;
+  cl_q_word_t                      q_wdata;
+  cl_sign_word_t                   sign_wdata;
+  cl_min_word_t                    min_wdata;
 
   cl_ldpc_ctrl #(
       .GROUPS(Groups)
@@ -94,13 +96,16 @@ module cl_ldpc_engine
       .sign_raddr_o       (emem_req_o.sign.raddr),
       .sign_we_o          (emem_req_o.sign.we),
       .sign_waddr_o       (emem_req_o.sign.waddr),
-      .min_req_o          (emem_req_o.row.req),
+      .min_re_o           (emem_req_o.row.re),
+      .min_raddr_o        (emem_req_o.row.raddr),
       .min_we_o           (emem_req_o.row.we),
-      .min_addr_o         (emem_req_o.row.addr),
+      .min_waddr_o        (emem_req_o.row.waddr),
       .shift_valid_o      (shift_valid),
       .shift_amount_o     (shift_amount),
       .p1_ctl_o           (p1_ctl),
       .p2_ctl_o           (p2_ctl),
+      .stage_ctl_o        (stage_ctl),
+      .store_ctl_o        (store_ctl),
       .parity_fail_i      (parity_fail),
       .change_i           (change),
       .stall_o            (stall_o)
@@ -128,6 +133,8 @@ module cl_ldpc_engine
         .rst_ni       (rst_ni),
         .p1_ctl_i     (p1_ctl),
         .p2_ctl_i     (p2_ctl),
+        .stage_ctl_i  (stage_ctl),
+        .store_ctl_i  (store_ctl),
         .init_read_i  (init_read),
         .app_i        (rotated[g*GroupLanes+:GroupLanes]),
         .sign_i       (emem_rsp_i.sign[g*GroupLanes+:GroupLanes]),
@@ -187,7 +194,7 @@ module cl_ldpc_engine
 
   `CL_ASSERT_KNOWN(cl_ldpc_engine_enables_known, {
                    emem_req_o.app.re, emem_req_o.app.we, emem_req_o.q.re, emem_req_o.q.we,
-                   emem_req_o.sign.re, emem_req_o.sign.we, emem_req_o.row.req})
+                   emem_req_o.sign.re, emem_req_o.sign.we, emem_req_o.row.re, emem_req_o.row.we})
   `CL_ASSERT(cl_ldpc_engine_llr_column,
              llr_rd_en_o |-> (llr_rd_column_o < cl_column_t'(CL_COLUMNS)))
   `CL_ASSERT(cl_ldpc_engine_init_quiet, init_write |-> !(emem_req_o.q.re || emem_req_o.sign.we))

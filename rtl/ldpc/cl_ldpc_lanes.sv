@@ -3,7 +3,10 @@
 // Phase 1 rebuilds the old message, forms Q, feeds the min finder and the row
 // parity, and closes the row into one of two row buffers at the end of a
 // layer. Phase 2 adds the new message to Q from the FIFO and saturates. The
-// group registers its own copy of every control signal it fans out.
+// row memory moves one bit plane of a layer's rows per cycle: closed rows go
+// out from the row buffers, and the next layer's old rows come in to a
+// staging register while the current layer runs. The group registers its
+// own copy of every control signal it fans out.
 `include "cl_assert.svh"
 
 module cl_ldpc_lanes
@@ -16,21 +19,23 @@ module cl_ldpc_lanes
     input logic rst_ni,
 
     // Control
-    input cl_ldpc_p1_ctl_t p1_ctl_i,
-    input cl_ldpc_p2_ctl_t p2_ctl_i,
-    input logic            init_read_i,
+    input cl_ldpc_p1_ctl_t    p1_ctl_i,
+    input cl_ldpc_p2_ctl_t    p2_ctl_i,
+    input cl_ldpc_stage_ctl_t stage_ctl_i,
+    input cl_ldpc_store_ctl_t store_ctl_i,
+    input logic               init_read_i,
 
     // Read data
     input cl_app_t    [            LANES-1:0] app_i,
     input logic       [            LANES-1:0] sign_i,
-    input cl_row_t    [            LANES-1:0] min_i,
+    input logic       [            LANES-1:0] min_i,
     input cl_q_lane_t [            LANES-1:0] q_i,
     input logic       [LANES*CL_LLR_BITS-1:0] llr_i,
 
     // Write data
     output cl_q_lane_t [LANES-1:0] q_o,
     output logic       [LANES-1:0] sign_o,
-    output cl_row_t    [LANES-1:0] min_o,
+    output logic       [LANES-1:0] min_o,
     output cl_app_t    [LANES-1:0] app_o,
 
     // Early termination
@@ -79,15 +84,16 @@ module cl_ldpc_lanes
   } c5_t;
 
   // Local control copies
-  cl_ldpc_p1_ctl_t c2_q;
-  cl_ldpc_p1_ctl_t c3_q;
-  c4_t             c4_q;
-  c5_t             c5_q;
-  cl_ldpc_p2_ctl_t d1_q;
-  logic            d2_valid_q;
-  logic            init_1_q;
-  logic            init_2_q;
-  logic            write_odd_q;
+  cl_ldpc_p1_ctl_t    c2_q;
+  cl_ldpc_p1_ctl_t    c3_q;
+  c4_t                c4_q;
+  c5_t                c5_q;
+  cl_ldpc_p2_ctl_t    d1_q;
+  logic               d2_valid_q;
+  logic               init_1_q;
+  logic               init_2_q;
+  cl_ldpc_stage_ctl_t stage_q;
+  cl_ldpc_store_ctl_t store_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,7 +105,8 @@ module cl_ldpc_lanes
       d2_valid_q <= 1'b0;
       init_1_q <= 1'b0;
       init_2_q <= 1'b0;
-      write_odd_q <= 1'b0;
+      stage_q <= '0;
+      store_q <= '0;
     end else begin
       c2_q <= p1_ctl_i;
       c3_q <= c2_q;
@@ -115,12 +122,15 @@ module cl_ldpc_lanes
       d2_valid_q <= d1_q.valid;
       init_1_q <= init_read_i;
       init_2_q <= init_1_q;
-      if (c5_q.valid && c5_q.last) write_odd_q <= c5_q.odd;
+      stage_q <= stage_ctl_i;
+      store_q <= store_ctl_i;
     end
   end
 
   // Lane state
+  cl_row_t [LANES-1:0]            stage_row_q;
   cl_row_t [LANES-1:0]            old_row_q;
+  logic    [LANES-1:0]            store_bit_q;
   cl_app_t [LANES-1:0]            q_q;
   logic    [LANES-1:0]            hard_q;
   cl_row_t [LANES-1:0]            finder_q;
@@ -136,9 +146,16 @@ module cl_ldpc_lanes
   logic    [LANES-1:0]            parity_d;
   cl_app_t [LANES-1:0]            app_d;
 
+  // Old rows of the next layer, one plane per cycle from the row memory
+  always_ff @(posedge clk_i) begin
+    if (stage_q.valid) begin
+      for (int unsigned r = 0; r < LANES; r++) stage_row_q[r][stage_q.plane] <= min_i[r];
+    end
+  end
+
   // Old row of the layer entering phase 1
   always_ff @(posedge clk_i) begin
-    if (c2_q.valid && c2_q.first && !c2_q.iter0) old_row_q <= min_i;
+    if (c2_q.valid && c2_q.first && !c2_q.iter0) old_row_q <= stage_row_q;
   end
 
   // Q from the rotated APP value and the old message
@@ -244,14 +261,23 @@ module cl_ldpc_lanes
     end
   end
 
+  // One plane of a closed row, registered on its way to the row memory
+  always_ff @(posedge clk_i) begin
+    if (store_q.valid) begin
+      for (int unsigned r = 0; r < LANES; r++)
+      store_bit_q[r] <= row_q[store_q.odd][r][store_q.plane];
+    end
+  end
+
   // Write data
   always_comb begin
     for (int unsigned r = 0; r < LANES; r++) begin
       q_o[r] = '{hard: hard_q[r], q: q_q[r]};
       sign_o[r] = cl_ldpc_hard(q_q[r]);
-      min_o[r] = row_q[write_odd_q][r];
     end
   end
+
+  assign min_o = store_bit_q;
 
   assign app_o = app_q;
   assign parity_fail_o = parity_fail_q;
@@ -272,6 +298,13 @@ module cl_ldpc_lanes
   `CL_ASSERT(cl_ldpc_lanes_q_range, c4_q.valid |-> in_range(q_q))
   `CL_ASSERT(cl_ldpc_lanes_app_range, d2_valid_q |-> in_range(app_q))
   `CL_ASSERT(cl_ldpc_lanes_one_writer, !(d1_q.valid && init_2_q))
+  `CL_ASSERT(cl_ldpc_lanes_stage_plane,
+             stage_q.valid |-> (stage_q.plane < cl_row_plane_t'(CL_ROW_BITS)))
+  `CL_ASSERT(cl_ldpc_lanes_store_plane,
+             store_q.valid |-> (store_q.plane < cl_row_plane_t'(CL_ROW_BITS)))
+  // A row buffer is not closed while its planes go out to the row memory
+  `CL_ASSERT(cl_ldpc_lanes_store_free,
+             (c5_q.valid && c5_q.last) |-> !(store_q.valid && (store_q.odd == c5_q.odd)))
   // A row buffer is never closed while phase 2 still reads it
   `CL_ASSERT(cl_ldpc_lanes_row_free,
              (c5_q.valid && c5_q.last) |=> !(d1_q.valid && (d1_q.odd == $past(c5_q.odd))))

@@ -20,6 +20,10 @@ package cl_ldpc_pkg;
   } cl_row_t;
 
   localparam int unsigned CL_ROW_BITS = $bits(cl_row_t);
+  localparam int unsigned CL_ROW_PLANE_BITS = $clog2(CL_ROW_BITS);
+
+  // One bit of the compressed row in every lane
+  typedef logic [CL_ROW_PLANE_BITS-1:0] cl_row_plane_t;
 
   // Hard decision of an APP or Q value
   function automatic logic cl_ldpc_hard(cl_app_t value);
@@ -44,9 +48,9 @@ package cl_ldpc_pkg;
   localparam int unsigned CL_SIGN_DEPTH = CL_EDGES;
   localparam int unsigned CL_SIGN_ADDR_BITS = $clog2(CL_SIGN_DEPTH);
   localparam int unsigned CL_SIGN_WIDTH = CL_Z;
-  localparam int unsigned CL_MIN_DEPTH = CL_LAYERS;
+  localparam int unsigned CL_MIN_DEPTH = CL_LAYERS * CL_ROW_BITS;
   localparam int unsigned CL_MIN_ADDR_BITS = $clog2(CL_MIN_DEPTH);
-  localparam int unsigned CL_MIN_WIDTH = CL_Z * CL_ROW_BITS;
+  localparam int unsigned CL_MIN_WIDTH = CL_Z;
 
   typedef logic [CL_APP_ADDR_BITS-1:0] cl_app_addr_t;
   typedef logic [CL_Q_ADDR_BITS-1:0] cl_q_addr_t;
@@ -56,7 +60,7 @@ package cl_ldpc_pkg;
   typedef cl_app_t [CL_Z-1:0] cl_app_word_t;
   typedef cl_q_lane_t [CL_Z-1:0] cl_q_word_t;
   typedef logic [CL_SIGN_WIDTH-1:0] cl_sign_word_t;
-  typedef cl_row_t [CL_Z-1:0] cl_min_word_t;
+  typedef logic [CL_MIN_WIDTH-1:0] cl_min_word_t;
 
   // APP memory, 1R1W
   typedef struct packed {
@@ -85,11 +89,12 @@ package cl_ldpc_pkg;
     cl_sign_word_t wdata;
   } cl_emem_sign_req_t;
 
-  // Compressed rows, one port
+  // Compressed rows, 1R1W, one bit plane of a layer's rows per word
   typedef struct packed {
-    logic         req;
+    logic         re;
+    cl_min_addr_t raddr;
     logic         we;
-    cl_min_addr_t addr;
+    cl_min_addr_t waddr;
     cl_min_word_t wdata;
   } cl_emem_row_req_t;
 
@@ -163,5 +168,18 @@ package cl_ldpc_pkg;
     logic         odd;
     cl_position_t position;
   } cl_ldpc_p2_ctl_t;
+
+  // Compressed-row streams seen by the lanes: a staging load in the cycle of
+  // the row memory read, a store of one plane of a closed row buffer
+  typedef struct packed {
+    logic          valid;
+    cl_row_plane_t plane;
+  } cl_ldpc_stage_ctl_t;
+
+  typedef struct packed {
+    logic          valid;
+    logic          odd;
+    cl_row_plane_t plane;
+  } cl_ldpc_store_ctl_t;
 
 endpackage
