@@ -488,6 +488,7 @@ module cl_tb_engine;
       "wrong": test_wrong();
       "saturate": test_saturate();
       "early_stop": test_early_stop();
+      "stop_rule": test_stop_rule();
       "erased": test_erased();
       "load_error": test_load_error();
       "perf": test_perf();

@@ -269,6 +269,94 @@ task automatic test_early_stop();
   env.require(env.converged_checked >= 5, "syndrome of converged outputs checked");
 endtask
 
+// stop_rule: an iteration in which every row passes while a written APP value
+// still changes its hard decision must not end the decode. Strong codewords
+// with 14 to 25 bits at the wrong strong sign reach it in about 3% of draws.
+// Each hit runs twice: at the full limit, where the decode goes on, and with
+// the limit at that iteration, where it stops unconverged.
+task automatic test_stop_rule();
+  int unsigned wanted = (count_arg != 0) ? count_arg : 3;
+  int unsigned found = 0;
+  int unsigned attempts = 0;
+  while (found < wanted && attempts < 2000) begin
+    cl_tb_job job;
+    cl_model_llr_t saved;
+    int unsigned flips = 14 + env.rng.below(12);
+    int unsigned late;
+    attempts++;
+    env.stim.random_payload();
+    env.stim.encode();
+    env.stim.strong_llr(7);
+    for (int unsigned f = 0; f < flips; f++) begin
+      int unsigned b = env.rng.below(65 * CL_Z);
+      env.stim.llr[b] = -env.stim.llr[b];
+    end
+    job = env.llr_job($sformatf("codeword at +7/-7 with %0d bits at the wrong strong sign", flips));
+    if (!job.converged || job.iterations < 3) continue;
+    late = late_change_iteration(job.llr, job.iter_limit, job.iterations);
+    if (late == 0) continue;
+    found++;
+    job.label = $sformatf("%s; every row passes in iteration %0d but a hard decision changes",
+                          job.label, late);
+    saved = job.llr;
+    submit(job);
+
+    set_iter_limit(late);
+    env.stim.llr = saved;
+    job = env.llr_job($sformatf("same LLRs as job #%0d, limit at the iteration whose rows all pass",
+                                job.number));
+    if (job.converged || job.iterations != late) begin
+      env.fail($sformatf("model does not stop unconverged at limit %0d on job #%0d", late,
+                         job.number));
+    end
+    submit(job);
+    set_iter_limit(CL_ITER_MAX);
+  end
+  wait_idle();
+  env.note($sformatf("%0d stop-rule cases in %0d draws", found, attempts));
+  env.require(found == wanted, $sformatf("%0d iterations with all rows passing and a changed hard decision",
+                                         wanted));
+endtask
+
+// First iteration (counted from 1), before the last one of the C model's
+// decode, in which every row of every layer passes on the values read and a
+// written value still changes its hard decision; 0 when there is none
+function automatic int unsigned late_change_iteration(cl_model_llr_t llr, int unsigned limit,
+                                                      int unsigned iterations);
+  cl_model_llr_t read_values;
+  cl_model_llr_t written_values;
+  for (int unsigned iteration = 1; iteration + 1 < iterations; iteration++) begin
+    bit rows_pass = 1'b1;
+    bit changed = 1'b0;
+    if (cl_dpi_decode_snapshot(llr, limit, iteration - 1, CL_LAYERS - 1, read_values) != 0) begin
+      env.fail("C model snapshot missing");
+      return 0;
+    end
+    for (int unsigned k = 0; k < CL_LAYERS; k++) begin
+      bit parity[CL_Z];
+      int unsigned first = CL_LAYER_START[k];
+      int unsigned last = CL_LAYER_START[k] + CL_LAYER_EDGES[k];
+      if (cl_dpi_decode_snapshot(llr, limit, iteration, k, written_values) != 0) begin
+        env.fail("C model snapshot missing");
+        return 0;
+      end
+      foreach (parity[r]) parity[r] = 1'b0;
+      for (int unsigned e = first; e < last; e++) begin
+        int unsigned base = int'(CL_EDGE_COLUMN[e]) * CL_Z;
+        for (int unsigned r = 0; r < CL_Z; r++) begin
+          int unsigned b = base + ((r + int'(CL_EDGE_SHIFT[e])) & (CL_Z - 1));
+          parity[r] ^= (read_values[b] < 0);
+          if ((read_values[base+r] < 0) != (written_values[base+r] < 0)) changed = 1'b1;
+        end
+      end
+      foreach (parity[r]) if (parity[r]) rows_pass = 1'b0;
+      read_values = written_values;
+    end
+    if (rows_pass && changed) return iteration + 1;
+  end
+  return 0;
+endfunction
+
 // erased: zero count below the threshold with the check set
 task automatic test_erased();
   int unsigned zero_counts[6] = '{0, 1, 17, 150, 298, 299};

@@ -27,12 +27,12 @@ TB_ENGINE_C := $(abspath $(CL_MODEL_SRCS))
 TB_ENGINE_CFLAGS := -O2 -DCL_Z=$(TB_ENGINE_Z) -I$(abspath dv/model)
 
 TB_ENGINE_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_engine --build-jobs 0 --output-split-cfuncs 400 \
+  --top-module cl_tb_engine --build-jobs 2 --output-split-cfuncs 400 \
   +incdir+rtl/common +incdir+$(TB_ENGINE_DIR) \
   -CFLAGS "$(TB_ENGINE_CFLAGS)" -LDFLAGS "-lz -lm"
 
 # CI list, test:seed; TB_ENGINE_ARGS can add +count=N (random, wrong, perf) or +verbose
-TB_ENGINE_RUNS := random:1 random:2 limit:1 wrong:1 saturate:1 early_stop:1 erased:1 \
+TB_ENGINE_RUNS := random:1 random:2 limit:1 wrong:1 saturate:1 early_stop:1 stop_rule:1 erased:1 \
   load_error:1 perf:1
 TB_ENGINE_ARGS ?=
 
