@@ -88,7 +88,7 @@ Units
        and the output pass
      - control, the two row buffers, the old-row and staging registers of
        the lanes and the rotation table, in flops
-     - yes, no abort
+     - yes
    * - cl_post
      - syndrome, CRC-32, shortened-bit and corrected-bit checks, data out,
        bank release, decode results
@@ -360,6 +360,52 @@ read port and take turns, and the decode starts in the cycle after the last
 initialization write. Neither overlaps the iterations of a decode, because
 both use the APP ports.
 
+Abort
+^^^^^
+
+An engine takes an abort for one job generation on a request and
+acknowledge pair. The request (``cl_ldpc_abort_t``) is held until the
+one-cycle acknowledge (``cl_ldpc_abort_ack_t``), which says whether a
+codeword was stopped and, if it was, which of the engine's banks it held.
+What happens depends on where the codeword is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - codeword
+     - engine
+     - acknowledge
+   * - being decoded
+     - no further edge is issued and no further Q FIFO entry is read, the
+       pipelines drain and the decode slot is freed
+     - stopped, at most 12 cycles after the request
+   * - being initialized, or decoded and waiting for the output slot
+     - the decode slot is freed at once and initialization writes in flight
+       are dropped
+     - stopped, 2 cycles after the request
+   * - in its output pass
+     - nothing, the pass runs to its end and cl_post discards the data
+     - not stopped
+   * - not in the engine
+     - nothing
+     - not stopped
+
+A stopped codeword sends no output beat and no ``decode_done_o`` pulse, and
+its bank goes back to cl_dmem, which hands it to the dispatcher in the next
+cycle without a release from cl_post. Nothing of it survives into the next
+decode. The next start clears the scoreboard, the Q FIFO pointers and
+credits, the row streams and the stop flags, and the next initialization
+rewrites every APP column and clears its rotation entry. APP writes still in
+the pipeline when the abort is taken land before that initialization begins.
+
+The request and acknowledge travel with the engine memory ports between
+cl_dmem and cl_ldpc (``abort_req`` in ``cl_emem_rsp_t``, ``abort_ack`` in
+``cl_emem_req_t``). cl_dmem owns the banks and will also withdraw decodes
+that are still queued or loading, so that is where the scheduler's abort is
+to arrive. Until cl_sched sends one, cl_dmem ties the request off. The
+``abort`` run of ``make tb-engine`` drives the request directly.
+
 Differences from the plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -375,7 +421,10 @@ Differences from the plan
   instead of the planned 100, because they alternate on one LLR read port
   and the decode cannot start before the last APP column is written. The
   throughput target is still met (see Budgets).
-* Abort at a layer boundary and restart after a memory error are not built.
+* An abort stops a decode at once rather than at the next layer boundary,
+  because the pipelines drain in a few cycles and nothing of the stopped
+  decode is kept.
+* Restart after a memory error is not built.
 
 Memories
 --------

@@ -45,8 +45,45 @@ module cl_dmem
 
   localparam int unsigned Banks = CL_ENGINES * CL_BANKS_PER_ENGINE;
 
-  logic [Banks-1:0] bank_loading;
-  logic [Banks-1:0] bank_decoding;
+  logic     [     Banks-1:0] bank_loading;
+  logic     [     Banks-1:0] bank_decoding;
+
+  // Bank releases from cl_post and from engine aborts
+  logic     [CL_ENGINES-1:0] abort_release_q;
+  logic     [CL_ENGINES-1:0] abort_bank_q;
+  logic     [CL_ENGINES-1:0] abort_stopped;
+  logic                      abort_pick;
+  logic                      release_valid;
+  cl_bank_t                  release_bank;
+
+  // A stopped codeword's bank is held until a cycle without a release from
+  // cl_post, which sends at most one per codeword
+  always_comb begin
+    for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+      abort_stopped[e] = emem_req_i[e].abort_ack.ack && emem_req_i[e].abort_ack.stopped;
+    end
+  end
+
+  assign abort_pick = !abort_release_q[0];
+  assign release_valid = bank_release_valid_i || (|abort_release_q);
+  assign release_bank = bank_release_valid_i ? bank_release_i
+                                             : {abort_pick, abort_bank_q[abort_pick]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_release_q <= '0;
+      abort_bank_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+        if (abort_stopped[e]) begin
+          abort_release_q[e] <= 1'b1;
+          abort_bank_q[e] <= emem_req_i[e].abort_ack.bank;
+        end else if (!bank_release_valid_i && (abort_pick == e[0])) begin
+          abort_release_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Dispatch
   cl_dmem_dispatch u_dispatch (
@@ -68,8 +105,8 @@ module cl_dmem
     .eng_start_valid_o   (eng_start_valid_o),
     .eng_start_ready_i   (eng_start_ready_i),
     .eng_start_o         (eng_start_o),
-    .bank_release_valid_i(bank_release_valid_i),
-    .bank_release_i      (bank_release_i),
+    .bank_release_valid_i(release_valid),
+    .bank_release_i      (release_bank),
     .log_valid_o         (log_valid_o),
     .log_ready_i         (log_ready_i),
     .log_o               (log_o),
@@ -100,11 +137,14 @@ module cl_dmem
     );
 
     `CL_ASSERT(
-        cl_dmem_read_own_decoding,
-        eng_llr_rd_en_i[e] |-> bank_decoding[e*CL_BANKS_PER_ENGINE+int'(eng_llr_rd_bank_i[e])])
+      cl_dmem_read_own_decoding,
+      eng_llr_rd_en_i[e] |-> bank_decoding[e*CL_BANKS_PER_ENGINE+int'(eng_llr_rd_bank_i[e])])
   end
 
   `CL_ASSERT(cl_dmem_write_loading, bank_wr_valid_i |-> bank_loading[bank_wr_i.bank])
+  for (genvar e = 0; e < CL_ENGINES; e++) begin : g_abort_check
+    `CL_ASSERT(cl_dmem_abort_release_single, abort_stopped[e] |-> !abort_release_q[e])
+  end
   `CL_ASSERT_KNOWN(cl_dmem_controls_known, {dec_req_valid_i, load_ready_i, bank_wr_valid_i,
                                             load_done_valid_i, eng_start_ready_i, eng_llr_rd_en_i,
                                             bank_release_valid_i, dmem_evt_ready_i, log_ready_i})

@@ -16,6 +16,10 @@ module cl_dmem_emem
   app_bits_t app_rdata;
   q_bits_t   q_rdata;
 
+  // The abort acknowledge is handled in cl_dmem
+  wire       unused_abort_ack;
+  assign unused_abort_ack = ^req_i.abort_ack;
+
   // APP values
   cl_ram_1r1w #(
       .DEPTH(CL_APP_DEPTH),
@@ -73,7 +77,10 @@ module cl_dmem_emem
   );
 
   assign rsp_o.app = cl_app_word_t'(app_rdata);
-  assign rsp_o.q   = cl_q_word_t'(q_rdata);
+  assign rsp_o.q = cl_q_word_t'(q_rdata);
+
+  // No engine abort is requested yet
+  assign rsp_o.abort_req = '0;
 
   `CL_ASSERT(cl_dmem_emem_app_raddr,
              req_i.app.re |-> (req_i.app.raddr < cl_app_addr_t'(CL_APP_DEPTH)))

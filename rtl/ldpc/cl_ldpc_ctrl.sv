@@ -5,7 +5,8 @@
 // FIFO once its row is closed and the previous layer has been streamed, and
 // the first stream of an iteration also waits for the previous iteration's
 // stop decision. A column read by phase 1 stays pending in the scoreboard
-// until phase 2 writes it back, and phase 1 stalls on a pending column.
+// until phase 2 writes it back, and phase 1 stalls on a pending column. An
+// abort stops both phases at once and lets the pipelines drain.
 `include "cl_assert.svh"
 
 module cl_ldpc_ctrl
@@ -21,6 +22,8 @@ module cl_ldpc_ctrl
     // Decode command and result
     input  logic     start_i,
     input  cl_iter_t iter_limit_i,
+    input  logic     abort_i,
+    output logic     idle_o,
     output logic     done_o,
     output cl_iter_t iterations_o,
     output logic     converged_o,
@@ -71,7 +74,8 @@ module cl_ldpc_ctrl
   typedef enum logic [1:0] {
     StIdle,
     StRun,
-    StDrain
+    StDrain,
+    StAbort
   } state_e;
 
   // Phase-1 pipeline entry
@@ -231,8 +235,15 @@ module cl_ldpc_ctrl
     state_d = state_q;
     case (state_q)
       StIdle:  if (start_i) state_d = StRun;
-      StRun:   if (decide && finish) state_d = StDrain;
-      StDrain: if (drained) state_d = StIdle;
+      StRun: begin
+        if (abort_i) state_d = StAbort;
+        else if (decide && finish) state_d = StDrain;
+      end
+      StDrain: begin
+        if (abort_i) state_d = StAbort;
+        else if (drained) state_d = StIdle;
+      end
+      StAbort: if (drained) state_d = StIdle;
       default: state_d = StIdle;
     endcase
   end
@@ -263,7 +274,7 @@ module cl_ldpc_ctrl
       stall_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      done_q  <= (state_q == StDrain) && drained;
+      done_q  <= (state_q == StDrain) && drained && !abort_i;
       stall_q <= running && !rd_done && credit_ok && hazard;
 
       if (start_i) begin
@@ -321,6 +332,7 @@ module cl_ldpc_ctrl
           p2_info_q   <= EdgeRom[next_edge(p2_edge_q)];
           if (p2_info_q.iter_end) p2_iter_q <= p2_iter_q + 1'b1;
         end
+        if (abort_i) p2_active_q <= 1'b0;
 
         // Early termination
         if (c6_q.valid && c6_q.last && (|parity_fail_i)) begin
@@ -489,6 +501,7 @@ module cl_ldpc_ctrl
   assign stage_ctl_o = '{valid: stage_busy_q, plane: stage_plane_q};
   assign store_ctl_o = '{valid: store_busy_q, odd: store_odd_q, plane: store_plane_q};
 
+  assign idle_o = (state_q == StIdle);
   assign done_o = done_q;
   assign iterations_o = iterations_q;
   assign converged_o = converged_q;
@@ -497,6 +510,8 @@ module cl_ldpc_ctrl
   // Assertions
   `CL_ASSERT_KNOWN(cl_ldpc_ctrl_command_known, {start_i, pass_read_i, init_write_i})
   `CL_ASSERT(cl_ldpc_ctrl_start_idle, start_i |-> (state_q == StIdle))
+  `CL_ASSERT(cl_ldpc_ctrl_abort_busy, abort_i |-> ((state_q == StRun) || (state_q == StDrain)))
+  `CL_ASSERT(cl_ldpc_ctrl_abort_quiet, (state_q == StAbort) |-> !(issue || start_stream))
   `CL_ASSERT(
       cl_ldpc_ctrl_limit_range,
       start_i |-> ((iter_limit_i >= cl_iter_t'(1)) && (iter_limit_i <= cl_iter_t'(CL_ITER_MAX))))

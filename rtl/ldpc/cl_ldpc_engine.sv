@@ -46,6 +46,8 @@ module cl_ldpc_engine
   logic                            decode_done;
   cl_iter_t                        decode_iterations;
   logic                            decode_converged;
+  logic                            decode_abort;
+  logic                            decode_idle;
   logic                            pass_read;
   cl_column_t                      pass_read_column;
   logic                            init_read;
@@ -77,6 +79,8 @@ module cl_ldpc_engine
       .rst_ni             (rst_ni),
       .start_i            (decode_start),
       .iter_limit_i       (decode_limit),
+      .abort_i            (decode_abort),
+      .idle_o             (decode_idle),
       .done_o             (decode_done),
       .iterations_o       (decode_iterations),
       .converged_o        (decode_converged),
@@ -179,6 +183,10 @@ module cl_ldpc_engine
       .decode_done_i      (decode_done),
       .iterations_i       (decode_iterations),
       .converged_i        (decode_converged),
+      .decode_abort_o     (decode_abort),
+      .decode_idle_i      (decode_idle),
+      .abort_i            (emem_rsp_i.abort_req),
+      .abort_ack_o        (emem_req_o.abort_ack),
       .pass_read_o        (pass_read),
       .pass_read_column_o (pass_read_column),
       .init_read_o        (init_read),

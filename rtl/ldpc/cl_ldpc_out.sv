@@ -5,6 +5,8 @@
 // to the output pass, which reads the APP memory and the LLR bank column by
 // column, while the next codeword's initialization follows it on the shared
 // LLR read port and writes a column only after the output pass has read it.
+// An abort frees the decode slot of a codeword that is being initialized or
+// decoded, and lets an output pass that has begun run to its end.
 `include "cl_assert.svh"
 
 module cl_ldpc_out
@@ -35,6 +37,12 @@ module cl_ldpc_out
     input  logic     decode_done_i,
     input  cl_iter_t iterations_i,
     input  logic     converged_i,
+    output logic     decode_abort_o,
+    input  logic     decode_idle_i,
+
+    // Abort request and acknowledge
+    input  cl_ldpc_abort_t     abort_i,
+    output cl_ldpc_abort_ack_t abort_ack_o,
 
     // APP access
     output logic       pass_read_o,
@@ -64,45 +72,63 @@ module cl_ldpc_out
   } column_stage_t;
 
   // Decode slot
-  logic                              ready_q;
-  logic                              dec_busy_q;
-  cl_eng_start_t                     dec_info_q;
-  cl_iter_t                          limit_q;
-  cl_column_t                        init_column_q;
-  logic                              decoding_q;
-  logic                              finished_q;
-  cl_iter_t                          iterations_q;
-  logic                              converged_q;
-  logic                              start_q;
-  logic                              done_q;
-  column_stage_t [  ReadLatency-1:0] init_stage_q;
+  logic                                   ready_q;
+  logic                                   dec_busy_q;
+  cl_eng_start_t                          dec_info_q;
+  cl_iter_t                               limit_q;
+  cl_column_t                             init_column_q;
+  logic                                   decoding_q;
+  logic                                   finished_q;
+  cl_iter_t                               iterations_q;
+  logic                                   converged_q;
+  logic                                   start_q;
+  logic                                   done_q;
+  column_stage_t      [  ReadLatency-1:0] init_stage_q;
 
   // Output slot
-  logic                              out_busy_q;
-  cl_dec_head_t                      head_q;
-  logic                              out_bank_q;
-  cl_column_t                        out_column_q;
-  logic          [BeatCountBits-1:0] out_credit_q;
-  column_stage_t [  ReadLatency-1:0] out_stage_q;
-  cl_lanes_t                         channel_q;
-  logic                              prefer_init_q;
+  logic                                   out_busy_q;
+  cl_dec_head_t                           head_q;
+  logic                                   out_bank_q;
+  cl_column_t                             out_column_q;
+  logic               [BeatCountBits-1:0] out_credit_q;
+  column_stage_t      [  ReadLatency-1:0] out_stage_q;
+  cl_lanes_t                              channel_q;
+  logic                                   prefer_init_q;
 
-  logic                              take;
-  logic                              handover;
-  logic                              init_want;
-  logic                              out_want;
-  logic                              grant_out;
-  logic                              grant_init;
-  logic                              init_last_write;
-  logic                              beat_push;
-  logic                              beat_push_ready;
-  logic                              beat_pop;
-  logic          [BeatCountBits-1:0] beat_count;
-  cl_dec_beat_t                      beat;
-  cl_lanes_t                         channel_d;
-  cl_iter_t                          limit_cfg;
+  // Abort
+  logic                                   abort_wait_q;
+  cl_ldpc_abort_ack_t                     abort_ack_q;
+  logic                                   abort_take;
+  logic                                   abort_match;
+  logic                                   abort_free;
+
+  logic                                   take;
+  logic                                   handover;
+  logic                                   init_want;
+  logic                                   out_want;
+  logic                                   grant_out;
+  logic                                   grant_init;
+  logic                                   init_last_write;
+  logic                                   beat_push;
+  logic                                   beat_push_ready;
+  logic                                   beat_pop;
+  logic               [BeatCountBits-1:0] beat_count;
+  cl_dec_beat_t                           beat;
+  cl_lanes_t                              channel_d;
+  cl_iter_t                               limit_cfg;
 
   assign take = eng_start_valid_i && ready_q;
+
+  // An abort is taken one at a time, and neither in the cycle that takes a
+  // bank nor in the one that starts its decode, so it always sees a settled
+  // slot and the control never sees start and abort together. A decode in
+  // progress is stopped through the control, and the slot is freed once the
+  // control is idle again. Anything else in the slot is freed at once.
+  assign abort_take = abort_i.valid && !abort_wait_q && !abort_ack_q.ack && !take && !start_q;
+  assign abort_match = dec_busy_q && !handover && (dec_info_q.ctx.owner == abort_i.owner);
+  assign decode_abort_o = abort_take && abort_match && decoding_q && !decode_done_i;
+  assign abort_free = (abort_take && abort_match && !decode_abort_o) ||
+                      (abort_wait_q && decode_idle_i);
   assign handover = finished_q && !out_busy_q;
   assign init_last_write = init_stage_q[ReadLatency-1].valid &&
                            (init_stage_q[ReadLatency-1].column == LastColumn);
@@ -148,11 +174,13 @@ module cl_ldpc_out
       done_q <= 1'b0;
       init_stage_q <= '0;
     end else begin
-      ready_q <= !(dec_busy_q || take) || handover;
-      start_q <= init_last_write;
-      done_q <= decode_done_i;
-      init_stage_q[0] <= '{valid: grant_init, column: init_column_q};
-      for (int unsigned i = 1; i < ReadLatency; i++) init_stage_q[i] <= init_stage_q[i-1];
+      ready_q <= !(dec_busy_q || take) || handover || abort_free;
+      start_q <= init_last_write && !abort_free;
+      done_q <= decode_done_i && !abort_free;
+      init_stage_q[0] <= '{valid: grant_init && !abort_free, column: init_column_q};
+      for (int unsigned i = 1; i < ReadLatency; i++) begin
+        init_stage_q[i] <= abort_free ? '0 : init_stage_q[i-1];
+      end
 
       if (take) begin
         dec_busy_q <= 1'b1;
@@ -171,6 +199,30 @@ module cl_ldpc_out
         finished_q   <= 1'b1;
         iterations_q <= iterations_i;
         converged_q  <= converged_i;
+      end
+
+      if (abort_free) begin
+        dec_busy_q <= 1'b0;
+        decoding_q <= 1'b0;
+        finished_q <= 1'b0;
+      end
+    end
+  end
+
+  // Abort acknowledge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_wait_q <= 1'b0;
+      abort_ack_q  <= '0;
+    end else begin
+      abort_ack_q <= '0;
+      if (decode_abort_o) begin
+        abort_wait_q <= 1'b1;
+      end else if (abort_wait_q && decode_idle_i) begin
+        abort_wait_q <= 1'b0;
+        abort_ack_q  <= '{ack: 1'b1, stopped: 1'b1, bank: dec_info_q.bank};
+      end else if (abort_take) begin
+        abort_ack_q <= '{ack: 1'b1, stopped: abort_match, bank: dec_info_q.bank};
       end
     end
   end
@@ -254,6 +306,7 @@ module cl_ldpc_out
   assign decode_start_o = start_q;
   assign iter_limit_o = limit_q;
   assign decode_done_o = done_q;
+  assign abort_ack_o = abort_ack_q;
 
   // Assertions
   `CL_ASSERT_INIT(cl_ldpc_out_llr_latency, CL_LLR_READ_LATENCY == ReadLatency - 1)
@@ -268,5 +321,9 @@ module cl_ldpc_out
   `CL_ASSERT(cl_ldpc_out_done_when_decoding, decode_done_i |-> decoding_q)
   `CL_ASSERT(cl_ldpc_out_ready_idle, eng_start_ready_o |-> !dec_busy_q)
   `CL_ASSERT_KNOWN(cl_ldpc_out_valid_known, {out_valid_o, eng_start_ready_o, llr_rd_en_o})
+  `CL_ASSERT_KNOWN(cl_ldpc_out_abort_known, {abort_i.valid, abort_ack_o.ack})
+  `CL_ASSERT_STABLE(cl_ldpc_out_abort_stable, abort_i.valid, abort_ack_o.ack, abort_i)
+  `CL_ASSERT(cl_ldpc_out_abort_no_done, abort_wait_q |-> !decode_done_i)
+  `CL_ASSERT(cl_ldpc_out_abort_slot, abort_wait_q |-> (dec_busy_q && decoding_q))
 
 endmodule

@@ -98,19 +98,36 @@ package cl_ldpc_pkg;
     cl_min_word_t wdata;
   } cl_emem_row_req_t;
 
+  // Abort of the codeword of one job generation, held until acknowledged
   typedef struct packed {
-    cl_emem_app_req_t  app;
-    cl_emem_q_req_t    q;
-    cl_emem_sign_req_t sign;
-    cl_emem_row_req_t  row;
+    logic       valid;
+    cl_jobref_t owner;
+  } cl_ldpc_abort_t;
+
+  // Abort acknowledge, one cycle, with the bank of a stopped codeword
+  typedef struct packed {
+    logic ack;
+    logic stopped;
+    logic bank;
+  } cl_ldpc_abort_ack_t;
+
+  // The abort request and acknowledge travel with the memory ports, because
+  // cl_dmem owns the banks that an abort frees
+  typedef struct packed {
+    cl_emem_app_req_t   app;
+    cl_emem_q_req_t     q;
+    cl_emem_sign_req_t  sign;
+    cl_emem_row_req_t   row;
+    cl_ldpc_abort_ack_t abort_ack;
   } cl_emem_req_t;
 
   // Read data, one cycle after the read
   typedef struct packed {
-    cl_app_word_t  app;
-    cl_q_word_t    q;
-    cl_sign_word_t sign;
-    cl_min_word_t  row;
+    cl_app_word_t   app;
+    cl_q_word_t     q;
+    cl_sign_word_t  sign;
+    cl_min_word_t   row;
+    cl_ldpc_abort_t abort_req;
   } cl_emem_rsp_t;
 
   // Lane groups, each with its own copy of the lane control

@@ -53,7 +53,18 @@ module cl_tb_engine;
   cl_column_t [CL_ENGINES-1:0]                eng_llr_rd_column;
   logic [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0] eng_llr_rd_data;
   cl_emem_req_t [CL_ENGINES-1:0]              emem_req;
+  cl_emem_rsp_t [CL_ENGINES-1:0]              emem_rsp_dmem;
   cl_emem_rsp_t [CL_ENGINES-1:0]              emem_rsp;
+
+  // Aborts are driven here in place of the tie-off in cl_dmem
+  cl_ldpc_abort_t abort_drive[CL_ENGINES];
+
+  always_comb begin
+    for (int e = 0; e < CL_ENGINES; e++) begin
+      emem_rsp[e] = emem_rsp_dmem[e];
+      emem_rsp[e].abort_req = abort_drive[e];
+    end
+  end
 
   // Post side
   logic                          bank_release_valid;
@@ -101,7 +112,7 @@ module cl_tb_engine;
     .eng_llr_rd_column_i (eng_llr_rd_column),
     .eng_llr_rd_data_o   (eng_llr_rd_data),
     .emem_req_i          (emem_req),
-    .emem_rsp_o          (emem_rsp),
+    .emem_rsp_o          (emem_rsp_dmem),
     .bank_release_valid_i(bank_release_valid),
     .bank_release_i      (bank_release),
     .log_valid_o         (log_valid),
@@ -438,6 +449,20 @@ module cl_tb_engine;
     end
   end
 
+  // Requests an abort on one engine and waits for the acknowledge
+  task automatic abort_engine(int unsigned engine, cl_jobref_t owner, output bit stopped,
+                              output int unsigned latency);
+    abort_drive[engine] <= '{valid: 1'b1, owner: owner};
+    latency = 0;
+    do begin
+      @(posedge clk);
+      latency++;
+    end while (!emem_req[engine].abort_ack.ack);
+    stopped = emem_req[engine].abort_ack.stopped;
+    abort_drive[engine] <= '0;
+    if (stopped) env.take_abort(engine, owner, emem_req[engine].abort_ack.bank);
+  endtask
+
   task automatic finish_test();
     env.final_checks();
     $display("%0d passed, %0d failed", env.passed, env.failed);
@@ -453,6 +478,7 @@ module cl_tb_engine;
     int unsigned seed;
     players_go = 1'b0;
     rst_n = 1'b1;
+    foreach (abort_drive[e]) abort_drive[e] = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("count=%d", count_arg)) count_arg = 0;
@@ -489,6 +515,7 @@ module cl_tb_engine;
       "saturate": test_saturate();
       "early_stop": test_early_stop();
       "stop_rule": test_stop_rule();
+      "abort": test_abort();
       "erased": test_erased();
       "load_error": test_load_error();
       "perf": test_perf();

@@ -52,6 +52,7 @@ class cl_tb_env;
   longint unsigned stall_cycles[CL_ENGINES];
   int unsigned log_entries;
   int unsigned converged_checked;
+  int unsigned aborted;
   int unsigned soft_first_seen;
 
   function new(string name, int unsigned seed_value, bit verbose_value);
@@ -649,6 +650,31 @@ class cl_tb_env;
       return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // Abort acknowledged as stopped: the job ends without output and cl_dmem
+  // frees its bank
+  function void take_abort(int unsigned engine, cl_jobref_t owner, logic bank_in_engine);
+    int unsigned key = {owner.job, owner.gen};
+    cl_bank_t bank = cl_bank_t'({engine[0], bank_in_engine});
+    cl_tb_job job;
+    string problems = "";
+    progress();
+    if (!live.exists(key)) begin
+      fail($sformatf("engine %0d stopped job %0d gen %0d, which has no open request", engine,
+                     owner.job, owner.gen));
+      return;
+    end
+    job = live[key];
+    if (!job.started || job.engine != engine) problems = {problems, " stopped without a start on this engine;"};
+    if (job.output_seen) problems = {problems, " stopped after its output began;"};
+    if (job.bank != bank) problems = {problems, $sformatf(" stopped bank %0d, loaded bank %0d;", bank, job.bank)};
+    if (bank_state[bank] != BANK_DECODING) problems = {problems, $sformatf(" bank %0d is %s;", bank, bank_state[bank].name())};
+    bank_state[bank] = BANK_FREE;
+    bank_job[bank] = null;
+    if (busy_count[engine] != 0) busy_count[engine]--;
+    aborted++;
+    conclude(job, problems, $sformatf("stopped by an abort on engine %0d", engine));
   endfunction
 
   // Bank release: returns 1 and the bank when one is due this cycle

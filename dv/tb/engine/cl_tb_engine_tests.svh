@@ -357,6 +357,103 @@ function automatic int unsigned late_change_iteration(cl_model_llr_t llr, int un
   return 0;
 endfunction
 
+// abort: aborts before the start, in an iteration, in the last iteration,
+// during the output pass and for a job that is not in the engine. A long
+// decode keeps the other engine busy, so the new decode that follows each
+// abort at once lands on the aborted engine. Every decode that is not
+// stopped is compared with the model as usual.
+task automatic test_abort();
+  int unsigned rounds = (count_arg != 0) ? count_arg : 25;
+  int unsigned stopped_count[5] = '{0, 0, 0, 0, 0};
+  int unsigned rounds_run[5] = '{0, 0, 0, 0, 0};
+  int unsigned same_engine = 0;
+  int unsigned worst_latency = 0;
+  string names[5] = '{"before the start", "in an iteration", "in the last iteration",
+                      "during the output pass", "for a job not in the engine"};
+  env.max_outstanding = 3;
+  for (int unsigned n = 0; n < rounds; n++) begin
+    int unsigned kind = n % 5;
+    cl_tb_job job = env.channel_job(40_000, CL_MODE_HARD, 1'b0);
+    cl_tb_job next;
+    cl_tb_job filler = env.channel_job(40_000, CL_MODE_HARD, 1'b0);
+    cl_jobref_t owner;
+    int unsigned engine;
+    int unsigned latency;
+    bit stopped;
+    bit expect_stop;
+    longint unsigned due;
+
+    if (job.converged || job.iterations != CL_ITER_MAX) begin
+      env.fail("abort stimulus stopped before the limit");
+    end
+    submit(job);
+    owner = job.req.ctx.owner;
+    case (kind)
+      0: begin
+        // Load under way, so the engine cannot have the bank yet
+        while (!job.loading) @(posedge clk);
+        engine = int'(job.bank[CL_BANK_BITS-1]);
+        submit(filler);
+        expect_stop = 1'b0;
+      end
+      1, 2: begin
+        while (!job.started) @(posedge clk);
+        engine = job.engine;
+        submit(filler);
+        if (kind == 1) due = job.start_cycle + 200 + env.rng.below(CL_ITER_MAX * 250);
+        else due = job.start_cycle + 150 + (CL_ITER_MAX - 1) * 280 + env.rng.below(100);
+        while (env.cycle < due) @(posedge clk);
+        expect_stop = 1'b1;
+      end
+      3: begin
+        while (!job.started) @(posedge clk);
+        submit(filler);
+        while (!job.output_seen) @(posedge clk);
+        engine = job.engine;
+        expect_stop = 1'b0;
+      end
+      default: begin
+        // A generation of this job index that is not in use
+        owner.gen = owner.gen + 1'b1;
+        while (!job.started) @(posedge clk);
+        engine = job.engine;
+        submit(filler);
+        expect_stop = 1'b0;
+      end
+    endcase
+
+    abort_engine(engine, owner, stopped, latency);
+    next = env.channel_job(2_000 + env.rng.below(8_000), env.random_mode(), 1'b0);
+    submit(next);
+    rounds_run[kind]++;
+    if (stopped) stopped_count[kind]++;
+    if (stopped && latency > worst_latency) worst_latency = latency;
+    if (kind == 2 && (job.output_seen || !job.started)) expect_stop = stopped;
+    if (stopped != expect_stop) begin
+      env.fail($sformatf("abort %s of job #%0d on engine %0d: stopped %0d, expected %0d",
+                         names[kind], job.number, engine, stopped, expect_stop));
+    end
+    if (stopped && latency > 12) begin
+      env.fail($sformatf("abort of job #%0d took %0d cycles", job.number, latency));
+    end
+    while (!next.started && !next.done) @(posedge clk);
+    if (next.started && next.engine == engine) same_engine++;
+    wait_idle();
+  end
+  foreach (names[k]) begin
+    env.note($sformatf("abort %s: %0d rounds, %0d stopped", names[k], rounds_run[k],
+                       stopped_count[k]));
+  end
+  env.note($sformatf("worst abort latency %0d cycles, %0d of %0d new decodes on the aborted engine",
+                     worst_latency, same_engine, rounds));
+  env.require(stopped_count[1] == rounds_run[1] && rounds_run[1] != 0,
+              "every abort in an iteration stopped the decode");
+  env.require(stopped_count[2] != 0, "an abort in the last iteration stopped the decode");
+  env.require(stopped_count[0] == 0 && stopped_count[3] == 0 && stopped_count[4] == 0,
+              "aborts before the start, during the output pass and for another job stop nothing");
+  env.require(same_engine * 2 > rounds, "most new decodes on the aborted engine");
+endtask
+
 // erased: zero count below the threshold with the check set
 task automatic test_erased();
   int unsigned zero_counts[6] = '{0, 1, 17, 150, 298, 299};

@@ -32,7 +32,7 @@ TB_ENGINE_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   -CFLAGS "$(TB_ENGINE_CFLAGS)" -LDFLAGS "-lz -lm"
 
 # CI list, test:seed; TB_ENGINE_ARGS can add +count=N (random, wrong, perf) or +verbose
-TB_ENGINE_RUNS := random:1 random:2 limit:1 wrong:1 saturate:1 early_stop:1 stop_rule:1 erased:1 \
+TB_ENGINE_RUNS := random:1 random:2 limit:1 wrong:1 saturate:1 early_stop:1 stop_rule:1 abort:1 erased:1 \
   load_error:1 perf:1
 TB_ENGINE_ARGS ?=
 
@@ -63,7 +63,7 @@ tb-engine: $(TB_ENGINE_STAMPS)
 
 $(TB_ENGINE_OUT)/run/%.pass: $(TB_ENGINE_BIN)
 	mkdir -p $(TB_ENGINE_OUT)/run
-	test="$$(echo $* | sed 's/_[0-9]*$$//')"; seed="$${*##*_}"; \
+	test="$$(echo $* | sed 's/_[0-9]*$$//')"; seed="$$(echo $* | sed 's/.*_//')"; \
 	$(TB_ENGINE_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
 	  $(TB_ENGINE_ARGS) > $(TB_ENGINE_OUT)/run/$*.log 2>&1 \
 	  || { tail -n 40 $(TB_ENGINE_OUT)/run/$*.log; exit 1; }
