@@ -81,8 +81,8 @@ layer     12     13     14     15     16     17     18     19     20     21     
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
     0     31      -     17    437      -    450    198      -    441    319      -    456
     1    234    396      -    486    385      -    426    184      -    447    105      -
-    2      -    240     13      -    180    477      -    339    391      -    261    201
-    3    386      -    401    460      -    120    133      -    161    168      -    485
+    2      -    240     13      -    180    477      -    339    391      -    261    166
+    3    386      -    401    460      -    120    401      -    161    168      -    416
     4    363    266      -    335    414      -    479    315      -    220    492      -
     5      -    393    398      -    436    347      -    262    363      -    387    254
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
@@ -95,7 +95,7 @@ layer     24     25     26     27     28     29     30     31     32     33     
     2      -     62    488      -    297    456      -    366    415      -    225     15
     3    374      -    438    123      -    405    400      -    189     43      -    448
     4    505    498      -    231     92      -     46    291      -    380    276      -
-    5      -    212    134      -     43    410      -    474    364      -    374    354
+    5      -    212    504      -     43    410      -    474    364      -    374    354
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
 
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
@@ -113,10 +113,10 @@ layer     36     37     38     39     40     41     42     43     44     45     
 layer     48     49     50     51     52     53     54     55     56     57     58     59
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
     0     14      -    210    132      -    352    136      -    116    509      -      0
-    1     35      2      -     36    282      -     17    134      -    492    459      -
+    1     35      2      -    297    282      -     17    134      -     92    459      -
     2      -     73    218      -    237    294      -    155    289      -    158    367
-    3    337      -    255    297      -    204    411      -    120    190      -    325
-    4    251     90      -    227     46      -    124    446      -    302    418      -
+    3    337      -    255     46      -    204    411      -    120    193      -    325
+    4    251     90      -    437     46      -    124    446      -    263    418      -
     5      -     44      9      -    141     32      -    322    284      -    478    318
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
 
@@ -125,20 +125,31 @@ layer     60     61     62     63     64     65     66     67     68     69     
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
     0    243      -    310      5      -    111      1      0      -      -      -      -
     1    200    296      -    136    109      -      -      0      0      -      -      -
-    2      -    129     66      -     75    143      -      -      0      0      -      -
-    3     84      -    293    276      -    419      0      -      -      0      0      -
-    4    489     74      -    298    299      -      -      -      -      -      0      0
-    5      -    364    235      -     25    485      1      -      -      -      -      0
+    2      -    508    473      -     75    489      -      -      0      0      -      -
+    3     84      -    245    276      -    277      0      -      -      0      0      -
+    4    489     38      -    298    299      -      -      -      -      -      0      0
+    5      -     77    235      -     25    221      1      -      -      -      -      0
 =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====  =====
 
-The information shifts come from a seeded search (seed 8, the best of seeds 1
-to 10 at Z = 512). Columns are placed
-in index order. For each new column the script tries every value of two of its
-three shift differences against 64 candidates for the third, and keeps the
-choice that closes the fewest 4-cycles, then the fewest 6-cycles, then removes
-the fewest difference values that later columns could still use. A final pass
-moves single shifts of the columns that still close a 6-cycle. The design takes
-about 10 to 30 seconds at Z = 512.
+The information shifts are designed in two steps. A seeded greedy search
+(seed 8, the best of seeds 1 to 10 at Z = 512) places the columns in index
+order. For each new column the script tries every value of two of its three
+shift differences against 64 candidates for the third, and keeps the choice
+that closes the fewest 4-cycles, then the fewest 6-cycles, then removes the
+fewest difference values that later columns could still use. A final pass
+moves single shifts of the columns that still close a 6-cycle. This takes
+about 10 to 30 seconds and leaves 30 closed block 6-cycles at Z = 512.
+
+At Z = 512 the greedy shifts are then refined by ``dv/code/cl_girth_search.c``.
+It takes one information column at a time out of its cycle histograms and
+places it again at the best of all 512^3 relative shifts of its four rows,
+with a random choice among equal placements. With probability 0.05 any
+placement up to one cycle worse than the best is allowed, so the search can
+leave a plateau. Seed 41 reaches 26 closed 6-cycles at move 551, and the
+script reruns exactly those 552 moves with ``--refine``. Because the rerun
+compiles and runs C code, the result is stored in ``dv/code/cl_shifts_z512.txt``
+and the script reads it from there otherwise. The Z = 256 shifts are the
+greedy ones.
 
 Girth
 -----
@@ -162,8 +173,8 @@ these roots, so the shortest cycle found is the girth, and the number of
      - girth
    * - 512
      - 0
-     - 30
-     - 15,360
+     - 26
+     - 13,312
      - 6
    * - 256
      - 0
@@ -173,10 +184,45 @@ these roots, so the shortest cycle found is the girth, and the number of
 
 The target girth of 8 is not met at either size. The base graph has 340,187
 block 6-cycles, and a random choice of shifts closes about 1/Z of them (664 at
-Z = 512). The search brings that down to 30 at Z = 512 and 402 at Z = 256, but
-we found no assignment without a closed 6-cycle. Girth 8 at Z = 512 would need
-an algebraic construction that we do not have, a larger Z or a lower column
-weight.
+Z = 512). The greedy search brings that down to 30 at Z = 512 and 402 at
+Z = 256, and the column placement search to 26 at Z = 512. We found no
+assignment without a closed 6-cycle, and the figures below explain why we do
+not expect one with this base graph at Z = 512.
+
+On average a circulant lies on about 7,400 block 6-cycles (340,187 cycles of
+6 circulants each, over 277 circulants). If one shift is moved while the
+others stay, each of those cycles closes at exactly one of its 512 values, so
+a value closes about 14 cycles on average. The 26 closed cycles of our shifts
+come to about 0.6 per circulant, which is very far from random, but the count
+rises to the average as soon as a single shift is moved. The searches we ran
+on top of the greedy shifts at Z = 512 were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - search
+     - length
+     - closed 6-cycles
+   * - single shifts, heat bath, temperature 0.6 and 0.5 down to 0.12 (two seeds)
+     - stopped after 1,080,000 of 1,200,000 moves
+     - ended at 59 and 54, never below the start of 30
+   * - single shifts, heat bath, temperature 0.3 down to 0.15 and fixed at 0.22
+     - 700,000 moves each
+     - 29 in both
+   * - whole-column placement, best placement only (two seeds)
+     - stopped after about 3 minutes
+     - 27 and 28
+   * - whole-column placement, one cycle of slack with probability 0.05 and 0.2
+     - stopped after about 7 minutes
+     - 26 in both, at moves 551 and 18,132
+
+Every run started from the greedy design, and none improved during the
+second half of its run. Annealing from a higher temperature loses the
+structure that the greedy search builds into the shifts and freezes well
+above it. The row patterns were kept, so the
+layer order and the stall table below are unchanged. Girth 8 at Z = 512 would
+still need an algebraic construction that we do not have, a larger Z or a
+lower column weight.
 
 Rank
 ----
@@ -464,8 +510,9 @@ noise set for the given raw BER, read at the hard level and at offsets of
      - 0 (2.8)
      - 86 (18.9)
 
-The raw BER columns are measured on the channel output, and every decoder saw
-the same frames. No decoder converged to a wrong codeword. At the required
+The table was measured with the greedy shifts, before the column placement
+search changed 18 circulants in 8 columns at Z = 512. The raw BER columns are
+measured on the channel output, and every decoder saw the same frames. No decoder converged to a wrong codeword. At the required
 operating points (0.35 % hard, 0.8 % soft) every normalized decoder corrected
 all 100 frames, which only bounds the frame error rate to a few percent. Near
 the threshold a factor of 0.75 or 0.6875 is the best of the min-sum factors
@@ -488,5 +535,8 @@ The script needs numpy and galois. The figures in this page were produced by::
    build/venv/bin/python dv/code/cl_bp_float.py --frames 100
    build/venv/bin/python dv/code/cl_bp_float.py --frames 100 --hard-ber 0.006 --soft-ber 0.014
 
-With ``--check`` the design script writes nothing and exits non-zero when a
+The stored Z = 512 shifts were written by the first command with
+``--refine`` added, which compiles the search with ``cc -O2`` under
+``build/code`` and takes a few seconds more. With ``--check`` the design
+script writes nothing and exits non-zero when a
 committed table differs from the design or any check fails.
