@@ -25,11 +25,12 @@ include dv/model/model.mk
 include dv/tb/engine/tb_engine.mk
 include dv/tb/top/tb_top.mk
 include dv/mutants/mutants.mk
+include syn/synth.mk
 
 .PHONY: help setup lint lint-verilator lint-slang elab test code-check ci clean
 
 help:
-	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-top | perf-soft perf-hard | mutants"
+	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-top | perf-soft perf-hard | mutants | synth"
 
 setup: $(VENV)/.ready
 

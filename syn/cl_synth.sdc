@@ -1,0 +1,31 @@
+# Timing constraints for every synthesized unit, ASAP7 times in ps
+
+# 384 MHz, the only clock. Ideal before clock tree synthesis.
+create_clock -name clk -period 2604 [get_ports clk_i]
+
+# Setup margin for clock jitter and the skew left after clock tree synthesis,
+# about 4% of the period
+set_clock_uncertainty -setup 100 [get_clocks clk]
+
+# Every unit port meets logic in a neighbouring unit, or the AXI fabric at the
+# top. Each side gets half the period (1302 ps), so a path through the output
+# logic of one unit and the input logic of the next still fits one cycle.
+set non_clock_inputs {}
+foreach port [all_inputs] {
+  if {[get_name $port] ni {clk_i rst_ni}} {
+    lappend non_clock_inputs $port
+  }
+}
+set_input_delay -clock clk 1302 $non_clock_inputs
+set_output_delay -clock clk 1302 [all_outputs]
+
+# Inputs are driven as by the smallest buffer the flow allows, outputs load
+# four buffer inputs, as the flow assumes for ABC (3.898 fF)
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
+set_load 3.898 [all_outputs]
+
+# The reset is not buffered before placement, so its tree is ideal here and
+# its assertion is asynchronous. Recovery and removal checks are switched off
+# in the STA script, and the port itself is a false path.
+set_ideal_network [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
