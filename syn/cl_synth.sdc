@@ -8,16 +8,18 @@ create_clock -name clk -period 2604 [get_ports clk_i]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 
 # Every unit port meets logic in a neighbouring unit, or the AXI fabric at the
-# top. Each side gets half the period (1302 ps), so a path through the output
-# logic of one unit and the input logic of the next still fits one cycle.
+# top. Each side gets 40% of the period (1042 ps) for its boundary logic,
+# which leaves 20% for a combinational pass through the unit, such as a ready
+# that follows a valid. A path through the boundary logic of two units is
+# checked in the whole-design run, where no budget applies.
 set non_clock_inputs {}
 foreach port [all_inputs] {
   if {[get_name $port] ni {clk_i rst_ni}} {
     lappend non_clock_inputs $port
   }
 }
-set_input_delay -clock clk 1302 $non_clock_inputs
-set_output_delay -clock clk 1302 [all_outputs]
+set_input_delay -clock clk 1042 $non_clock_inputs
+set_output_delay -clock clk 1042 [all_outputs]
 
 # Inputs are driven as by the smallest buffer the flow allows, outputs load
 # four buffer inputs, as the flow assumes for ABC (3.898 fF)

@@ -11,6 +11,7 @@ import sys
 RAM_WRAPPERS = ("cl_ram_1p", "cl_ram_1r1w")
 MACRO_PREFIXES = ("fakeram7_", "fakeregfile_")
 WORST_PATHS = 10
+MAX_TRANSITION_PS = 320.0
 
 
 class ReportError(Exception):
@@ -225,12 +226,13 @@ PATH_LINE_PATTERNS = [
     r"\s+[-\d.]+\s+[-\d.]+\s+(data arrival time|data required time)",
     r"\s+[-\d.]+\s+(data arrival time|data required time)",
     r"\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
+    r"\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
     r"\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
     r"\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
     r"\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
     r"\s+[-\d.]+\s+slack \((MET|VIOLATED)\)",
     r"\s+[-\d.]+\s+[-\d.]+\s+time borrowed from endpoint",
-    r"\s+[-\d.]+\s+[-\d.]+\s+(input external delay)",
+    r"\s+[-\d.]+\s+[-\d.]+\s+([v^] )?input external delay",
     r"\s+\d+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(\S+\)",
     r"\s+\d+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \((in|out)\)",
     r"\s+[-\d.]+\s+[-\d.]+\s+[-\d.]+\s+[v^] \S+ \(in\)",
@@ -259,7 +261,7 @@ def read_paths(path):
                 raise ReportError(f"{path}:{number}: unparsed line '{text}'")
             if text.startswith("Startpoint: "):
                 current = {"start": text.split(": ", 1)[1].split(" ")[0],
-                           "cells": [], "modules": []}
+                           "cells": [], "modules": [], "slew": 0.0, "worst_net": None}
                 paths.append(current)
                 continue
             if current is None:
@@ -273,6 +275,13 @@ def read_paths(path):
                 continue
             if "slack" not in current and "data arrival time" not in text:
                 match = PIN_RE.search(text)
+                if match and "data required" not in current:
+                    numbers = text[:match.start()].split()
+                    if len(numbers) == 5:
+                        fanout, cap, slew = int(numbers[0]), float(numbers[1]), float(numbers[2])
+                        if slew > current["slew"]:
+                            current["slew"] = slew
+                            current["worst_net"] = (match.group(1), fanout, cap)
                 if match and match.group(2) not in ("in", "out") and "data required" not in current:
                     pin, cell = match.groups()
                     instance = pin.rsplit("/", 1)[0]
@@ -294,17 +303,19 @@ def read_summary(path):
     values = {}
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
-            match = re.fullmatch(r"(worst_slack|tns|failing_endpoints) (\S+)\n?", line)
+            match = re.fullmatch(r"(worst_slack|tns|failing_endpoints|slew_violations) (\S+)\n?",
+                                 line)
             if not match:
                 raise ReportError(f"{path}:{number}: unparsed line '{line.rstrip()}'")
             values[match.group(1)] = float(match.group(2))
-    for key in ("worst_slack", "tns", "failing_endpoints"):
+    for key in ("worst_slack", "tns", "failing_endpoints", "slew_violations"):
         if key not in values:
             raise ReportError(f"{path}: no {key}")
     # OpenSTA reports seconds
     values["worst_slack"] *= 1e12
     values["tns"] *= 1e12
     values["failing_endpoints"] = int(values["failing_endpoints"])
+    values["slew_violations"] = int(values["slew_violations"])
     return values
 
 
@@ -427,26 +438,59 @@ def main():
                      f"OpenSTA {chip_peak:.0f} MiB in {chip_wall / 60:.1f} min")
         if not chip_paths:
             raise ReportError("whole design: no timing paths")
-        for entry in chip_paths[:3 * WORST_PATHS]:
-            cells = [cell.replace("_ASAP7_75t_R", "") for _, cell in entry["cells"]]
-            lines.append(f"  {entry['slack']:>8.1f}  {entry['start']} -> {entry['end']}")
-            lines.append(f"            {len(cells)} cells through {' > '.join(entry['modules'])}")
-            lines.append(f"            {' '.join(cells)}")
+        failing = [entry for entry in chip_paths if entry["slack"] < 0]
+        if len(failing) != min(chip_summary["failing_endpoints"], len(chip_paths)):
+            raise ReportError(f"whole design: {len(failing)} failing paths listed, "
+                              f"{chip_summary['failing_endpoints']} failing endpoints")
+        over = [entry for entry in failing if entry["slew"] > MAX_TRANSITION_PS]
+        within = [entry for entry in failing if entry["slew"] <= MAX_TRANSITION_PS]
+        lines.append(f"{chip_summary['slew_violations']} pins over the {MAX_TRANSITION_PS} ps "
+                     f"maximum transition")
+        lines.append(f"{len(over)} failing endpoints have a net over the maximum transition "
+                     f"on their path (a buffer tree or duplicated register is missing), "
+                     f"{len(within)} fail on logic depth alone")
+        for title, group in (("Over the maximum transition", over),
+                             ("Logic depth", within)):
+            lines.append(f"{title}: worst endpoints, one per start and end register name")
+            shown = set()
+            for entry in group:
+                key = (re.sub(r"\[\d+\]", "", entry["start"]), re.sub(r"\[\d+\]", "", entry["end"]))
+                if key in shown:
+                    continue
+                shown.add(key)
+                cells = [cell.replace("_ASAP7_75t_R", "") for _, cell in entry["cells"]]
+                lines.append(f"  {entry['slack']:>8.1f}  {entry['start']} -> {entry['end']}")
+                lines.append(f"            {len(cells)} cells through {' > '.join(entry['modules'])}")
+                lines.append(f"            {' '.join(cells)}")
+                if entry["worst_net"]:
+                    pin, fanout, cap = entry["worst_net"]
+                    lines.append(f"            slowest net at {pin}: fanout {fanout}, {cap:.0f} fF, "
+                                 f"slew {entry['slew']:.0f} ps")
+                if len(shown) == WORST_PATHS:
+                    break
         lines.append("")
-        lines.append(f"Worst paths per unit alone (slack in ps, up to {WORST_PATHS} endpoints)")
+        lines.append(f"Worst paths per unit alone (slack in ps, one per start and end register "
+                     f"name, up to {WORST_PATHS})")
         for unit, summary, paths in timing:
             lines.append(f"{unit['top']}: worst slack {summary['worst_slack']:.1f} ps, "
                          f"{summary['failing_endpoints']} failing endpoints, "
                          f"TNS {summary['tns']:.1f} ps")
             if not paths:
                 raise ReportError(f"{unit['top']}: no timing paths")
-            for entry in paths[:WORST_PATHS]:
+            shown = set()
+            for entry in paths:
+                key = (re.sub(r"\[\d+\]", "", entry["start"]), re.sub(r"\[\d+\]", "", entry["end"]))
+                if key in shown:
+                    continue
+                shown.add(key)
                 lines.append(f"  {entry['slack']:>8.1f}  {entry['start']} -> {entry['end']}")
                 modules = [unit["top"] if module == "." else f"{unit['top']}/{module}"
                            for module in entry["modules"]]
                 cells = [cell.replace("_ASAP7_75t_R", "") for _, cell in entry["cells"]]
                 lines.append(f"            {len(cells)} cells through {' > '.join(modules)}")
                 lines.append(f"            {' '.join(cells)}")
+                if len(shown) == WORST_PATHS:
+                    break
         lines.append("")
     except (ReportError, KeyError, ValueError, OSError, json.JSONDecodeError) as error:
         print(f"synth report: {error}", file=sys.stderr)
