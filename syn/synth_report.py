@@ -94,8 +94,14 @@ def unit_stat(path, top, black_boxes):
         # Yosys gives each module's area with its submodules included
         body = modules[module]
         cells = 0
-        area = float(body["area"])
         macros = {}
+        # A module of black boxes alone has no area entry
+        if "area" in body:
+            area = float(body["area"])
+        elif all(cell_type.lstrip("\\") in black_boxes for cell_type in body["num_cells_by_type"]):
+            area = 0.0
+        else:
+            raise ReportError(f"{path}: no area for {module}")
         for cell_type, count in body["num_cells_by_type"].items():
             cell_type = cell_type.lstrip("\\")
             if cell_type in modules:
