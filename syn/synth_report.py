@@ -505,6 +505,12 @@ def main():
     with open(args.out, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
     print("\n".join(lines))
+
+    # The report is complete, but the design misses 384 MHz
+    if chip_summary["failing_endpoints"] > 0:
+        print(f"synth report: {chip_summary['failing_endpoints']} failing endpoints in the "
+              f"whole design", file=sys.stderr)
+        return 2
     return 0
 
 
