@@ -309,6 +309,7 @@ package cl_pkg;
     cl_reason_e                    reason;
     logic [CL_RETRY_INDEX_BITS-1:0] entry;
     cl_offsets_t                   offsets;
+    cl_disparity_t                 disparity;
   } cl_sense_done_t;
 
   // Claimed sense data as cl_sense takes it in, for cl_vref and cl_soft. A

@@ -1,9 +1,11 @@
 // Sense unit: sense requests, history table and sense data ingest
 //
 // Commands from cl_sched go through the plan, which looks up the history and
-// retry tables, takes a staging slot and queues the request for the channel.
-// Responses are claimed by tag, staged in the buffer and reported back as
-// sense results once their writes are answered.
+// retry tables, expands sweep and soft commands, takes a staging slot for a
+// read to be decoded and queues the requests for the channel. Responses are
+// claimed by tag, tapped to cl_vref and cl_soft, staged in the buffer and
+// reported back as sense results once their writes are answered and their
+// ones counts are back.
 `include "cl_assert.svh"
 
 module cl_sense
@@ -44,6 +46,11 @@ module cl_sense
     input  logic            [ CL_SENSE_DATA_BITS-1:0] sense_tdata_i,
     input  logic                                      sense_tlast_i,
     input  cl_sense_user_t                            sense_tuser_i,
+    output logic                                      tap_valid_o,
+    input  logic                                      tap_ready_i,
+    output cl_sense_tap_t                             tap_o,
+    input  logic                                      count_valid_i,
+    input  cl_vref_count_t                            count_i,
     output logic                                      wr_req_valid_o,
     input  logic                                      wr_req_ready_i,
     output cl_axi_req_t                               wr_req_o,
@@ -138,7 +145,10 @@ module cl_sense
   cl_sense_req_t                           issue_req;
   logic                                    issue_staged;
   cl_slot_t                                issue_slot;
+  logic                                    issue_soft;
+  cl_soft_slot_t                           issue_soft_slot;
   logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry;
+  cl_offsets_t                             issue_center;
   logic                                    issue;
 
   cl_sense_plan u_plan (
@@ -165,7 +175,10 @@ module cl_sense
       .issue_req_o         (issue_req),
       .issue_staged_o      (issue_staged),
       .issue_slot_o        (issue_slot),
-      .issue_entry_o       (issue_entry)
+      .issue_soft_o        (issue_soft),
+      .issue_soft_slot_o   (issue_soft_slot),
+      .issue_entry_o       (issue_entry),
+      .issue_center_o      (issue_center)
   );
 
   assign issue = issue_valid && issue_ready;
@@ -187,10 +200,11 @@ module cl_sense
   );
 
   // Per-job state
-  logic     claim_valid;
-  cl_tag_t  claim_tag;
-  logic     claim_hit;
-  cl_slot_t claim_slot;
+  logic          claim_valid;
+  cl_tag_t       claim_tag;
+  logic          claim_hit;
+  cl_slot_t      claim_slot;
+  cl_soft_slot_t claim_soft_slot;
 
   cl_sense_jobs u_jobs (
       .clk_i            (clk_i),
@@ -199,6 +213,8 @@ module cl_sense
       .issue_tag_i      (issue_req.tag),
       .issue_staged_i   (issue_staged),
       .issue_slot_i     (issue_slot),
+      .issue_soft_i     (issue_soft),
+      .issue_soft_slot_i(issue_soft_slot),
       .slot_job_i       (slot_job),
       .slot_available_o (slot_available),
       .slot_o           (free_slot),
@@ -206,13 +222,14 @@ module cl_sense
       .claim_tag_i      (claim_tag),
       .claim_hit_o      (claim_hit),
       .claim_slot_o     (claim_slot),
+      .claim_soft_slot_o(claim_soft_slot),
       .slot_free_valid_i(slot_free_valid_i && up_q),
       .slot_free_i      (slot_free_i)
   );
 
   assign slot_free_ready_o = up_q;
 
-  // Retry entry and offsets of each job's last request
+  // Retry entry and center of each job's last command
   logic                                  meta_rd_en;
   cl_job_t                               meta_rd_job;
   logic        [           MetaBits-1:0] meta_rdata;
@@ -229,46 +246,52 @@ module cl_sense
       .rdata_o(meta_rdata),
       .we_i   (issue),
       .waddr_i(issue_req.tag.job),
-      .wdata_i({issue_entry, issue_req.offsets})
+      .wdata_i({issue_entry, issue_center})
   );
 
   assign {meta_entry, meta_offsets} = meta_rdata;
 
   // Ingest
   cl_sense_ingest u_ingest (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
-      .enable_i       (up_q),
-      .sense_tvalid_i (sense_tvalid_i),
-      .sense_tready_o (sense_tready_o),
-      .sense_tdata_i  (sense_tdata_i),
-      .sense_tlast_i  (sense_tlast_i),
-      .sense_tuser_i  (sense_tuser_i),
-      .claim_valid_o  (claim_valid),
-      .claim_tag_o    (claim_tag),
-      .claim_hit_i    (claim_hit),
-      .claim_slot_i   (claim_slot),
-      .wr_req_valid_o (wr_req_valid_o),
-      .wr_req_ready_i (wr_req_ready_i),
-      .wr_req_o       (wr_req_o),
-      .wr_data_valid_o(wr_data_valid_o),
-      .wr_data_ready_i(wr_data_ready_i),
-      .wr_data_o      (wr_data_o),
-      .wr_resp_valid_i(wr_resp_valid_i),
-      .wr_resp_ready_o(wr_resp_ready_o),
-      .wr_resp_error_i(wr_resp_error_i),
-      .meta_rd_en_o   (meta_rd_en),
-      .meta_rd_job_o  (meta_rd_job),
-      .meta_entry_i   (meta_entry),
-      .meta_offsets_i (meta_offsets),
-      .done_valid_o   (sense_done_valid_o),
-      .done_ready_i   (sense_done_ready_i),
-      .done_o         (sense_done_o),
-      .sense_error_o  (sense_error_o),
-      .log_valid_o    (log_valid_o),
-      .log_ready_i    (log_ready_i),
-      .log_o          (log_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .enable_i         (up_q),
+      .sense_tvalid_i   (sense_tvalid_i),
+      .sense_tready_o   (sense_tready_o),
+      .sense_tdata_i    (sense_tdata_i),
+      .sense_tlast_i    (sense_tlast_i),
+      .sense_tuser_i    (sense_tuser_i),
+      .claim_valid_o    (claim_valid),
+      .claim_tag_o      (claim_tag),
+      .claim_hit_i      (claim_hit),
+      .claim_slot_i     (claim_slot),
+      .claim_soft_slot_i(claim_soft_slot),
+      .tap_valid_o      (tap_valid_o),
+      .tap_ready_i      (tap_ready_i),
+      .tap_o            (tap_o),
+      .count_valid_i    (count_valid_i),
+      .count_i          (count_i),
+      .wr_req_valid_o   (wr_req_valid_o),
+      .wr_req_ready_i   (wr_req_ready_i),
+      .wr_req_o         (wr_req_o),
+      .wr_data_valid_o  (wr_data_valid_o),
+      .wr_data_ready_i  (wr_data_ready_i),
+      .wr_data_o        (wr_data_o),
+      .wr_resp_valid_i  (wr_resp_valid_i),
+      .wr_resp_ready_o  (wr_resp_ready_o),
+      .wr_resp_error_i  (wr_resp_error_i),
+      .meta_rd_en_o     (meta_rd_en),
+      .meta_rd_job_o    (meta_rd_job),
+      .meta_entry_i     (meta_entry),
+      .meta_offsets_i   (meta_offsets),
+      .done_valid_o     (sense_done_valid_o),
+      .done_ready_i     (sense_done_ready_i),
+      .done_o           (sense_done_o),
+      .sense_error_o    (sense_error_o),
+      .log_valid_o      (log_valid_o),
+      .log_ready_i      (log_ready_i),
+      .log_o            (log_o)
   );
 
 `ifndef CL_NO_ASSERT

@@ -2,8 +2,9 @@
 //
 // A sense is awaited from its issue until the first beat of its response.
 // The ingest claims a response by its tag, which hits only when the job's
-// generation matches and the role is awaited. Staging slots are taken at
-// issue and given back only by the scheduler.
+// generation matches and the role is awaited. Reads to be decoded take one of
+// slots 0 to 6 at issue, given back only by the scheduler. Every other sense
+// is staged into slot 7, the job's scratch slot, which is never decoded.
 `include "cl_assert.svh"
 
 module cl_sense_jobs
@@ -15,6 +16,8 @@ module cl_sense_jobs
     input  cl_tag_t       issue_tag_i,
     input  logic          issue_staged_i,
     input  cl_slot_t      issue_slot_i,
+    input  logic          issue_soft_i,
+    input  cl_soft_slot_t issue_soft_slot_i,
     input  cl_job_t       slot_job_i,
     output logic          slot_available_o,
     output cl_slot_t      slot_o,
@@ -22,28 +25,31 @@ module cl_sense_jobs
     input  cl_tag_t       claim_tag_i,
     output logic          claim_hit_o,
     output cl_slot_t      claim_slot_o,
+    output cl_soft_slot_t claim_soft_slot_o,
     input  logic          slot_free_valid_i,
     input  cl_slot_free_t slot_free_i
 );
 
   localparam int unsigned Roles = 1 << CL_ROLE_BITS;
   localparam int unsigned CountBits = $clog2(Roles + 1);
+  localparam cl_slot_t ScratchSlot = cl_slot_t'(CL_SLOTS_PER_JOB - 1);
 
   typedef logic [CL_SLOTS_PER_JOB-1:0] slot_mask_t;
 
-  cl_gen_t    [CL_JOBS-1:0]                gen_q;
-  logic       [CL_JOBS-1:0][    Roles-1:0] awaited_q;
-  logic       [CL_JOBS-1:0][CountBits-1:0] count_q;
-  slot_mask_t [CL_JOBS-1:0]                slots_q;
-  cl_slot_t   [CL_JOBS-1:0]                read_slot_q;
+  cl_gen_t       [CL_JOBS-1:0]                gen_q;
+  logic          [CL_JOBS-1:0][    Roles-1:0] awaited_q;
+  logic          [CL_JOBS-1:0][CountBits-1:0] count_q;
+  slot_mask_t    [CL_JOBS-1:0]                slots_q;
+  cl_slot_t      [CL_JOBS-1:0]                read_slot_q;
+  cl_soft_slot_t [CL_JOBS-1:0]                soft_slot_q;
 
-  slot_mask_t                              job_slots;
-  slot_mask_t                              free_slots;
-  logic                                    claim;
+  slot_mask_t                                 job_slots;
+  slot_mask_t                                 free_slots;
+  logic                                       claim;
 
-  // Lowest free slot of the job
+  // Lowest free slot of the job, the scratch slot never taken
   assign job_slots = slots_q[slot_job_i];
-  assign free_slots = ~job_slots;
+  assign free_slots = ~job_slots & ~(slot_mask_t'(1) << ScratchSlot);
   assign slot_available_o = (free_slots != '0);
 
   always_comb begin
@@ -56,7 +62,9 @@ module cl_sense_jobs
   // Response claim
   assign claim_hit_o = awaited_q[claim_tag_i.job][claim_tag_i.role]
       && (gen_q[claim_tag_i.job] == claim_tag_i.gen);
-  assign claim_slot_o = read_slot_q[claim_tag_i.job];
+  assign claim_slot_o = (claim_tag_i.role == CL_ROLE_READ) ? read_slot_q[claim_tag_i.job]
+                                                           : ScratchSlot;
+  assign claim_soft_slot_o = soft_slot_q[claim_tag_i.job];
   assign claim = claim_valid_i && claim_hit_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -66,6 +74,7 @@ module cl_sense_jobs
       count_q <= '0;
       slots_q <= '0;
       read_slot_q <= '0;
+      soft_slot_q <= '0;
     end else begin
       if (issue_valid_i) begin
         gen_q[issue_tag_i.job] <= issue_tag_i.gen;
@@ -73,6 +82,9 @@ module cl_sense_jobs
         if (issue_staged_i) begin
           slots_q[issue_tag_i.job][issue_slot_i] <= 1'b1;
           read_slot_q[issue_tag_i.job] <= issue_slot_i;
+        end
+        if (issue_soft_i) begin
+          soft_slot_q[issue_tag_i.job] <= issue_soft_slot_i;
         end
       end
       if (claim) begin
@@ -113,6 +125,17 @@ module cl_sense_jobs
              claim_valid_i
              |-> ((count_q[claim_tag_i.job] == '0) == (awaited_q[claim_tag_i.job] == '0)))
   `CL_ASSERT(cl_sense_jobs_issue_known, issue_valid_i |-> !$isunknown(issue_tag_i))
+  `CL_ASSERT(cl_sense_jobs_scratch_not_taken,
+             (issue_valid_i && issue_staged_i) |-> (issue_slot_i != ScratchSlot))
+  `CL_ASSERT(cl_sense_jobs_scratch_not_freed,
+             slot_free_valid_i |-> (slot_free_i.slot != ScratchSlot))
+  `CL_ASSERT(cl_sense_jobs_staged_reads_only,
+             (issue_valid_i && issue_staged_i) |-> (issue_tag_i.role == CL_ROLE_READ))
+  // The soft slot is kept per job, so every outstanding soft sense of a job shares it
+  `CL_ASSERT(cl_sense_jobs_soft_slot_held,
+             (issue_valid_i && issue_soft_i && (count_q[issue_tag_i.job] != '0)
+              && (awaited_q[issue_tag_i.job][CL_ROLE_SOFT_PLUS2:CL_ROLE_SOFT_CENTER] != '0))
+             |-> (soft_slot_q[issue_tag_i.job] == issue_soft_slot_i))
   // verilog_format: on
 
 endmodule

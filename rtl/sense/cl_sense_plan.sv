@@ -1,10 +1,11 @@
-// Sense plan: turns a sense command into a sense request
+// Sense plan: turns a sense command into its sense requests
 //
 // A retry read at walk position n uses retry table entry (h + n) mod length,
-// where h is the history entry read when the walk starts (position 0) and
-// kept per job for the later positions. The command passes four stages:
-// history lookup, entry arithmetic, retry table lookup and issue, where a
-// read to be decoded also takes a free staging slot of its job.
+// where h is the history entry read when the walk starts and kept per job for
+// the later positions. The command passes four stages: history lookup, entry
+// arithmetic, retry table lookup and issue. The issue stage expands a valley
+// sweep or soft command into one request per cycle, each with its own role
+// and offsets, and a read to be decoded takes a free staging slot of its job.
 `include "cl_assert.svh"
 
 module cl_sense_plan
@@ -35,13 +36,31 @@ module cl_sense_plan
     output cl_sense_req_t                           issue_req_o,
     output logic                                    issue_staged_o,
     output cl_slot_t                                issue_slot_o,
-    output logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry_o
+    output logic                                    issue_soft_o,
+    output cl_soft_slot_t                           issue_soft_slot_o,
+    output logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry_o,
+    output cl_offsets_t                             issue_center_o
 );
 
   localparam int unsigned SumBits = 7;
   localparam int unsigned LengthBits = 6;
+  localparam int unsigned LevelBits = 2;
+  localparam int unsigned PositionBits = 3;
+  localparam int unsigned MultipleBits = 4;
+  localparam int unsigned DeltaBits = CL_OFFSET_BITS + 3;
+  localparam int unsigned SumOffsetBits = DeltaBits + 1;
+  localparam int unsigned CenterPosition = (CL_SWEEP_POSITIONS - 1) / 2;
+  localparam cl_role_t SweepLastRole2 = CL_ROLE_VALLEY_BASE + cl_role_t'(2 * CL_SWEEP_POSITIONS - 1);
+  localparam cl_role_t SweepLastRole3 = CL_ROLE_VALLEY_BASE + cl_role_t'(3 * CL_SWEEP_POSITIONS - 1);
+  localparam logic signed [DeltaBits:0] OffsetMin = -128;
+  localparam logic signed [DeltaBits:0] OffsetMax = 127;
 
   typedef logic [CL_RETRY_INDEX_BITS-1:0] entry_t;
+  typedef logic [CL_LEVELS-1:0] level_mask_t;
+  typedef logic [LevelBits-1:0] level_t;
+  typedef logic [PositionBits-1:0] position_t;
+  typedef logic signed [MultipleBits-1:0] multiple_t;
+  typedef logic signed [DeltaBits-1:0] delta_t;
 
   // Remainder by restoring long division, one compare and subtract per
   // dividend bit. The length is 1 to 32, and 0 is taken as 1.
@@ -61,6 +80,84 @@ module cl_sense_plan
     return (step == CL_STEP_RETRY) && (walk == '0);
   endfunction
 
+  // A valley or soft command with a non-zero walk takes its center from the
+  // retry entry of walk position 0, for a job whose walk gave no vector
+  function automatic logic center_lookup(cl_step_e step, logic [5:0] walk);
+    return ((step == CL_STEP_VALLEY) || (step == CL_STEP_SOFT2) || (step == CL_STEP_SOFT3))
+        && (walk != '0);
+  endfunction
+
+  function automatic logic table_center(cl_step_e step, logic [5:0] walk);
+    return (step == CL_STEP_RETRY) || center_lookup(step, walk);
+  endfunction
+
+  function automatic logic is_sweep(cl_step_e step, cl_role_t role);
+    return (step == CL_STEP_VALLEY) && (role == CL_ROLE_VALLEY_BASE);
+  endfunction
+
+  function automatic logic is_soft(cl_step_e step, cl_role_t role);
+    return ((step == CL_STEP_SOFT2) && (role == CL_ROLE_SOFT_CENTER))
+        || ((step == CL_STEP_SOFT3)
+            && ((role == CL_ROLE_SOFT_CENTER) || (role == CL_ROLE_SOFT_MINUS2)));
+  endfunction
+
+  // Read levels of each page type
+  function automatic level_mask_t page_mask(cl_page_type_e page_type);
+    unique case (page_type)
+      CL_PAGE_LOWER:  return level_mask_t'(7'b001_0001);
+      CL_PAGE_MIDDLE: return level_mask_t'(7'b010_1010);
+      CL_PAGE_UPPER:  return level_mask_t'(7'b100_0100);
+      default:        return '0;
+    endcase
+  endfunction
+
+  function automatic level_t page_level_count(cl_page_type_e page_type);
+    return (page_type == CL_PAGE_MIDDLE) ? level_t'(3) : level_t'(2);
+  endfunction
+
+  // Level j of the page as a one-hot mask
+  function automatic level_mask_t page_level(cl_page_type_e page_type, level_t j);
+    unique case (page_type)
+      CL_PAGE_LOWER: return (j == '0) ? level_mask_t'(7'b000_0001) : level_mask_t'(7'b001_0000);
+      CL_PAGE_MIDDLE: begin
+        unique case (j)
+          level_t'(0): return level_mask_t'(7'b000_0010);
+          level_t'(1): return level_mask_t'(7'b000_1000);
+          default:     return level_mask_t'(7'b010_0000);
+        endcase
+      end
+      CL_PAGE_UPPER: return (j == '0) ? level_mask_t'(7'b000_0100) : level_mask_t'(7'b100_0000);
+      default:       return '0;
+    endcase
+  endfunction
+
+  // Multiple of a step as shifts and an add, |multiple| <= 3
+  function automatic delta_t scale_step(logic [7:0] step, multiple_t multiple);
+    logic   [1:0] magnitude;
+    delta_t       scaled;
+    magnitude = (multiple < 0) ? 2'(-multiple) : 2'(multiple);
+    scaled = (magnitude[0] ? delta_t'({1'b0, step}) : '0)
+        + (magnitude[1] ? delta_t'({1'b0, step, 1'b0}) : '0);
+    return (multiple < 0) ? -scaled : scaled;
+  endfunction
+
+  function automatic cl_offset_t saturate(logic signed [SumOffsetBits-1:0] value);
+    if (value < OffsetMin) return cl_offset_t'(OffsetMin);
+    if (value > OffsetMax) return cl_offset_t'(OffsetMax);
+    return cl_offset_t'(value);
+  endfunction
+
+  // Soft roles 1..5 are 0, -1, +1, -2 and +2 soft steps
+  function automatic multiple_t soft_multiple(cl_role_t role);
+    unique case (role)
+      CL_ROLE_SOFT_MINUS1: return multiple_t'(-1);
+      CL_ROLE_SOFT_PLUS1:  return multiple_t'(1);
+      CL_ROLE_SOFT_MINUS2: return multiple_t'(-2);
+      CL_ROLE_SOFT_PLUS2:  return multiple_t'(2);
+      default:             return '0;
+    endcase
+  endfunction
+
   // Stage registers
   logic                        b_valid_q;
   cl_sense_cmd_t               b_cmd_q;
@@ -70,19 +167,27 @@ module cl_sense_plan
   cl_sense_cmd_t               c_cmd_q;
   entry_t                      c_entry_q;
   logic                        d_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   cl_sense_cmd_t               d_cmd_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   entry_t                      d_entry_q;
   logic                        d_fresh_q;
   cl_offsets_t                 d_offsets_q;
+  logic                        d_sweep_q;
+  logic                        d_soft_q;
+  cl_role_t                    d_role_q;
+  cl_role_t                    d_last_role_q;
+  level_t                      d_level_q;
+  position_t                   d_position_q;
   entry_t        [CL_JOBS-1:0] start_q;
 
   logic                        d_staged;
+  logic                        d_final;
   logic                        d_take;
   logic                        d_free;
   logic                        c_move;
   logic                        c_free;
+  logic                        c_sweep;
+  logic                        c_soft;
+  cl_role_t                    c_last_role;
   logic                        b_move;
   logic                        b_free;
   logic                        a_lookup;
@@ -91,20 +196,24 @@ module cl_sense_plan
   entry_t                      b_start;
   logic          [SumBits-1:0] b_sum;
   entry_t                      b_entry;
+  cl_offsets_t                 d_center;
+  level_mask_t                 d_moved;
+  delta_t                      d_delta;
   cl_offsets_t                 d_offsets;
 
   // Stage flow
-  assign d_staged = (d_cmd_q.role == CL_ROLE_READ);
+  assign d_staged = !d_sweep_q && !d_soft_q && (d_cmd_q.role == CL_ROLE_READ);
+  assign d_final = (d_role_q == d_last_role_q);
   assign issue_valid_o = d_valid_q && (!d_staged || slot_available_i);
   assign d_take = issue_valid_o && issue_ready_i;
-  assign d_free = !d_valid_q || d_take;
+  assign d_free = !d_valid_q || (d_take && d_final);
   assign c_move = c_valid_q && d_free;
   assign c_free = !c_valid_q || c_move;
   assign b_move = b_valid_q && c_free;
   assign b_free = !b_valid_q || b_move;
 
   // Stage A: history lookup at the start of a walk
-  assign a_lookup = walk_start(cmd_i.step, cmd_i.walk);
+  assign a_lookup = walk_start(cmd_i.step, cmd_i.walk) || center_lookup(cmd_i.step, cmd_i.walk);
   assign lookup_valid_o = cmd_valid_i && a_lookup && b_free;
   assign lookup_group_o = cmd_i.block[CL_GROUP_LSB+:CL_GROUP_BITS];
   assign lookup_page_type_o = cmd_i.page_type;
@@ -113,20 +222,59 @@ module cl_sense_plan
 
   // Stage B: entry of the walk position
   assign b_hist = b_fresh_q ? lookup_entry_i : b_hist_q;
-  assign b_start = walk_start(b_cmd_q.step, b_cmd_q.walk) ? b_hist : start_q[b_cmd_q.owner.job];
-  assign b_sum = SumBits'(b_start) + SumBits'(b_cmd_q.walk);
+  assign b_start = (walk_start(
+      b_cmd_q.step, b_cmd_q.walk
+  ) || center_lookup(
+      b_cmd_q.step, b_cmd_q.walk
+  )) ? b_hist : start_q[b_cmd_q.owner.job];
+  assign b_sum = SumBits'(b_start)
+      + ((b_cmd_q.step == CL_STEP_RETRY) ? SumBits'(b_cmd_q.walk) : '0);
   assign b_entry = wrap_entry(b_sum, cfg_i.retry_length[b_cmd_q.page_type]);
 
-  // Stage C to D: retry table lookup
-  assign retry_rd_en_o = c_move && (c_cmd_q.step == CL_STEP_RETRY);
+  // Stage C to D: retry table lookup and the request count
+  assign retry_rd_en_o = c_move && table_center(c_cmd_q.step, c_cmd_q.walk);
   assign retry_rd_page_type_o = c_cmd_q.page_type;
   assign retry_rd_entry_o = c_entry_q;
 
-  // Stage D: offsets arrive in the first cycle and are held after it
+  assign c_sweep = is_sweep(c_cmd_q.step, c_cmd_q.role);
+  assign c_soft = is_soft(c_cmd_q.step, c_cmd_q.role);
+
   always_comb begin
-    d_offsets = d_cmd_q.center;
-    if (d_cmd_q.step == CL_STEP_RETRY) begin
-      d_offsets = d_fresh_q ? retry_rd_offsets_i : d_offsets_q;
+    c_last_role = c_cmd_q.role;
+    if (c_sweep) begin
+      c_last_role = (page_level_count(c_cmd_q.page_type) == level_t'(3)) ? SweepLastRole3 :
+          SweepLastRole2;
+    end else if (c_soft) begin
+      c_last_role = (c_cmd_q.step == CL_STEP_SOFT2) ? CL_ROLE_SOFT_PLUS1 : CL_ROLE_SOFT_PLUS2;
+    end
+  end
+
+  // Stage D: table offsets arrive in the first cycle and are held after it
+  always_comb begin
+    d_center = d_cmd_q.center;
+    if (table_center(d_cmd_q.step, d_cmd_q.walk)) begin
+      d_center = d_fresh_q ? retry_rd_offsets_i : d_offsets_q;
+    end
+  end
+
+  // Levels moved and by how much
+  always_comb begin
+    d_moved = '0;
+    d_delta = '0;
+    if (d_sweep_q) begin
+      d_moved = page_level(d_cmd_q.page_type, d_level_q);
+      d_delta = scale_step(cfg_i.sweep_step,
+                           multiple_t'({1'b0, d_position_q}) - multiple_t'(CenterPosition));
+    end else if (d_soft_q) begin
+      d_moved = page_mask(d_cmd_q.page_type);
+      d_delta = scale_step(cfg_i.soft_step, soft_multiple(d_role_q));
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < CL_LEVELS; l++) begin
+      d_offsets[l] = d_moved[l] ? saturate(SumOffsetBits'(d_center[l]) + SumOffsetBits'(d_delta)) :
+          d_center[l];
     end
   end
 
@@ -134,7 +282,7 @@ module cl_sense_plan
 
   always_comb begin
     issue_req_o = '0;
-    issue_req_o.tag = '{job: d_cmd_q.owner.job, role: d_cmd_q.role, gen: d_cmd_q.owner.gen};
+    issue_req_o.tag = '{job: d_cmd_q.owner.job, role: d_role_q, gen: d_cmd_q.owner.gen};
     issue_req_o.die = d_cmd_q.die;
     issue_req_o.block = d_cmd_q.block;
     issue_req_o.page = d_cmd_q.page;
@@ -144,8 +292,11 @@ module cl_sense_plan
   end
 
   assign issue_staged_o = d_staged;
-  assign issue_slot_o   = slot_i;
-  assign issue_entry_o  = (d_cmd_q.step == CL_STEP_RETRY) ? d_entry_q : '0;
+  assign issue_slot_o = slot_i;
+  assign issue_soft_o = d_soft_q;
+  assign issue_soft_slot_o = d_cmd_q.soft_slot;
+  assign issue_entry_o = (d_cmd_q.step == CL_STEP_RETRY) ? d_entry_q : '0;
+  assign issue_center_o = d_center;
 
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,12 +306,36 @@ module cl_sense_plan
       c_valid_q <= 1'b0;
       d_valid_q <= 1'b0;
       d_fresh_q <= 1'b0;
+      d_sweep_q <= 1'b0;
+      d_soft_q <= 1'b0;
+      d_role_q <= '0;
+      d_last_role_q <= '0;
+      d_level_q <= '0;
+      d_position_q <= '0;
     end else begin
       if (b_free) b_valid_q <= a_move;
       b_fresh_q <= a_move && a_lookup;
       if (c_free) c_valid_q <= b_move;
       if (d_free) d_valid_q <= c_move;
       d_fresh_q <= retry_rd_en_o;
+
+      // Expansion counters
+      if (c_move) begin
+        d_sweep_q <= c_sweep;
+        d_soft_q <= c_soft;
+        d_role_q <= c_cmd_q.role;
+        d_last_role_q <= c_last_role;
+        d_level_q <= '0;
+        d_position_q <= '0;
+      end else if (d_take && !d_final) begin
+        d_role_q <= d_role_q + 1'b1;
+        if (d_position_q == position_t'(CL_SWEEP_POSITIONS - 1)) begin
+          d_position_q <= '0;
+          d_level_q <= d_level_q + 1'b1;
+        end else begin
+          d_position_q <= d_position_q + 1'b1;
+        end
+      end
     end
   end
 
@@ -196,6 +371,30 @@ module cl_sense_plan
                             && (cfg_i.retry_length[b_cmd_q.page_type] <= 6'(CL_RETRY_ENTRIES))))
   `CL_ASSERT(cl_sense_plan_walk_range, cmd_valid_i |-> (32'(cmd_i.walk) < CL_RETRY_ENTRIES))
   `CL_ASSERT(cl_sense_plan_lookup_stable, (lookup_valid_o && !lookup_ready_i) |=> lookup_valid_o)
+
+  // Expansion
+  `CL_ASSERT(cl_sense_plan_role_in_range, d_valid_q |-> (d_role_q <= d_last_role_q))
+  `CL_ASSERT(cl_sense_plan_sweep_roles,
+             (d_valid_q && d_sweep_q)
+             |-> ((d_role_q == CL_ROLE_VALLEY_BASE + cl_role_t'(CL_SWEEP_POSITIONS)
+                               * cl_role_t'(d_level_q) + cl_role_t'(d_position_q))
+                  && (32'(d_level_q) < CL_PAGE_LEVELS_MAX)
+                  && (32'(d_position_q) < CL_SWEEP_POSITIONS)))
+  `CL_ASSERT(cl_sense_plan_soft_roles,
+             (d_valid_q && d_soft_q)
+             |-> ((d_role_q >= CL_ROLE_SOFT_CENTER) && (d_role_q <= CL_ROLE_SOFT_PLUS2)))
+  `CL_ASSERT(cl_sense_plan_single_request, (d_valid_q && !d_sweep_q && !d_soft_q) |-> d_final)
+  `CL_ASSERT(cl_sense_plan_sweep_read_only,
+             (cmd_valid_i && (cmd_i.step == CL_STEP_VALLEY))
+             |-> ((cmd_i.role == CL_ROLE_VALLEY_BASE) || (cmd_i.role == CL_ROLE_READ)))
+  `CL_ASSERT(cl_sense_plan_soft_command,
+             (cmd_valid_i && ((cmd_i.step == CL_STEP_SOFT2) || (cmd_i.step == CL_STEP_SOFT3)))
+             |-> is_soft(cmd_i.step, cmd_i.role))
+  `CL_ASSERT(cl_sense_plan_read_center_given,
+             (cmd_valid_i && (cmd_i.step == CL_STEP_VALLEY) && (cmd_i.role == CL_ROLE_READ))
+             |-> (cmd_i.walk == '0))
+  `CL_ASSERT(cl_sense_plan_moved_on_page,
+             d_valid_q |-> ((d_moved & ~page_mask(d_cmd_q.page_type)) == '0))
   // verilog_format: on
 
 endmodule
