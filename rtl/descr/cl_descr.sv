@@ -32,13 +32,8 @@ module cl_descr
     output logic     [CL_ZERO_COUNT_BITS-1:0] zero_count_o
 );
 
-  localparam int unsigned GroupBits = 8;
-  localparam int unsigned Groups = CL_AXI_DATA_BITS / GroupBits;
-  localparam int unsigned GroupsPerPart = 8;
-  localparam int unsigned Parts = Groups / GroupsPerPart;
-  localparam int unsigned GroupCountBits = $clog2(GroupBits + 1);
-  localparam int unsigned PartCountBits = $clog2(GroupBits * GroupsPerPart + 1);
   localparam int unsigned BeatCountBits = $clog2(CL_AXI_DATA_BITS + 1);
+  localparam int unsigned CountStages = CL_POPCOUNT_LATENCY;
 
   // Jump ahead
   logic [LfsrBits-1:0] jump_state_d;
@@ -92,68 +87,39 @@ module cl_descr
 
   assign keystream_o = keystream_q;
 
-  // Zero count, stage 1: byte counts
-  logic [            Groups-1:0][GroupCountBits-1:0] group_count_d;
-  logic [            Groups-1:0][GroupCountBits-1:0] group_count_q;
-  logic [             Parts-1:0][ PartCountBits-1:0] part_count_d;
-  logic [             Parts-1:0][ PartCountBits-1:0] part_count_q;
-  logic [     BeatCountBits-1:0]                     beat_count_d;
-  logic [     BeatCountBits-1:0]                     beat_count_q;
-  logic [                   2:0]                     stage_valid_q;
-  logic [                   2:0]                     stage_first_q;
-  logic [                   2:0]                     stage_last_q;
-  logic [CL_ZERO_COUNT_BITS-1:0]                     zero_count_q;
-  logic                                              count_valid_q;
+  // Zero count: ones of the inverted beat, then the codeword total
+  logic                          beat_count_valid;
+  logic [     BeatCountBits-1:0] beat_count;
+  logic [       CountStages-1:0] stage_first_q;
+  logic [       CountStages-1:0] stage_last_q;
+  logic [CL_ZERO_COUNT_BITS-1:0] zero_count_q;
+  logic                          count_valid_q;
 
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_count_d[g] = '0;
-      for (int unsigned b = 0; b < GroupBits; b++) begin
-        group_count_d[g] += GroupCountBits'(!beat_raw_i[g*GroupBits+b]);
-      end
-    end
-  end
+  cl_popcount #(
+      .Width(CL_AXI_DATA_BITS)
+  ) u_zero_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(beat_valid_i),
+      .bits_i (~beat_raw_i),
+      .valid_o(beat_count_valid),
+      .count_o(beat_count)
+  );
 
-  // Stage 2: part sums
-  always_comb begin
-    for (int unsigned p = 0; p < Parts; p++) begin
-      part_count_d[p] = '0;
-      for (int unsigned g = 0; g < GroupsPerPart; g++) begin
-        part_count_d[p] += PartCountBits'(group_count_q[p*GroupsPerPart+g]);
-      end
-    end
-  end
-
-  // Stage 3: beat sum
-  always_comb begin
-    beat_count_d = '0;
-    for (int unsigned p = 0; p < Parts; p++) begin
-      beat_count_d += BeatCountBits'(part_count_q[p]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_i) group_count_q <= group_count_d;
-    if (stage_valid_q[0]) part_count_q <= part_count_d;
-    if (stage_valid_q[1]) beat_count_q <= beat_count_d;
-  end
-
-  // Stage 4: codeword total
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
       stage_first_q <= '0;
       stage_last_q  <= '0;
       zero_count_q  <= '0;
       count_valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= {stage_valid_q[1:0], beat_valid_i};
-      stage_first_q <= {stage_first_q[1:0], beat_first_i};
-      stage_last_q  <= {stage_last_q[1:0], beat_last_i};
-      if (stage_valid_q[2]) begin
-        zero_count_q <= (stage_first_q[2] ? '0 : zero_count_q) + CL_ZERO_COUNT_BITS'(beat_count_q);
+      stage_first_q <= {stage_first_q[CountStages-2:0], beat_first_i};
+      stage_last_q  <= {stage_last_q[CountStages-2:0], beat_last_i};
+      if (beat_count_valid) begin
+        zero_count_q <= (stage_first_q[CountStages-1] ? '0 : zero_count_q)
+                      + CL_ZERO_COUNT_BITS'(beat_count);
       end
-      count_valid_q <= stage_valid_q[2] && stage_last_q[2];
+      count_valid_q <= beat_count_valid && stage_last_q[CountStages-1];
     end
   end
 
@@ -175,6 +141,6 @@ module cl_descr
   `CL_ASSERT_KNOWN(cl_descr_jump_valid_known, jump_valid_i)
   `CL_ASSERT(cl_descr_first_opens, (beat_valid_i && beat_first_i) |-> !inside_q)
   `CL_ASSERT(cl_descr_beat_inside, (beat_valid_i && !beat_first_i) |-> inside_q)
-  `CL_ASSERT_INIT(cl_descr_parts_exact, Parts * GroupsPerPart * GroupBits == CL_AXI_DATA_BITS)
+  `CL_ASSERT_INIT(cl_descr_count_stages, CountStages >= 2)
 
 endmodule

@@ -65,7 +65,7 @@ module cl_dmem_dispatch
   logic                                  allocate;
   logic        [$clog2(SoftDepth+1)-1:0] unused_soft_count;
 
-  assign request_soft = (dec_req_i.mode != CL_MODE_HARD);
+  assign request_soft = (dec_req_i.src == CL_SRC_SLOT);
   assign dec_req_ready_o = request_soft ? soft_push_ready : hard_push_ready;
 
   cl_fifo #(
@@ -310,10 +310,11 @@ module cl_dmem_dispatch
     end
   end
 
+  // Only a buffer load can find an erased page, since a slot holds soft planes
   always_ff @(posedge clk_i) begin
     if (allocate) begin
       ctx_q[alloc_bank] <= head.ctx;
-      erased_check_q[alloc_bank] <= head.erased_check;
+      erased_check_q[alloc_bank] <= head.erased_check && (head.src == CL_SRC_BUFFER);
     end
     if (done_accept) begin
       zero_count_q[done_bank] <= load_done_i.zero_count;
@@ -348,5 +349,6 @@ module cl_dmem_dispatch
   `CL_ASSERT(cl_dmem_dispatch_start_loaded, (start_set & ~loaded_q) == '0)
   `CL_ASSERT(cl_dmem_dispatch_release_decoding, bank_release_valid_i |-> decoding_q[bank_release_i])
   `CL_ASSERT(cl_dmem_dispatch_load_loading, load_valid_o |-> loading_q[load_o.bank])
+  `CL_ASSERT(cl_dmem_dispatch_soft_first, (soft_valid && allocate) |-> (head.src == CL_SRC_SLOT))
 
 endmodule

@@ -1,10 +1,10 @@
-// Decode-input loader
+// Decode-input loader and soft slots
 //
-// A load command looks up its LLR table entry, computes the keystream start
-// state of its codeword and requests the whole codeword from the buffer. The
-// returning beats are descrambled and mapped to 4-bit LLRs, 256 per cycle, and
-// written to the bank one column at a time. The next command is requested while
-// the current one streams, and load_done follows the last column of each load.
+// A load command looks up its LLR table entry and computes the keystream start
+// state of its codeword. A hard load then requests the codeword from the
+// buffer, and a soft load reads the three planes of its slot. Each 256-bit
+// word is mapped through the table by its soft index, descrambled and written
+// to the bank one column at a time, and load_done follows the last column.
 `include "cl_assert.svh"
 
 module cl_soft
@@ -13,6 +13,16 @@ module cl_soft
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  cl_cfg_t                              cfg_i,
+    // Sense tap
+    input  logic                                 tap_valid_i,
+    output logic                                 tap_ready_o,
+    input  cl_sense_tap_t                        tap_i,
+    // Soft slot ownership
+    input  logic                                 soft_claim_valid_i,
+    input  cl_soft_claim_t                       soft_claim_i,
+    input  logic                                 soft_release_valid_i,
+    input  cl_soft_slot_t                        soft_release_i,
+    output cl_soft_valid_t [  CL_SOFT_SLOTS-1:0] soft_valid_o,
     // Load commands
     input  logic                                 load_valid_i,
     output logic                                 load_ready_o,
@@ -49,17 +59,27 @@ module cl_soft
   localparam int unsigned LoadsInFlight = 2;
   localparam int unsigned DoneDepth = 2;
   localparam int unsigned OutstandingBits = $clog2(DoneDepth + 1);
-  localparam int unsigned HardLowIndex = 0;
-  localparam int unsigned HardHighIndex = 1 << (CL_SOFT_INDEX_BITS - 1);
+  localparam int unsigned SlotDepth = 2;
+  localparam int unsigned SlotCountBits = $clog2(SlotDepth + 1);
+  localparam int unsigned SlotWordBits = $clog2(CL_CW_BEATS + 1);
+  localparam int unsigned SlotAddrBits = $clog2(CL_CW_BEATS);
+  localparam int unsigned ChoiceBits = CL_SOFT_INDEX_BITS + 1;
+  localparam int unsigned Choices = 1 << ChoiceBits;
   localparam cl_llr_t LlrPinned = cl_llr_t'(CL_LLR_MAX);
   localparam cl_llr_t LlrRefused = cl_llr_t'(-8);
 
-  // LLR of a raw bit, indexed by {h, keystream}
-  typedef cl_llr_t [3:0] llr_choice_t;
+  // LLR of a raw bit, indexed by {h, w1, w2, keystream}
+  typedef cl_llr_t [Choices-1:0] llr_choice_t;
+
+  // Three planes of one 256-bit word: h, w1, w2
+  typedef cl_beat_t [CL_SOFT_PLANES-1:0] planes_t;
 
   typedef struct packed {
     cl_bank_t            bank;
-    logic                unbuilt;
+    cl_src_e             src;
+    cl_soft_slot_t       slot;
+    logic                use_w1;
+    logic                use_w2;
     llr_choice_t         llr;
     logic [LfsrBits-1:0] start;
   } load_entry_t;
@@ -79,19 +99,29 @@ module cl_soft
     return mask;
   endfunction
 
+  // Planes a soft load needs, bit r - 1 for soft role r
+  function automatic cl_soft_valid_t needed_senses(cl_llr_mode_e mode);
+    unique case (mode)
+      CL_MODE_SOFT2: return cl_soft_valid_t'(5'b00111);
+      CL_MODE_SOFT3: return cl_soft_valid_t'(5'b11111);
+      default: return cl_soft_valid_t'(5'b00001);
+    endcase
+  endfunction
+
   // Command: table lookup, jump ahead, read request
-  cmd_state_e                         cmd_state_q;
-  cmd_state_e                         cmd_state_d;
-  cl_bank_t                           cmd_bank_q;
-  cl_src_e                            cmd_src_q;
-  logic        [CL_AXI_ADDR_BITS-1:0] cmd_addr_q;
-  load_entry_t                        entry_q;
-  logic                               command_taken;
-  logic                               entry_push;
-  logic                               entry_push_ready;
-  logic        [        LfsrBits-1:0] jump_state;
-  cl_llr_t                            table_low;
-  cl_llr_t                            table_high;
+  cmd_state_e                           cmd_state_q;
+  cmd_state_e                           cmd_state_d;
+  cl_bank_t                             cmd_bank_q;
+  cl_src_e                              cmd_src_q;
+  cl_soft_slot_t                        cmd_slot_q;
+  cl_llr_mode_e                         cmd_mode_q;
+  logic          [CL_AXI_ADDR_BITS-1:0] cmd_addr_q;
+  load_entry_t                          entry_q;
+  logic                                 command_taken;
+  logic                                 entry_push;
+  logic                                 entry_push_ready;
+  logic                                 entry_from_slot;
+  logic          [        LfsrBits-1:0] jump_state;
 
   assign load_ready_o = (cmd_state_q == CMD_IDLE);
   assign command_taken = load_valid_i && load_ready_o;
@@ -101,16 +131,13 @@ module cl_soft
   assign llr_rd_page_type_o = load_i.page_type;
   assign llr_rd_mode_o = load_i.mode;
 
-  assign table_low = llr_rd_table_i[HardLowIndex];
-  assign table_high = llr_rd_table_i[HardHighIndex];
-
-  // This build has no soft slots. A slot source is reported as a load error,
-  // and the bank is still filled so that its contents are defined.
-  assign rd_req_valid_o = (cmd_state_q == CMD_ISSUE) && !entry_q.unbuilt && entry_push_ready;
+  // A soft load reads its slot, so it needs no buffer request
+  assign entry_from_slot = (entry_q.src == CL_SRC_SLOT);
+  assign rd_req_valid_o = (cmd_state_q == CMD_ISSUE) && !entry_from_slot && entry_push_ready;
   assign rd_req_o.addr = cmd_addr_q;
   assign rd_req_o.beats = CL_AXI_REQ_BEATS_BITS'(CL_CW_BEATS);
   assign entry_push = (cmd_state_q == CMD_ISSUE) && entry_push_ready
-                    && (entry_q.unbuilt || rd_req_ready_i);
+                    && (entry_from_slot || rd_req_ready_i);
 
   always_comb begin
     cmd_state_d = cmd_state_q;
@@ -134,15 +161,20 @@ module cl_soft
     if (command_taken) begin
       cmd_bank_q <= load_i.bank;
       cmd_src_q  <= load_i.src;
+      cmd_slot_q <= load_i.soft_slot;
+      cmd_mode_q <= load_i.mode;
       cmd_addr_q <= load_i.src_addr;
     end
     if (cmd_state_q == CMD_LOOKUP) begin
-      entry_q.bank <= cmd_bank_q;
-      entry_q.unbuilt <= (cmd_src_q == CL_SRC_SLOT);
-      entry_q.llr[0] <= table_low;
-      entry_q.llr[1] <= -table_low;
-      entry_q.llr[2] <= table_high;
-      entry_q.llr[3] <= -table_high;
+      entry_q.bank   <= cmd_bank_q;
+      entry_q.src    <= cmd_src_q;
+      entry_q.slot   <= cmd_slot_q;
+      entry_q.use_w1 <= (cmd_src_q == CL_SRC_SLOT) && (cmd_mode_q != CL_MODE_HARD);
+      entry_q.use_w2 <= (cmd_src_q == CL_SRC_SLOT) && (cmd_mode_q == CL_MODE_SOFT3);
+      for (int unsigned i = 0; i < CL_SOFT_INDICES; i++) begin
+        entry_q.llr[2*i]   <= llr_rd_table_i[i];
+        entry_q.llr[2*i+1] <= -llr_rd_table_i[i];
+      end
       entry_q.start <= jump_state;
     end
   end
@@ -151,6 +183,7 @@ module cl_soft
   load_entry_t                               head;
   logic                                      head_valid;
   logic                                      head_pop;
+  logic                                      head_from_slot;
   logic        [$clog2(LoadsInFlight+1)-1:0] entry_count_unused;
 
   cl_fifo #(
@@ -168,28 +201,107 @@ module cl_soft
       .count_o     (entry_count_unused)
   );
 
+  assign head_from_slot = head_valid && (head.src == CL_SRC_SLOT);
+
+  // Soft slots
+  logic                           slot_rd_req;
+  logic                           slot_rd_gnt;
+  logic                           slot_rd_valid;
+  planes_t                        slot_rd_planes;
+  logic       [ SlotWordBits-1:0] slot_word_q;
+  cl_jobref_t [CL_SOFT_SLOTS-1:0] slot_owner;
+
+  cl_soft_slots u_slots (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tap_valid_i    (tap_valid_i),
+      .tap_ready_o    (tap_ready_o),
+      .tap_i          (tap_i),
+      .claim_valid_i  (soft_claim_valid_i),
+      .claim_i        (soft_claim_i),
+      .release_valid_i(soft_release_valid_i),
+      .release_i      (soft_release_i),
+      .valid_o        (soft_valid_o),
+      .owner_o        (slot_owner),
+      .rd_req_i       (slot_rd_req),
+      .rd_gnt_o       (slot_rd_gnt),
+      .rd_slot_i      (head.slot),
+      .rd_word_i      (slot_word_q[SlotAddrBits-1:0]),
+      .rd_valid_o     (slot_rd_valid),
+      .rd_planes_o    (slot_rd_planes)
+  );
+
+  // Slot reads run ahead of the beat intake into a small FIFO, because the
+  // RAM data is only defined in the cycle after the read.
+  logic                        slot_pop;
+  logic                        slot_fifo_valid;
+  planes_t                     slot_fifo_data;
+  logic                        slot_push_ready;
+  logic    [SlotCountBits-1:0] slot_fifo_count;
+
+  assign slot_rd_req = head_from_slot && (slot_word_q != SlotWordBits'(CL_CW_BEATS))
+                    && ((SlotCountBits + 1)'(slot_fifo_count) + (SlotCountBits + 1)'(slot_rd_valid)
+                        <= (SlotCountBits + 1)'(SlotDepth - 1) + (SlotCountBits + 1)'(slot_pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_word_q <= '0;
+    end else if (head_pop) begin
+      slot_word_q <= '0;
+    end else if (slot_rd_gnt) begin
+      slot_word_q <= slot_word_q + 1'b1;
+    end
+  end
+
+  cl_fifo #(
+      .T    (planes_t),
+      .DEPTH(SlotDepth)
+  ) u_slot_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(slot_rd_valid),
+      .push_ready_o(slot_push_ready),
+      .push_data_i (slot_rd_planes),
+      .pop_valid_o (slot_fifo_valid),
+      .pop_ready_i (slot_pop),
+      .pop_data_o  (slot_fifo_data),
+      .count_o     (slot_fifo_count)
+  );
+
   // Beat intake
-  logic     [  BeatIndexBits-1:0] beat_q;
-  logic                           beat_first;
-  logic                           beat_last;
-  logic                           beat_open;
-  logic                           beat_valid;
-  logic                           beat_take;
-  logic                           beat_error;
-  logic                           load_error_q;
-  logic     [OutstandingBits-1:0] outstanding_q;
-  logic                           done_pop;
-  cl_beat_t                       beat_raw;
+  logic    [  BeatIndexBits-1:0] beat_q;
+  logic                          beat_first;
+  logic                          beat_last;
+  logic                          beat_open;
+  logic                          beat_valid;
+  logic                          beat_take;
+  logic                          beat_error;
+  logic                          load_error_q;
+  logic    [OutstandingBits-1:0] outstanding_q;
+  logic                          done_pop;
+  planes_t                       beat_raw;
 
   assign beat_first = (beat_q == '0);
   assign beat_last = (beat_q == BeatIndexBits'(CL_CW_BEATS - 1));
   assign beat_open = head_valid && (!beat_first || (outstanding_q < OutstandingBits'(DoneDepth)));
-  assign beat_valid = head.unbuilt || rd_data_valid_i;
+  assign beat_valid = head_from_slot ? slot_fifo_valid : rd_data_valid_i;
   assign beat_take = beat_open && beat_valid;
-  assign beat_error = head.unbuilt || rd_data_error_i;
-  assign beat_raw = head.unbuilt ? '0 : rd_data_i;
-  assign rd_data_ready_o = beat_open && !head.unbuilt;
+  assign beat_error = !head_from_slot && rd_data_error_i;
+  assign rd_data_ready_o = beat_open && !head_from_slot;
+  assign slot_pop = beat_open && head_from_slot;
   assign head_pop = beat_take && beat_last;
+
+  // Plane words of the beat, unused planes as zero
+  always_comb begin
+    if (head_from_slot) begin
+      beat_raw[0] = slot_fifo_data[0];
+      beat_raw[1] = head.use_w1 ? slot_fifo_data[1] : '0;
+      beat_raw[2] = head.use_w2 ? slot_fifo_data[2] : '0;
+    end else begin
+      beat_raw = '0;
+      beat_raw[0] = rd_data_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,7 +318,7 @@ module cl_soft
     end
   end
 
-  // Descrambler and zero count
+  // Descrambler and zero count of the h plane
   cl_beat_t                          keystream;
   logic                              count_valid;
   logic     [CL_ZERO_COUNT_BITS-1:0] zero_count;
@@ -222,20 +334,20 @@ module cl_soft
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
       .beat_start_i   (head.start),
-      .beat_raw_i     (beat_raw),
+      .beat_raw_i     (beat_raw[0]),
       .keystream_o    (keystream),
       .count_valid_o  (count_valid),
       .zero_count_o   (zero_count)
   );
 
-  // Stage 1: raw beat beside its keystream
+  // Stage 1: raw planes beside the keystream
   logic                            map_valid_q;
   logic                            map_last_q;
   logic                            map_error_q;
   cl_bank_t                        map_bank_q;
   llr_choice_t                     map_llr_q;
   logic        [BeatIndexBits-1:0] map_beat_q;
-  cl_beat_t                        map_raw_q;
+  planes_t                         map_raw_q;
   cl_column_t                      map_column;
   logic        [     PartBits-1:0] map_part;
 
@@ -280,8 +392,8 @@ module cl_soft
       end
     end
     for (int unsigned j = 0; j < CL_AXI_DATA_BITS; j++) begin
-      beat_llr[j*CL_LLR_BITS+:CL_LLR_BITS] =
-          pinned[j] ? LlrPinned : map_llr_q[{map_raw_q[j], keystream[j]}];
+      beat_llr[j*CL_LLR_BITS+:CL_LLR_BITS] = pinned[j] ? LlrPinned
+          : map_llr_q[{map_raw_q[0][j], map_raw_q[1][j], map_raw_q[2][j], keystream[j]}];
     end
   end
 
@@ -349,7 +461,17 @@ module cl_soft
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, load_i.owner, load_i.soft_slot};
+  assign unused_inputs = ^{cfg_i, slot_push_ready};
+
+  // Checks
+  logic table_refused;
+
+  always_comb begin
+    table_refused = 1'b0;
+    for (int unsigned i = 0; i < CL_SOFT_INDICES; i++) begin
+      table_refused |= (llr_rd_table_i[i] == LlrRefused);
+    end
+  end
 
   `CL_ASSERT_KNOWN(cl_soft_load_valid_known, load_valid_i)
   `CL_ASSERT_KNOWN(cl_soft_rd_data_valid_known, rd_data_valid_i)
@@ -359,9 +481,16 @@ module cl_soft
   `CL_ASSERT(cl_soft_data_has_load, rd_data_valid_i |-> head_valid)
   `CL_ASSERT(cl_soft_data_last_aligned,
              (rd_data_valid_i && rd_data_ready_o) |-> (rd_data_last_i == beat_last))
+  `CL_ASSERT(cl_soft_table_in_range, (cmd_state_q == CMD_LOOKUP) |-> !table_refused)
   `CL_ASSERT(
-      cl_soft_table_in_range,
-      (cmd_state_q == CMD_LOOKUP) |-> ((table_low != LlrRefused) && (table_high != LlrRefused)))
+      cl_soft_slot_planes_valid,
+      (command_taken && (load_i.src == CL_SRC_SLOT)) |-> ((soft_valid_o[load_i.soft_slot] & needed_senses(
+      load_i.mode)) == needed_senses(load_i.mode)))
+  `CL_ASSERT(
+      cl_soft_slot_owner,
+      (command_taken && (load_i.src == CL_SRC_SLOT)) |-> (slot_owner[load_i.soft_slot] == load_i.owner))
+  `CL_ASSERT(cl_soft_slot_fifo_room, slot_rd_valid |-> slot_push_ready)
+  `CL_ASSERT(cl_soft_slot_data_has_load, slot_fifo_valid |-> head_from_slot)
   `CL_ASSERT(cl_soft_done_room, count_valid |-> done_push_ready)
   `CL_ASSERT(cl_soft_done_after_columns, count_valid |-> finish_pending_q)
   `CL_ASSERT(cl_soft_outstanding_range, outstanding_q <= OutstandingBits'(DoneDepth))

@@ -1,0 +1,305 @@
+// Soft slots: sense planes accumulated from the sense tap
+//
+// Each of the four slots keeps three planes (h, s-1 ^ s+1, s-2 ^ s+2) in its
+// own one-port RAMs of 256-bit words. Two tap beats make one word: the first
+// sense of a plane writes the word and the second reads it at its odd beat
+// and writes back the XOR, so a pair of beats costs one read and one write.
+// The loader reads all three planes of a slot in one cycle, and the tap has
+// the port first.
+`include "cl_assert.svh"
+
+module cl_soft_slots
+  import cl_pkg::*;
+#(
+    localparam int unsigned Words = CL_N / CL_AXI_DATA_BITS,
+    localparam int unsigned WordBits = $clog2(Words)
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    // Sense tap
+    input  logic                                tap_valid_i,
+    output logic                                tap_ready_o,
+    input  cl_sense_tap_t                       tap_i,
+    // Ownership from cl_sched
+    input  logic                                claim_valid_i,
+    input  cl_soft_claim_t                      claim_i,
+    input  logic                                release_valid_i,
+    input  cl_soft_slot_t                       release_i,
+    output cl_soft_valid_t [ CL_SOFT_SLOTS-1:0] valid_o,
+    output cl_jobref_t     [ CL_SOFT_SLOTS-1:0] owner_o,
+    // Loader reads, data one cycle after the grant
+    input  logic                                rd_req_i,
+    output logic                                rd_gnt_o,
+    input  cl_soft_slot_t                       rd_slot_i,
+    input  logic           [      WordBits-1:0] rd_word_i,
+    output logic                                rd_valid_o,
+    output cl_beat_t       [CL_SOFT_PLANES-1:0] rd_planes_o
+);
+
+  localparam int unsigned Slots = CL_SOFT_SLOTS;
+  localparam int unsigned Planes = CL_SOFT_PLANES;
+  localparam int unsigned Senses = CL_SOFT_SENSES;
+  localparam int unsigned HalfBits = CL_SENSE_DATA_BITS;
+  localparam int unsigned PlaneBits = $clog2(Planes);
+  localparam int unsigned SenseBits = $clog2(Senses);
+
+  typedef logic [PlaneBits-1:0] plane_t;
+  typedef logic [SenseBits-1:0] sense_t;
+  typedef logic [WordBits-1:0] word_t;
+
+  // One word on its way to the RAM
+  typedef struct packed {
+    cl_soft_slot_t slot;
+    plane_t        plane;
+    word_t         word;
+    cl_jobref_t    owner;
+    logic          merge;
+    cl_beat_t      data;
+  } word_entry_t;
+
+  // Ownership and per-sense state
+  logic           [   Slots-1:0] claimed_q;
+  cl_jobref_t     [   Slots-1:0] owner_q;
+  cl_soft_valid_t [   Slots-1:0] valid_q;
+  cl_soft_valid_t [   Slots-1:0] begun_q;
+
+  // Tap decode
+  cl_soft_slot_t                 tap_slot;
+  sense_t                        tap_sense;
+  sense_t                        tap_partner;
+  plane_t                        tap_plane;
+  word_t                         tap_word;
+  logic                          tap_odd;
+  logic                          tap_soft;
+  logic                          tap_owned;
+  logic                          tap_fire;
+  logic                          tap_data;
+  logic                          tap_end_good;
+  logic                          tap_pair;
+  logic                          tap_read;
+  logic                          expect_odd_q;
+  logic           [HalfBits-1:0] low_q;
+
+  assign tap_slot = tap_i.soft_slot;
+  assign tap_soft = (tap_i.role >= CL_ROLE_SOFT_BASE)
+                 && (tap_i.role < CL_ROLE_SOFT_BASE + cl_role_t'(Senses));
+  assign tap_sense = tap_soft ? sense_t'(tap_i.role - CL_ROLE_SOFT_BASE) : '0;
+  assign tap_word = word_t'(tap_i.beat >> 1);
+  assign tap_odd = tap_i.beat[0];
+  assign tap_owned = claimed_q[tap_slot] && (owner_q[tap_slot] == tap_i.owner);
+
+  // Senses 0 (center), 1 and 2 (-1, +1), 3 and 4 (-2, +2)
+  always_comb begin
+    tap_plane   = '0;
+    tap_partner = tap_sense;
+    unique case (tap_sense)
+      3'd1: begin
+        tap_plane   = plane_t'(1);
+        tap_partner = 3'd2;
+      end
+      3'd2: begin
+        tap_plane   = plane_t'(1);
+        tap_partner = 3'd1;
+      end
+      3'd3: begin
+        tap_plane   = plane_t'(2);
+        tap_partner = 3'd4;
+      end
+      3'd4: begin
+        tap_plane   = plane_t'(2);
+        tap_partner = 3'd3;
+      end
+      default: ;
+    endcase
+  end
+
+  // Beats of taps that are not ours, or whose owner no longer holds the
+  // slot, are taken and dropped.
+  assign tap_fire = tap_valid_i && tap_ready_o;
+  assign tap_data = tap_fire && tap_soft && tap_owned && tap_i.data_valid;
+  assign tap_end_good = tap_fire && tap_soft && tap_owned && tap_i.last && tap_i.ok;
+  assign tap_pair = tap_data && tap_odd && expect_odd_q;
+
+  // Word pipeline: odd beat (read for a merge), stage 1 (XOR), write
+  logic                    s1_valid_q;
+  word_entry_t             s1_q;
+  logic                    wr_valid_q;
+  word_entry_t             wr_q;
+  logic                    wr_go;
+  cl_beat_t                s1_old;
+  logic                    tap_merge;
+  logic        [Slots-1:0] flush;
+
+  assign tap_merge = (tap_sense != tap_partner) && begun_q[tap_slot][tap_partner];
+  assign tap_read = tap_pair && tap_merge;
+
+  // A word from stage 1 must find the write register free in the next cycle,
+  // so an odd beat waits while both are full. The write goes out in that
+  // cycle because no read can come with it.
+  assign tap_ready_o = !(expect_odd_q && s1_valid_q && wr_valid_q);
+  assign wr_go = wr_valid_q && !tap_read;
+
+  // A claim or release drops the words still on their way to that slot, so
+  // a stale owner never writes a plane of the next one.
+  for (genvar s = 0; s < Slots; s++) begin : g_flush
+    assign flush[s] = (claim_valid_i && (claim_i.slot == cl_soft_slot_t'(s)))
+                   || (release_valid_i && (release_i == cl_soft_slot_t'(s)));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_odd_q <= 1'b0;
+      s1_valid_q   <= 1'b0;
+      wr_valid_q   <= 1'b0;
+    end else begin
+      if (tap_data) expect_odd_q <= !tap_odd;
+      s1_valid_q <= tap_pair && !flush[tap_slot];
+      wr_valid_q <= (s1_valid_q && !flush[s1_q.slot]) || (wr_valid_q && !wr_go && !flush[wr_q.slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap_data && !tap_odd) low_q <= tap_i.data;
+    if (tap_pair) begin
+      s1_q.slot  <= tap_slot;
+      s1_q.plane <= tap_plane;
+      s1_q.word  <= tap_word;
+      s1_q.owner <= tap_i.owner;
+      s1_q.merge <= tap_merge;
+      s1_q.data  <= {tap_i.data, low_q};
+    end
+    if (s1_valid_q) begin
+      wr_q <= s1_q;
+      wr_q.data <= s1_q.data ^ s1_old;
+    end
+  end
+
+  // Loader reads wait for a cycle in which the tap leaves the slot alone
+  logic          rd_blocked;
+  cl_soft_slot_t rd_slot_q;
+  logic          rd_valid_q;
+
+  assign rd_blocked = (tap_read && (tap_slot == rd_slot_i)) || (wr_go && (wr_q.slot == rd_slot_i));
+  assign rd_gnt_o   = rd_req_i && !rd_blocked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= rd_gnt_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_gnt_o) rd_slot_q <= rd_slot_i;
+  end
+
+  // Plane RAMs
+  cl_beat_t [Slots-1:0][Planes-1:0] ram_rdata;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    for (genvar p = 0; p < Planes; p++) begin : g_plane
+      logic  tap_hit;
+      logic  write_hit;
+      logic  load_hit;
+      logic  req;
+      word_t addr;
+
+      assign tap_hit = tap_read && (tap_slot == cl_soft_slot_t'(s)) && (tap_plane == plane_t'(p));
+      assign write_hit = wr_go && !flush[s] && (wr_q.slot == cl_soft_slot_t'(s))
+                      && (wr_q.plane == plane_t'(p));
+      assign load_hit = rd_gnt_o && (rd_slot_i == cl_soft_slot_t'(s));
+      assign req = tap_hit || write_hit || load_hit;
+
+      always_comb begin
+        addr = wr_q.word;
+        if (tap_hit) addr = tap_word;
+        if (load_hit) addr = rd_word_i;
+      end
+
+      cl_ram_1p #(
+          .DEPTH(Words),
+          .WIDTH(CL_AXI_DATA_BITS)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .req_i  (req),
+          .we_i   (write_hit),
+          .addr_i (addr),
+          .wdata_i(wr_q.data),
+          .rdata_o(ram_rdata[s][p])
+      );
+
+      `CL_ASSERT(cl_soft_slots_one_user, $onehot0({tap_hit, write_hit, load_hit}))
+    end
+  end
+
+  assign s1_old = s1_q.merge ? ram_rdata[s1_q.slot][s1_q.plane] : '0;
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_planes_o = ram_rdata[rd_slot_q];
+
+  // Ownership
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claimed_q <= '0;
+      owner_q   <= '0;
+      valid_q   <= '0;
+      begun_q   <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (claim_valid_i && (claim_i.slot == cl_soft_slot_t'(s))) begin
+          claimed_q[s] <= 1'b1;
+          owner_q[s]   <= claim_i.owner;
+          valid_q[s]   <= '0;
+          begun_q[s]   <= '0;
+        end else if (release_valid_i && (release_i == cl_soft_slot_t'(s))) begin
+          claimed_q[s] <= 1'b0;
+          valid_q[s]   <= '0;
+          begun_q[s]   <= '0;
+        end else if (tap_slot == cl_soft_slot_t'(s)) begin
+          if (tap_data) begun_q[s][tap_sense] <= 1'b1;
+          if (tap_end_good) valid_q[s][tap_sense] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The merge flag has done its work by the write
+  logic unused_merge;
+  assign unused_merge = wr_q.merge;
+
+  assign valid_o = valid_q;
+  assign owner_o = owner_q;
+
+  // Checks
+  logic [WordBits-1:0] low_word_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tap_data && !tap_odd) low_word_q <= tap_word;
+  end
+
+  `CL_ASSERT_KNOWN(cl_soft_slots_tap_valid_known, tap_valid_i)
+  `CL_ASSERT_KNOWN(cl_soft_slots_claim_known, {claim_valid_i, release_valid_i})
+  `CL_ASSERT_STABLE(cl_soft_slots_tap_stable, tap_valid_i, tap_ready_o, tap_i)
+  `CL_ASSERT(cl_soft_slots_claim_free, claim_valid_i |-> !claimed_q[claim_i.slot])
+  `CL_ASSERT(cl_soft_slots_release_held, release_valid_i |-> claimed_q[release_i])
+  `CL_ASSERT(cl_soft_slots_claim_or_release,
+             !(claim_valid_i && release_valid_i && (claim_i.slot == release_i)))
+  `CL_ASSERT(cl_soft_slots_beat_range,
+             (tap_valid_i && tap_i.data_valid) |-> (32'(tap_i.beat) < CL_SENSE_BEATS))
+  `CL_ASSERT(cl_soft_slots_sense_once,
+             (tap_data && (tap_i.beat == '0)) |-> !begun_q[tap_slot][tap_sense])
+  `CL_ASSERT(cl_soft_slots_pair_order,
+             (tap_data && tap_odd) |-> (expect_odd_q && (low_word_q == tap_word)))
+  `CL_ASSERT(cl_soft_slots_stage_moves, s1_valid_q |-> (!wr_valid_q || wr_go))
+  `CL_ASSERT(
+      cl_soft_slots_owner_write,
+      (wr_go && !flush[wr_q.slot]) |-> (claimed_q[wr_q.slot] && (owner_q[wr_q.slot] == wr_q.owner)))
+  `CL_ASSERT(
+      cl_soft_slots_read_settled,
+      rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot_i)) || (wr_valid_q && (wr_q.slot == rd_slot_i))))
+  `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
+  `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
+  `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
+
+endmodule
