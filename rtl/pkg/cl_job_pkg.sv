@@ -17,18 +17,28 @@ package cl_job_pkg;
   // generation: the flag below and the event kind
   localparam int unsigned CL_LOG_STALE_FLAG = 16;
 
-  typedef enum logic [2:0] {
-    CL_JOB_HARD_DECODE  = 3'd0,
-    CL_JOB_RETRY_SENSE  = 3'd1,
-    CL_JOB_RETRY_DECODE = 3'd2,
-    CL_JOB_DONE         = 3'd3,
-    CL_JOB_QUARANTINE   = 3'd4
+  typedef enum logic [3:0] {
+    CL_JOB_HARD_DECODE   = 4'd0,
+    CL_JOB_RETRY_SENSE   = 4'd1,
+    CL_JOB_RETRY_DECODE  = 4'd2,
+    CL_JOB_DONE          = 4'd3,
+    CL_JOB_QUARANTINE    = 4'd4,
+    CL_JOB_VALLEY_SWEEP  = 4'd5,
+    CL_JOB_VALLEY_SEARCH = 4'd6,
+    CL_JOB_VALLEY_SENSE  = 4'd7,
+    CL_JOB_VALLEY_DECODE = 4'd8,
+    CL_JOB_SOFT_WAIT     = 4'd9,
+    CL_JOB_SOFT_SENSE    = 4'd10,
+    CL_JOB_SOFT_DECODE   = 4'd11
   } cl_job_state_e;
 
   // Context word, one per job, held in the context RAM. The step field is
   // the step that runs (or ran last), CL_STEP_NONE when no step ran. The
   // read fields belong to the read being loaded and decoded, and are copied
-  // to the reported entry and offsets once its decode has run.
+  // to the reported entry and offsets once its decode has run. The center is
+  // the valley center, known once a retry sense succeeded or cl_sense has
+  // reported the walk's first entry, and the soft center is the best vector
+  // when the search ran and the center otherwise.
   typedef struct packed {
     cl_job_state_e                  state;
     logic [15:0]                    desc_tag;
@@ -58,21 +68,35 @@ package cl_job_pkg;
     cl_offsets_t                    read_offsets;
     logic [CL_RETRY_INDEX_BITS-1:0] entry;
     cl_offsets_t                    offsets;
+    logic                           sense_failed;
+    cl_role_t                       fail_role;
+    logic                           center_known;
+    cl_count_t                      center_disparity;
+    cl_offsets_t                    center;
+    logic                           searched;
+    cl_offsets_t                    best;
+    logic                           soft_held;
+    cl_soft_slot_t                  soft_slot;
+    logic                           soft_added;
+    logic                           planes_valid;
   } cl_job_ctx_t;
 
   // Events in priority order of the arbiter
-  typedef enum logic [2:0] {
-    CL_EVT_WRITTEN      = 3'd0,
-    CL_EVT_POST         = 3'd1,
-    CL_EVT_DMEM         = 3'd2,
-    CL_EVT_SENSE        = 3'd3,
-    CL_EVT_ISSUE_CPL    = 3'd4,
-    CL_EVT_ISSUE_DECODE = 3'd5,
-    CL_EVT_ISSUE_SENSE  = 3'd6,
-    CL_EVT_DESC         = 3'd7
+  typedef enum logic [3:0] {
+    CL_EVT_WRITTEN      = 4'd0,
+    CL_EVT_POST         = 4'd1,
+    CL_EVT_DMEM         = 4'd2,
+    CL_EVT_VALLEY       = 4'd3,
+    CL_EVT_SENSE        = 4'd4,
+    CL_EVT_SOFT_GRANT   = 4'd5,
+    CL_EVT_ISSUE_CPL    = 4'd6,
+    CL_EVT_ISSUE_DECODE = 4'd7,
+    CL_EVT_ISSUE_VALLEY = 4'd8,
+    CL_EVT_ISSUE_SENSE  = 4'd9,
+    CL_EVT_DESC         = 4'd10
   } cl_job_evt_e;
 
-  localparam int unsigned CL_EVENT_KINDS = 8;
+  localparam int unsigned CL_EVENT_KINDS = 11;
 
   typedef struct packed {
     cl_job_evt_e kind;

@@ -1,11 +1,12 @@
 // Job scheduler: 64 job contexts and the recovery ladder of each job
 //
-// Every input (descriptor, sense result, load event, decode result) and every
-// internal request to send a queued command becomes an event. One event a
-// cycle is picked by fixed priority, its context is read from the context RAM
-// and the step machine writes the context back in the next cycle. Commands
-// that wait on another unit sit in per-kind job queues, so a decode request
-// held back by cl_dmem never stops the results that free its banks.
+// Every input (descriptor, sense result, load event, valley result, decode
+// result), every soft slot handed to a waiting job and every internal request
+// to send a queued command becomes an event. One event a cycle is picked by
+// fixed priority, its context is read from the context RAM and the step
+// machine writes the context back in the next cycle. Commands that wait on
+// another unit sit in per-kind job queues, so a decode request held back by
+// cl_dmem never stops the results that free its banks.
 `include "cl_assert.svh"
 
 module cl_sched
@@ -42,6 +43,19 @@ module cl_sched
     input  logic                                    post_result_valid_i,
     output logic                                    post_result_ready_o,
     input  cl_post_result_t                         post_result_i,
+    output logic                                    valley_req_valid_o,
+    input  logic                                    valley_req_ready_i,
+    output cl_valley_req_t                          valley_req_o,
+    input  logic                                    valley_rsp_valid_i,
+    output logic                                    valley_rsp_ready_o,
+    input  cl_valley_rsp_t                          valley_rsp_i,
+    output logic                                    soft_claim_valid_o,
+    output cl_soft_claim_t                          soft_claim_o,
+    output logic                                    soft_release_valid_o,
+    output cl_soft_slot_t                           soft_release_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cl_soft_valid_t  [    CL_SOFT_SLOTS-1:0] soft_valid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic            [CL_JOB_COUNT_BITS-1:0] active_jobs_o,
     output logic            [CL_JOB_COUNT_BITS-1:0] quarantined_o,
     output logic                                    idle_o,
@@ -83,6 +97,11 @@ module cl_sched
   logic            [InputCountBits-1:0] sense_in_count;
   logic            [InputCountBits-1:0] dmem_in_count;
   logic            [InputCountBits-1:0] post_in_count;
+  logic                                 valley_in_valid;
+  logic                                 valley_in_ready;
+  logic                                 valley_in_push_ready;
+  cl_valley_rsp_t                       valley_in;
+  logic            [InputCountBits-1:0] valley_in_count;
 
   cl_fifo #(
       .T    (cl_sense_done_t),
@@ -129,7 +148,23 @@ module cl_sched
       .count_o     (post_in_count)
   );
 
+  cl_fifo #(
+      .T    (cl_valley_rsp_t),
+      .DEPTH(InputDepth)
+  ) u_valley_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(valley_rsp_valid_i && up_q),
+      .push_ready_o(valley_in_push_ready),
+      .push_data_i (valley_rsp_i),
+      .pop_valid_o (valley_in_valid),
+      .pop_ready_i (valley_in_ready),
+      .pop_data_o  (valley_in),
+      .count_o     (valley_in_count)
+  );
+
   assign sense_done_ready_o = sense_in_push_ready && up_q;
+  assign valley_rsp_ready_o = valley_in_push_ready && up_q;
   assign dmem_evt_ready_o = dmem_in_push_ready && up_q;
   assign post_result_ready_o = post_in_push_ready && up_q;
 
@@ -175,6 +210,18 @@ module cl_sched
   logic                                cpl_queue_pop;
   cl_jobref_t                          cpl_queue_head;
   logic        [JobQueueCountBits-1:0] cpl_queue_count;
+  logic                                valley_queue_push;
+  logic                                valley_queue_push_ready;
+  logic                                valley_queue_valid;
+  logic                                valley_queue_pop;
+  cl_jobref_t                          valley_queue_head;
+  logic        [JobQueueCountBits-1:0] valley_queue_count;
+  logic                                soft_queue_push;
+  logic                                soft_queue_push_ready;
+  logic                                soft_queue_valid;
+  logic                                soft_queue_pop;
+  cl_jobref_t                          soft_queue_head;
+  logic        [JobQueueCountBits-1:0] soft_queue_count;
   cl_job_evt_t                         e1_evt_q;
 
   cl_fifo #(
@@ -220,6 +267,37 @@ module cl_sched
       .pop_ready_i (cpl_queue_pop),
       .pop_data_o  (cpl_queue_head),
       .count_o     (cpl_queue_count)
+  );
+
+  cl_fifo #(
+      .T    (cl_jobref_t),
+      .DEPTH(CL_JOBS)
+  ) u_valley_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(valley_queue_push),
+      .push_ready_o(valley_queue_push_ready),
+      .push_data_i (e1_evt_q.owner),
+      .pop_valid_o (valley_queue_valid),
+      .pop_ready_i (valley_queue_pop),
+      .pop_data_o  (valley_queue_head),
+      .count_o     (valley_queue_count)
+  );
+
+  // Jobs waiting for a soft slot, served in arrival order so none starves
+  cl_fifo #(
+      .T    (cl_jobref_t),
+      .DEPTH(CL_JOBS)
+  ) u_soft_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(soft_queue_push),
+      .push_ready_o(soft_queue_push_ready),
+      .push_data_i (e1_evt_q.owner),
+      .pop_valid_o (soft_queue_valid),
+      .pop_ready_i (soft_queue_pop),
+      .pop_data_o  (soft_queue_head),
+      .count_o     (soft_queue_count)
   );
 
   // Side outputs
@@ -282,26 +360,29 @@ module cl_sched
   );
 
   // Command output registers
-  logic                               dec_out_valid_q;
-  cl_dec_req_t                        dec_out_q;
-  logic                               sense_out_valid_q;
-  cl_sense_cmd_t                      sense_out_q;
-  logic                               cpl_out_valid_q;
-  cl_cpl_t                            cpl_out_q;
-  cl_gen_t                            cpl_out_gen_q;
-  logic                               written_valid_q;
-  cl_jobref_t                         written_owner_q;
+  logic                                dec_out_valid_q;
+  cl_dec_req_t                         dec_out_q;
+  logic                                sense_out_valid_q;
+  cl_sense_cmd_t                       sense_out_q;
+  logic                                valley_out_valid_q;
+  cl_valley_req_t                      valley_out_q;
+  logic                                cpl_out_valid_q;
+  cl_cpl_t                             cpl_out_q;
+  cl_gen_t                             cpl_out_gen_q;
+  logic                                written_valid_q;
+  cl_jobref_t                          written_owner_q;
 
   // Event arbitration
-  logic                               e1_valid_q;
-  logic                               side_room;
-  logic          [CL_EVENT_KINDS-1:0] request;
-  logic          [CL_EVENT_KINDS-1:0] grant;
-  logic                               grant_any;
-  cl_job_evt_t                        e0_evt;
-  logic                               e1_issue_cpl;
-  logic                               e1_issue_decode;
-  logic                               e1_issue_sense;
+  logic                                e1_valid_q;
+  logic                                side_room;
+  logic           [CL_EVENT_KINDS-1:0] request;
+  logic           [CL_EVENT_KINDS-1:0] grant;
+  logic                                grant_any;
+  cl_job_evt_t                         e0_evt;
+  logic                                e1_issue_cpl;
+  logic                                e1_issue_decode;
+  logic                                e1_issue_sense;
+  logic                                e1_issue_valley;
 
   // Two free places, because the event in E1 may push one of its own
   assign side_room = (slot_free_count <= SideCountBits'(SideDepth - 2))
@@ -311,15 +392,34 @@ module cl_sched
   assign e1_issue_cpl = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_CPL);
   assign e1_issue_decode = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_DECODE);
   assign e1_issue_sense = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_SENSE);
+  assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
+
+  // Soft slot pool
+  logic          [CL_SOFT_SLOTS-1:0] soft_free_q;
+  cl_soft_slot_t                     soft_pick;
+  logic                              soft_claim;
+  logic                              soft_release;
+  logic                              soft_return;
+  cl_soft_slot_t                     e1_soft_q;
+
+  always_comb begin
+    soft_pick = '0;
+    for (int i = CL_SOFT_SLOTS - 1; i >= 0; i--) begin
+      if (soft_free_q[i]) soft_pick = cl_soft_slot_t'(i);
+    end
+  end
 
   always_comb begin
     request = '0;
     request[CL_EVT_WRITTEN] = written_valid_q;
     request[CL_EVT_POST] = post_in_valid && side_room;
     request[CL_EVT_DMEM] = dmem_in_valid && side_room;
+    request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
+    request[CL_EVT_SOFT_GRANT] = soft_queue_valid && (soft_free_q != '0);
     request[CL_EVT_ISSUE_CPL] = cpl_queue_valid && !cpl_out_valid_q && !e1_issue_cpl;
     request[CL_EVT_ISSUE_DECODE] = dec_queue_valid && !dec_out_valid_q && !e1_issue_decode;
+    request[CL_EVT_ISSUE_VALLEY] = valley_queue_valid && !valley_out_valid_q && !e1_issue_valley;
     request[CL_EVT_ISSUE_SENSE] = sense_queue_valid && !sense_out_valid_q && !e1_issue_sense;
     request[CL_EVT_DESC] = desc_valid_i && up_q && cfg_i.enable && free_valid && side_room;
   end
@@ -333,9 +433,12 @@ module cl_sched
     case (1'b1)
       grant[CL_EVT_POST]: e0_evt = '{kind: CL_EVT_POST, owner: post_in.owner};
       grant[CL_EVT_DMEM]: e0_evt = '{kind: CL_EVT_DMEM, owner: dmem_in.owner};
+      grant[CL_EVT_VALLEY]: e0_evt = '{kind: CL_EVT_VALLEY, owner: valley_in.owner};
       grant[CL_EVT_SENSE]: e0_evt = '{kind: CL_EVT_SENSE, owner: sense_in.owner};
+      grant[CL_EVT_SOFT_GRANT]: e0_evt = '{kind: CL_EVT_SOFT_GRANT, owner: soft_queue_head};
       grant[CL_EVT_ISSUE_CPL]: e0_evt = '{kind: CL_EVT_ISSUE_CPL, owner: cpl_queue_head};
       grant[CL_EVT_ISSUE_DECODE]: e0_evt = '{kind: CL_EVT_ISSUE_DECODE, owner: dec_queue_head};
+      grant[CL_EVT_ISSUE_VALLEY]: e0_evt = '{kind: CL_EVT_ISSUE_VALLEY, owner: valley_queue_head};
       grant[CL_EVT_ISSUE_SENSE]: e0_evt = '{kind: CL_EVT_ISSUE_SENSE, owner: sense_queue_head};
       grant[CL_EVT_DESC]:
       e0_evt = '{kind: CL_EVT_DESC, owner: '{job: free_job, gen: gen_q[free_job] + 1'b1}};
@@ -346,6 +449,9 @@ module cl_sched
   assign post_in_ready = grant[CL_EVT_POST];
   assign dmem_in_ready = grant[CL_EVT_DMEM];
   assign sense_in_ready = grant[CL_EVT_SENSE];
+  assign valley_in_ready = grant[CL_EVT_VALLEY];
+  assign soft_queue_pop = grant[CL_EVT_SOFT_GRANT];
+  assign valley_queue_pop = grant[CL_EVT_ISSUE_VALLEY];
   assign cpl_queue_pop = grant[CL_EVT_ISSUE_CPL];
   assign dec_queue_pop = grant[CL_EVT_ISSUE_DECODE];
   assign sense_queue_pop = grant[CL_EVT_ISSUE_SENSE];
@@ -357,6 +463,7 @@ module cl_sched
   cl_sense_done_t  e1_sense_q;
   cl_dmem_evt_t    e1_dmem_q;
   cl_post_result_t e1_post_q;
+  cl_valley_rsp_t  e1_valley_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,6 +480,8 @@ module cl_sched
     if (grant[CL_EVT_SENSE]) e1_sense_q <= sense_in;
     if (grant[CL_EVT_DMEM]) e1_dmem_q <= dmem_in;
     if (grant[CL_EVT_POST]) e1_post_q <= post_in;
+    if (grant[CL_EVT_VALLEY]) e1_valley_q <= valley_in;
+    if (grant[CL_EVT_SOFT_GRANT]) e1_soft_q <= soft_pick;
   end
 
   // Context store
@@ -395,59 +504,86 @@ module cl_sched
   );
 
   // Step stage
-  logic          live;
-  logic          alloc;
-  logic          active_dec;
-  logic          quarantine_inc;
-  logic          quarantine_dec;
-  logic          dec_load;
-  cl_dec_req_t   dec_load_data;
-  logic          sense_load;
-  cl_sense_cmd_t sense_load_data;
-  logic          cpl_load;
-  cl_cpl_t       cpl_load_data;
-  cl_job_t       e1_job;
+  logic           live;
+  logic           alloc;
+  logic           active_dec;
+  logic           quarantine_inc;
+  logic           quarantine_dec;
+  logic           dec_load;
+  cl_dec_req_t    dec_load_data;
+  logic           sense_load;
+  cl_sense_cmd_t  sense_load_data;
+  logic           valley_load;
+  cl_valley_req_t valley_load_data;
+  logic           cpl_load;
+  cl_cpl_t        cpl_load_data;
+  cl_job_t        e1_job;
 
   assign e1_job = e1_evt_q.owner.job;
   assign live   = allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen);
 
   cl_sched_step u_step (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
-      .evt_valid_i      (e1_valid_q),
-      .evt_i            (e1_evt_q),
-      .live_i           (live),
-      .desc_i           (e1_desc_q),
-      .sense_done_i     (e1_sense_q),
-      .dmem_evt_i       (e1_dmem_q),
-      .post_result_i    (e1_post_q),
-      .ctx_i            (ctx_rd),
-      .ctx_we_o         (ctx_we),
-      .ctx_o            (ctx_wr),
-      .alloc_o          (alloc),
-      .free_o           (free_push),
-      .active_dec_o     (active_dec),
-      .quarantine_inc_o (quarantine_inc),
-      .quarantine_dec_o (quarantine_dec),
-      .dec_push_o       (dec_queue_push),
-      .sense_push_o     (sense_queue_push),
-      .cpl_push_o       (cpl_queue_push),
-      .dec_load_o       (dec_load),
-      .dec_req_o        (dec_load_data),
-      .sense_load_o     (sense_load),
-      .sense_cmd_o      (sense_load_data),
-      .cpl_load_o       (cpl_load),
-      .cpl_o            (cpl_load_data),
-      .slot_free_valid_o(slot_free_push),
-      .slot_free_o      (slot_free_push_data),
-      .hist_upd_valid_o (hist_push),
-      .hist_upd_o       (hist_push_data),
-      .log_valid_o      (log_push),
-      .log_o            (log_push_data)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .evt_valid_i         (e1_valid_q),
+      .evt_i               (e1_evt_q),
+      .live_i              (live),
+      .desc_i              (e1_desc_q),
+      .sense_done_i        (e1_sense_q),
+      .dmem_evt_i          (e1_dmem_q),
+      .post_result_i       (e1_post_q),
+      .valley_rsp_i        (e1_valley_q),
+      .soft_grant_i        (e1_soft_q),
+      .ctx_i               (ctx_rd),
+      .ctx_we_o            (ctx_we),
+      .ctx_o               (ctx_wr),
+      .alloc_o             (alloc),
+      .free_o              (free_push),
+      .active_dec_o        (active_dec),
+      .quarantine_inc_o    (quarantine_inc),
+      .quarantine_dec_o    (quarantine_dec),
+      .dec_push_o          (dec_queue_push),
+      .sense_push_o        (sense_queue_push),
+      .valley_push_o       (valley_queue_push),
+      .soft_wait_push_o    (soft_queue_push),
+      .cpl_push_o          (cpl_queue_push),
+      .dec_load_o          (dec_load),
+      .dec_req_o           (dec_load_data),
+      .sense_load_o        (sense_load),
+      .sense_cmd_o         (sense_load_data),
+      .valley_load_o       (valley_load),
+      .valley_req_o        (valley_load_data),
+      .cpl_load_o          (cpl_load),
+      .cpl_o               (cpl_load_data),
+      .soft_claim_valid_o  (soft_claim),
+      .soft_claim_o        (soft_claim_o),
+      .soft_release_valid_o(soft_release),
+      .soft_release_o      (soft_release_o),
+      .slot_free_valid_o   (slot_free_push),
+      .slot_free_o         (slot_free_push_data),
+      .hist_upd_valid_o    (hist_push),
+      .hist_upd_o          (hist_push_data),
+      .log_valid_o         (log_push),
+      .log_o               (log_push_data)
   );
 
   assign free_push_job = e1_job;
+
+  // A grant the job no longer takes goes back to the pool
+  assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && !soft_claim;
+  assign soft_claim_valid_o = soft_claim;
+  assign soft_release_valid_o = soft_release;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_free_q <= '1;
+    end else begin
+      if (grant[CL_EVT_SOFT_GRANT]) soft_free_q[soft_pick] <= 1'b0;
+      if (soft_return) soft_free_q[e1_soft_q] <= 1'b1;
+      if (soft_release) soft_free_q[soft_release_o] <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -467,11 +603,12 @@ module cl_sched
   // Output registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dec_out_valid_q   <= 1'b0;
+      dec_out_valid_q <= 1'b0;
       sense_out_valid_q <= 1'b0;
-      cpl_out_valid_q   <= 1'b0;
-      written_valid_q   <= 1'b0;
-      written_owner_q   <= '0;
+      valley_out_valid_q <= 1'b0;
+      cpl_out_valid_q <= 1'b0;
+      written_valid_q <= 1'b0;
+      written_owner_q <= '0;
     end else begin
       if (dec_load) begin
         dec_out_valid_q <= 1'b1;
@@ -482,6 +619,11 @@ module cl_sched
         sense_out_valid_q <= 1'b1;
       end else if (sense_cmd_ready_i) begin
         sense_out_valid_q <= 1'b0;
+      end
+      if (valley_load) begin
+        valley_out_valid_q <= 1'b1;
+      end else if (valley_req_ready_i) begin
+        valley_out_valid_q <= 1'b0;
       end
       if (cpl_load) begin
         cpl_out_valid_q <= 1'b1;
@@ -498,6 +640,7 @@ module cl_sched
   always_ff @(posedge clk_i) begin
     if (dec_load) dec_out_q <= dec_load_data;
     if (sense_load) sense_out_q <= sense_load_data;
+    if (valley_load) valley_out_q <= valley_load_data;
     if (cpl_load) begin
       cpl_out_q <= cpl_load_data;
       cpl_out_gen_q <= e1_evt_q.owner.gen;
@@ -508,6 +651,8 @@ module cl_sched
   assign dec_req_o = dec_out_q;
   assign sense_cmd_valid_o = sense_out_valid_q;
   assign sense_cmd_o = sense_out_q;
+  assign valley_req_valid_o = valley_out_valid_q;
+  assign valley_req_o = valley_out_q;
   assign cpl_valid_o = cpl_out_valid_q;
   assign cpl_o = cpl_out_q;
 
@@ -529,27 +674,34 @@ module cl_sched
   assign active_jobs_o = active_q;
   assign quarantined_o = quarantined_q;
   assign idle_o = up_q && free_filled && (active_q == '0) && (quarantined_q == '0) && !e1_valid_q
-      && (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0);
+      && (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
+      && (valley_in_count == '0);
 
   // Handshakes
   `CL_ASSERT_STABLE(cl_sched_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o)
   `CL_ASSERT_STABLE(cl_sched_sense_cmd_stable, sense_cmd_valid_o, sense_cmd_ready_i, sense_cmd_o)
   `CL_ASSERT_STABLE(cl_sched_dec_req_stable, dec_req_valid_o, dec_req_ready_i, dec_req_o)
+  `CL_ASSERT_STABLE(cl_sched_valley_req_stable, valley_req_valid_o, valley_req_ready_i,
+                    valley_req_o)
   `CL_ASSERT_STABLE(cl_sched_slot_free_stable, slot_free_valid_o, slot_free_ready_i, slot_free_o)
   `CL_ASSERT_STABLE(cl_sched_hist_upd_stable, hist_upd_valid_o, hist_upd_ready_i, hist_upd_o)
   `CL_ASSERT_STABLE(cl_sched_log_stable, log_valid_o, log_ready_i, log_o)
-  `CL_ASSERT_KNOWN(cl_sched_valids_known, {cpl_valid_o, sense_cmd_valid_o, dec_req_valid_o,
-                                           slot_free_valid_o, hist_upd_valid_o, log_valid_o,
-                                           desc_ready_o, sense_done_ready_o, dmem_evt_ready_o,
-                                           post_result_ready_o})
+  `CL_ASSERT_KNOWN(cl_sched_valids_known, {
+                   cpl_valid_o, sense_cmd_valid_o, dec_req_valid_o, slot_free_valid_o,
+                   hist_upd_valid_o, log_valid_o, desc_ready_o, sense_done_ready_o,
+                   dmem_evt_ready_o, post_result_ready_o, valley_req_valid_o, valley_rsp_ready_o,
+                   soft_claim_valid_o, soft_release_valid_o})
   `CL_ASSERT(
       cl_sched_no_ready_in_reset_release,
-      !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o || post_result_ready_o))
+      !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o || post_result_ready_o || valley_rsp_ready_o))
 
   // Queues never overflow and output registers are loaded only when empty
   `CL_ASSERT(cl_sched_dec_queue_room, dec_queue_push |-> dec_queue_push_ready)
   `CL_ASSERT(cl_sched_sense_queue_room, sense_queue_push |-> sense_queue_push_ready)
   `CL_ASSERT(cl_sched_cpl_queue_room, cpl_queue_push |-> cpl_queue_push_ready)
+  `CL_ASSERT(cl_sched_valley_queue_room, valley_queue_push |-> valley_queue_push_ready)
+  `CL_ASSERT(cl_sched_soft_queue_room, soft_queue_push |-> soft_queue_push_ready)
+  `CL_ASSERT(cl_sched_valley_load_empty, valley_load |-> !valley_out_valid_q)
   `CL_ASSERT(cl_sched_slot_free_room, slot_free_push |-> slot_free_push_ready)
   `CL_ASSERT(cl_sched_hist_room, hist_push |-> hist_push_ready)
   `CL_ASSERT(cl_sched_log_room, log_push |-> log_push_ready)
@@ -567,6 +719,59 @@ module cl_sched
   `CL_ASSERT(cl_sched_one_grant, $onehot0(grant))
   `CL_ASSERT(
       cl_sched_one_queue_entry_per_job,
-      (32'(dec_queue_count) + 32'(sense_queue_count) + 32'(cpl_queue_count)) <= 32'(active_q))
+      (32'(dec_queue_count) + 32'(sense_queue_count) + 32'(cpl_queue_count) + 32'(valley_queue_count) + 32'(soft_queue_count)) <= 32'(active_q))
+
+  // Soft slots: a slot is granted only when free, goes back only when taken,
+  // and belongs to one job at a time
+  `CL_ASSERT(cl_sched_soft_grant_free, grant[CL_EVT_SOFT_GRANT] |-> soft_free_q[soft_pick])
+  `CL_ASSERT(cl_sched_soft_return_taken, soft_return |-> !soft_free_q[e1_soft_q])
+  `CL_ASSERT(cl_sched_soft_release_taken, soft_release |-> !soft_free_q[soft_release_o])
+  `CL_ASSERT(cl_sched_soft_claim_taken, soft_claim |-> !soft_free_q[soft_claim_o.slot])
+  `CL_ASSERT(cl_sched_soft_return_release_apart,
+             (soft_return && soft_release) |-> (e1_soft_q != soft_release_o))
+
+`ifndef CL_NO_ASSERT
+  // Owner of each slot as the claims and releases give it
+  logic       [CL_SOFT_SLOTS-1:0] owned_q;
+  cl_jobref_t [CL_SOFT_SLOTS-1:0] owner_q;
+  logic       [CL_SOFT_SLOTS-1:0] same_job;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CL_SOFT_SLOTS; i++) begin
+      same_job[i] = owned_q[i] && (owner_q[i].job == soft_claim_o.owner.job);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+      owner_q <= '0;
+    end else begin
+      if (soft_claim) begin
+        owned_q[soft_claim_o.slot] <= 1'b1;
+        owner_q[soft_claim_o.slot] <= soft_claim_o.owner;
+      end
+      if (soft_release) owned_q[soft_release_o] <= 1'b0;
+    end
+  end
+
+  `CL_ASSERT(
+      cl_sched_soft_claim_one_owner,
+      soft_claim |-> (!owned_q[soft_claim_o.slot] || (owner_q[soft_claim_o.slot] == soft_claim_o.owner)))
+  `CL_ASSERT(cl_sched_soft_one_slot_per_job,
+             soft_claim |-> ((same_job & ~(CL_SOFT_SLOTS'(1) << soft_claim_o.slot)) == '0))
+  `CL_ASSERT(cl_sched_soft_release_owned, soft_release |-> owned_q[soft_release_o])
+  `CL_ASSERT(cl_sched_soft_free_not_owned, (soft_free_q & owned_q) == '0)
+
+  // A decode from a slot finds the planes of its mode valid in cl_soft
+  cl_soft_valid_t dec_planes;
+
+  assign dec_planes = (dec_req_o.mode == CL_MODE_SOFT3) ? cl_soft_valid_t'(5'b11111)
+                                                        : cl_soft_valid_t'(5'b00111);
+
+  `CL_ASSERT(
+      cl_sched_soft_decode_planes_valid,
+      (dec_req_valid_o && (dec_req_o.src == CL_SRC_SLOT)) |-> ((soft_valid_i[dec_req_o.soft_slot] & dec_planes) == dec_planes))
+`endif
 
 endmodule

@@ -1,10 +1,11 @@
 // Step machine of the scheduler, the processing stage of the event pipeline
 //
 // Each cycle we take one event and the context of its job, and produce the
-// next context and the actions of the event. A job waits on exactly one
-// thing at a time (a decode, a sense or room for its completion), so an
-// event either moves the ladder on or is dropped. Commands that carry a
-// context payload are queued by job and built later by an issue event.
+// next context and the actions of the event. A job waits on one thing at a
+// time (a decode, the senses of one command, a valley search, a soft slot or
+// room for its completion), so an event either moves the ladder on or is
+// dropped. Commands that carry a context payload are queued by job and built
+// later by an issue event.
 `include "cl_assert.svh"
 
 module cl_sched_step
@@ -24,7 +25,9 @@ module cl_sched_step
     input  cl_sense_done_t  sense_done_i,
     input  cl_dmem_evt_t    dmem_evt_i,
     input  cl_post_result_t post_result_i,
+    input  cl_valley_rsp_t  valley_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  cl_soft_slot_t   soft_grant_i,
     input  cl_job_ctx_t     ctx_i,
     output logic            ctx_we_o,
     output cl_job_ctx_t     ctx_o,
@@ -35,13 +38,21 @@ module cl_sched_step
     output logic            quarantine_dec_o,
     output logic            dec_push_o,
     output logic            sense_push_o,
+    output logic            valley_push_o,
+    output logic            soft_wait_push_o,
     output logic            cpl_push_o,
     output logic            dec_load_o,
     output cl_dec_req_t     dec_req_o,
     output logic            sense_load_o,
     output cl_sense_cmd_t   sense_cmd_o,
+    output logic            valley_load_o,
+    output cl_valley_req_t  valley_req_o,
     output logic            cpl_load_o,
     output cl_cpl_t         cpl_o,
+    output logic            soft_claim_valid_o,
+    output cl_soft_claim_t  soft_claim_o,
+    output logic            soft_release_valid_o,
+    output cl_soft_slot_t   soft_release_o,
     output logic            slot_free_valid_o,
     output cl_slot_free_t   slot_free_o,
     output logic            hist_upd_valid_o,
@@ -52,32 +63,85 @@ module cl_sched_step
 
   localparam int unsigned StepHard = int'(CL_STEP_HARD);
   localparam int unsigned StepRetry = int'(CL_STEP_RETRY);
+  localparam int unsigned StepValley = int'(CL_STEP_VALLEY);
+  localparam int unsigned StepSoft2 = int'(CL_STEP_SOFT2);
+  localparam int unsigned StepSoft3 = int'(CL_STEP_SOFT3);
   localparam int unsigned StepXor = int'(CL_STEP_XOR);
-  localparam cl_step_mask_t BuiltSteps = cl_step_mask_t'((1 << StepHard) | (1 << StepRetry));
+  localparam cl_step_mask_t BuiltSteps = cl_step_mask_t'(
+      (1 << StepHard) | (1 << StepRetry) | (1 << StepValley) | (1 << StepSoft2) | (1 << StepSoft3)
+  );
   localparam logic [CL_ITER_TOTAL_BITS-1:0] IterTotalMax = '1;
   localparam logic [7:0] MiscorrectionsMax = '1;
   localparam logic [CL_AXI_ADDR_BITS-1:0] JobStride = CL_SLOTS_PER_JOB * CL_CW_BYTES;
   localparam logic [CL_AXI_ADDR_BITS-1:0] SlotStride = CL_CW_BYTES;
   localparam int unsigned IterSumBits = CL_ITER_TOTAL_BITS + 1;
+  localparam int unsigned SweepLevelsTwo = 2 * CL_SWEEP_POSITIONS;
+  localparam int unsigned SweepLevelsThree = 3 * CL_SWEEP_POSITIONS;
+
+  typedef logic [CL_SENSE_COUNT_BITS-1:0] sense_count_t;
+
+  // Senses created by one sense command
+  function automatic sense_count_t command_senses(cl_job_state_e state, cl_step_e step, logic added,
+                                                  cl_page_type_e page_type);
+    sense_count_t count;
+    count = sense_count_t'(1);
+    if (state == CL_JOB_VALLEY_SWEEP) begin
+      count = (page_type == CL_PAGE_MIDDLE) ? sense_count_t'(SweepLevelsThree)
+                                            : sense_count_t'(SweepLevelsTwo);
+    end else if (state == CL_JOB_SOFT_SENSE) begin
+      if (step == CL_STEP_SOFT2) begin
+        count = sense_count_t'(3);
+      end else begin
+        count = added ? sense_count_t'(2) : sense_count_t'(CL_SOFT_SENSES);
+      end
+    end
+    return count;
+  endfunction
+
+  // Lowest step of the mask at or above the given one
+  function automatic cl_step_e first_step(cl_step_mask_t mask);
+    cl_step_e step;
+    step = CL_STEP_NONE;
+    for (int i = CL_STEPS - 1; i >= 0; i--) begin
+      if (mask[i]) step = cl_step_e'(i);
+    end
+    return step;
+  endfunction
+
+  function automatic cl_count_t magnitude(cl_disparity_t value);
+    return cl_count_t'(value[CL_DISPARITY_BITS-1] ? -value : value);
+  endfunction
 
   cl_job_t                               job;
   cl_desc_check_t                        check;
   logic                                  bad;
   cl_step_mask_t                         runnable;
+  cl_step_mask_t                         later_steps;
   logic                                  drop;
   logic                                  stale;
   logic                                  decoding;
+  logic                                  staged_decode;
+  logic                                  soft_decode;
   logic                                  last_sense;
+  logic                                  read_sense;
+  logic                                  group_sense;
+  logic                                  first_failure;
+  cl_reason_e                            group_reason;
+  logic                                  closer;
   logic                                  fail;
   cl_reason_e                            fail_reason;
   logic                                  decode_failed;
   cl_reason_e                            decode_reason;
+  logic                                  start;
+  logic                                  held;
+  cl_step_e                              start_step;
   logic                                  finish;
   cl_status_e                            finish_status;
   cl_reason_e                            finish_reason;
   logic           [     IterSumBits-1:0] iter_sum;
   logic           [    CL_WALK_BITS-1:0] walk_next;
   logic           [CL_AXI_ADDR_BITS-1:0] staging_addr;
+  cl_offsets_t                           soft_center;
 
   assign job = evt_i.owner.job;
 
@@ -96,14 +160,37 @@ module cl_sched_step
   assign bad = (check != '0);
   assign runnable = desc_i.step_mask & BuiltSteps;
 
+  // Steps after the one that runs
+  assign later_steps = ctx_i.step_mask & ~((cl_step_mask_t'(2) << ctx_i.step) - 1'b1);
+
   // Decode input address of a staged read
   assign staging_addr = cfg_i.staging_base + CL_AXI_ADDR_BITS'(job) * JobStride
       + CL_AXI_ADDR_BITS'(ctx_i.slot) * SlotStride;
 
   assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
-  assign decoding = (ctx_i.state == CL_JOB_HARD_DECODE) || (ctx_i.state == CL_JOB_RETRY_DECODE);
+  assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
+      || (ctx_i.state == CL_JOB_VALLEY_DECODE);
+  assign soft_decode = (ctx_i.state == CL_JOB_SOFT_DECODE);
+  assign decoding = (ctx_i.state == CL_JOB_HARD_DECODE) || staged_decode || soft_decode;
   assign last_sense = (ctx_i.senses == CL_SENSE_COUNT_BITS'(1'b1));
+  assign soft_center = ctx_i.searched ? ctx_i.best : ctx_i.center;
+
+  // Sense results the job waits for
+  assign read_sense = ((ctx_i.state == CL_JOB_RETRY_SENSE) || (ctx_i.state == CL_JOB_VALLEY_SENSE))
+      && (sense_done_i.role == CL_ROLE_READ);
+  assign group_sense = ((ctx_i.state == CL_JOB_VALLEY_SWEEP) || (ctx_i.state == CL_JOB_SOFT_SENSE))
+      && (sense_done_i.role != CL_ROLE_READ);
+
+  // The first failure in role order decides the reason of a sweep or soft step
+  assign first_failure = !sense_done_i.ok
+      && (!ctx_i.sense_failed || (sense_done_i.role < ctx_i.fail_role));
+  assign group_reason = first_failure ? sense_done_i.reason : ctx_i.reason;
+
+  // Retry read closer to balanced ones and zeros than the center so far
+  assign closer = !ctx_i.center_known || (magnitude(
+      sense_done_i.disparity
+  ) < ctx_i.center_disparity);
 
   always_comb begin
     ctx_o = ctx_i;
@@ -116,10 +203,17 @@ module cl_sched_step
     quarantine_dec_o = 1'b0;
     dec_push_o = 1'b0;
     sense_push_o = 1'b0;
+    valley_push_o = 1'b0;
+    soft_wait_push_o = 1'b0;
     cpl_push_o = 1'b0;
     dec_load_o = 1'b0;
     sense_load_o = 1'b0;
+    valley_load_o = 1'b0;
     cpl_load_o = 1'b0;
+    soft_claim_valid_o = 1'b0;
+    soft_claim_o = '{owner: evt_i.owner, slot: ctx_i.soft_slot};
+    soft_release_valid_o = 1'b0;
+    soft_release_o = ctx_i.soft_slot;
     slot_free_valid_o = 1'b0;
     slot_free_o = '{job: job, slot: ctx_i.slot};
     hist_upd_valid_o = 1'b0;
@@ -129,6 +223,9 @@ module cl_sched_step
     fail_reason = CL_REASON_NONE;
     decode_failed = 1'b0;
     decode_reason = CL_REASON_NONE;
+    start = 1'b0;
+    start_step = CL_STEP_NONE;
+    held = 1'b0;
     finish = 1'b0;
     finish_status = CL_STATUS_DELIVERED;
     finish_reason = CL_REASON_NONE;
@@ -155,14 +252,9 @@ module cl_sched_step
           log_valid_o = 1'b1;
           log_o.code = CL_LOG_BAD_DESCRIPTOR;
           log_o.info = 17'(check);
-        end else if (runnable[StepHard]) begin
-          ctx_o.step  = CL_STEP_HARD;
-          ctx_o.state = CL_JOB_HARD_DECODE;
-          dec_push_o  = 1'b1;
-        end else if (runnable[StepRetry]) begin
-          ctx_o.step   = CL_STEP_RETRY;
-          ctx_o.state  = CL_JOB_RETRY_SENSE;
-          sense_push_o = 1'b1;
+        end else if (runnable != '0) begin
+          start = 1'b1;
+          start_step = first_step(runnable);
         end else begin
           finish = 1'b1;
           finish_status = CL_STATUS_UNCORRECTABLE;
@@ -180,10 +272,23 @@ module cl_sched_step
       end
 
       CL_EVT_ISSUE_SENSE: begin
-        if (live_i && (ctx_i.state == CL_JOB_RETRY_SENSE)) begin
+        if (live_i && ((ctx_i.state == CL_JOB_RETRY_SENSE) || (ctx_i.state == CL_JOB_VALLEY_SWEEP)
+                       || (ctx_i.state == CL_JOB_VALLEY_SENSE)
+                       || (ctx_i.state == CL_JOB_SOFT_SENSE))) begin
           sense_load_o = 1'b1;
-          ctx_o.senses = ctx_i.senses + 1'b1;
-          ctx_o.retry_reads = ctx_i.retry_reads + 1'b1;
+          ctx_o.senses = ctx_i.senses +
+              command_senses(ctx_i.state, ctx_i.step, ctx_i.soft_added, ctx_i.page_type);
+          if (ctx_i.state == CL_JOB_RETRY_SENSE) begin
+            ctx_o.retry_reads = ctx_i.retry_reads + 1'b1;
+          end
+        end else begin
+          drop = 1'b1;
+        end
+      end
+
+      CL_EVT_ISSUE_VALLEY: begin
+        if (live_i && (ctx_i.state == CL_JOB_VALLEY_SEARCH)) begin
+          valley_load_o = 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -208,6 +313,33 @@ module cl_sched_step
         end
       end
 
+      // Soft slot for a waiting job; cl_sched takes the slot back when the
+      // grant is dropped
+      CL_EVT_SOFT_GRANT: begin
+        if (live_i && (ctx_i.state == CL_JOB_SOFT_WAIT)) begin
+          soft_claim_valid_o = 1'b1;
+          soft_claim_o.slot = soft_grant_i;
+          ctx_o.soft_held = 1'b1;
+          ctx_o.soft_slot = soft_grant_i;
+          ctx_o.state = CL_JOB_SOFT_SENSE;
+          sense_push_o = 1'b1;
+        end else begin
+          drop = 1'b1;
+        end
+      end
+
+      // Valley search result
+      CL_EVT_VALLEY: begin
+        if (!live_i || (ctx_i.state != CL_JOB_VALLEY_SEARCH)) begin
+          stale = 1'b1;
+        end else begin
+          ctx_o.searched = 1'b1;
+          ctx_o.best = valley_rsp_i.best;
+          ctx_o.state = CL_JOB_VALLEY_SENSE;
+          sense_push_o = 1'b1;
+        end
+      end
+
       // Sense result
       CL_EVT_SENSE: begin
         if (!live_i) begin
@@ -215,17 +347,50 @@ module cl_sched_step
         end else begin
           ctx_o.senses = ctx_i.senses - 1'b1;
           slot_free_o.slot = sense_done_i.slot;
-          if ((ctx_i.state == CL_JOB_RETRY_SENSE) && (sense_done_i.role == CL_ROLE_READ)) begin
+          if (read_sense) begin
             if (sense_done_i.ok) begin
+              if ((ctx_i.state == CL_JOB_RETRY_SENSE) && closer) begin
+                ctx_o.center_known = 1'b1;
+                ctx_o.center_disparity = magnitude(sense_done_i.disparity);
+                ctx_o.center = sense_done_i.offsets;
+              end
               ctx_o.slot = sense_done_i.slot;
               ctx_o.read_entry = sense_done_i.entry;
               ctx_o.read_offsets = sense_done_i.offsets;
-              ctx_o.state = CL_JOB_RETRY_DECODE;
+              ctx_o.state = (ctx_i.state == CL_JOB_RETRY_SENSE) ? CL_JOB_RETRY_DECODE
+                                                                 : CL_JOB_VALLEY_DECODE;
               dec_push_o = 1'b1;
             end else begin
               slot_free_valid_o = 1'b1;
               fail = 1'b1;
               fail_reason = sense_done_i.reason;
+            end
+          end else if (group_sense) begin
+            // Sweep and soft senses report the center of their command
+            if (!ctx_i.center_known) begin
+              ctx_o.center_known = 1'b1;
+              ctx_o.center = sense_done_i.offsets;
+            end
+            if (first_failure) begin
+              ctx_o.sense_failed = 1'b1;
+              ctx_o.fail_role = sense_done_i.role;
+              ctx_o.reason = sense_done_i.reason;
+            end
+            if (last_sense) begin
+              if (ctx_i.sense_failed || !sense_done_i.ok) begin
+                ctx_o.planes_valid = 1'b0;
+                fail = 1'b1;
+                fail_reason = group_reason;
+              end else if (ctx_i.state == CL_JOB_VALLEY_SWEEP) begin
+                ctx_o.state   = CL_JOB_VALLEY_SEARCH;
+                valley_push_o = 1'b1;
+              end else begin
+                ctx_o.planes_valid = 1'b1;
+                ctx_o.read_entry = '0;
+                ctx_o.read_offsets = ctx_i.center_known ? soft_center : sense_done_i.offsets;
+                ctx_o.state = CL_JOB_SOFT_DECODE;
+                dec_push_o = 1'b1;
+              end
             end
           end else begin
             // A read the job no longer waits for still holds its slot
@@ -243,7 +408,7 @@ module cl_sched_step
         if (!live_i || !decoding) begin
           stale = 1'b1;
         end else begin
-          slot_free_valid_o = (ctx_i.state == CL_JOB_RETRY_DECODE);
+          slot_free_valid_o = staged_decode;
           case (dmem_evt_i.kind)
             CL_DMEM_EVT_LOAD_ERROR: begin
               fail = 1'b1;
@@ -257,9 +422,11 @@ module cl_sched_step
               finish_status = CL_STATUS_ERASED;
             end
             CL_DMEM_EVT_MEMORY: begin
-              ctx_o.loaded = 1'b1;
-              ctx_o.zero_count = dmem_evt_i.zero_count;
-              ctx_o.first_read = 1'b0;
+              if (!soft_decode) begin
+                ctx_o.loaded = 1'b1;
+                ctx_o.zero_count = dmem_evt_i.zero_count;
+                ctx_o.first_read = 1'b0;
+              end
               ctx_o.entry = ctx_i.read_entry;
               ctx_o.offsets = ctx_i.read_offsets;
               fail = 1'b1;
@@ -278,15 +445,18 @@ module cl_sched_step
         if (!live_i || !decoding) begin
           stale = 1'b1;
         end else begin
-          slot_free_valid_o = (ctx_i.state == CL_JOB_RETRY_DECODE);
+          slot_free_valid_o = staged_decode;
           ctx_o.iterations = post_result_i.iterations;
           ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
                                  : iter_sum[CL_ITER_TOTAL_BITS-1:0];
           ctx_o.corrected_bits = post_result_i.corrected_bits;
-          ctx_o.loaded = 1'b1;
-          ctx_o.zero_count = post_result_i.zero_count;
-          ctx_o.first_read = 1'b0;
-          ctx_o.entry = ctx_i.read_entry;
+          // Soft decodes are not hard reads
+          if (!soft_decode) begin
+            ctx_o.loaded = 1'b1;
+            ctx_o.zero_count = post_result_i.zero_count;
+            ctx_o.first_read = 1'b0;
+          end
+          ctx_o.entry   = ctx_i.read_entry;
           ctx_o.offsets = ctx_i.read_offsets;
           unique case (post_result_i.outcome)
             CL_POST_DELIVERED: begin
@@ -312,6 +482,10 @@ module cl_sched_step
           endcase
         end
       end
+
+      default: begin
+        drop = 1'b1;
+      end
     endcase
 
     // A failed decode of the walk goes on with the next position
@@ -330,16 +504,55 @@ module cl_sched_step
     // A failed step hands over to the next built step or ends the job
     if (fail) begin
       ctx_o.reason = fail_reason;
-      if ((ctx_i.step == CL_STEP_HARD) && ctx_i.step_mask[StepRetry]) begin
-        ctx_o.step   = CL_STEP_RETRY;
-        ctx_o.walk   = '0;
-        ctx_o.state  = CL_JOB_RETRY_SENSE;
-        sense_push_o = 1'b1;
+      if (later_steps != '0) begin
+        start = 1'b1;
+        start_step = first_step(later_steps);
       end else begin
         finish = 1'b1;
         finish_status = CL_STATUS_UNCORRECTABLE;
         finish_reason = fail_reason;
       end
+    end
+
+    // Slot of an earlier soft step, never of the previous job of a context
+    held = ctx_o.soft_held;
+
+    // Step entry
+    if (start) begin
+      ctx_o.step = start_step;
+      ctx_o.sense_failed = 1'b0;
+      unique case (start_step)
+        CL_STEP_HARD: begin
+          ctx_o.state = CL_JOB_HARD_DECODE;
+          dec_push_o  = 1'b1;
+        end
+        CL_STEP_RETRY: begin
+          ctx_o.walk   = '0;
+          ctx_o.state  = CL_JOB_RETRY_SENSE;
+          sense_push_o = 1'b1;
+        end
+        CL_STEP_VALLEY: begin
+          ctx_o.state  = CL_JOB_VALLEY_SWEEP;
+          sense_push_o = 1'b1;
+        end
+        CL_STEP_SOFT2: begin
+          ctx_o.soft_added = 1'b0;
+          ctx_o.state = CL_JOB_SOFT_WAIT;
+          soft_wait_push_o = 1'b1;
+        end
+        default: begin
+          // SOFT3 adds to the SOFT2 slot when its planes are valid and
+          // otherwise gives the slot back and waits for a fresh one
+          ctx_o.soft_added = held && ctx_o.planes_valid;
+          if (ctx_o.soft_added) begin
+            ctx_o.state  = CL_JOB_SOFT_SENSE;
+            sense_push_o = 1'b1;
+          end else begin
+            ctx_o.state = CL_JOB_SOFT_WAIT;
+            soft_wait_push_o = 1'b1;
+          end
+        end
+      endcase
     end
 
     // Outcome latched, completion queued
@@ -348,6 +561,14 @@ module cl_sched_step
       ctx_o.reason = finish_reason;
       ctx_o.state  = CL_JOB_DONE;
       cpl_push_o   = 1'b1;
+    end
+
+    // The soft slot goes back once the job leaves the soft steps or SOFT3
+    // cannot use it
+    if (held && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
+      soft_release_valid_o = 1'b1;
+      ctx_o.soft_held = 1'b0;
+      ctx_o.planes_valid = 1'b0;
     end
 
     if (stale) begin
@@ -367,10 +588,15 @@ module cl_sched_step
       quarantine_dec_o = 1'b0;
       dec_push_o = 1'b0;
       sense_push_o = 1'b0;
+      valley_push_o = 1'b0;
+      soft_wait_push_o = 1'b0;
       cpl_push_o = 1'b0;
       dec_load_o = 1'b0;
       sense_load_o = 1'b0;
+      valley_load_o = 1'b0;
       cpl_load_o = 1'b0;
+      soft_claim_valid_o = 1'b0;
+      soft_release_valid_o = 1'b0;
       slot_free_valid_o = 1'b0;
       hist_upd_valid_o = 1'b0;
     end
@@ -395,9 +621,18 @@ module cl_sched_step
     dec_req_o.seed = cl_page_seed(ctx_i.die, ctx_i.block, ctx_i.page, ctx_i.page_type);
     dec_req_o.codeword = ctx_i.codeword;
     dec_req_o.erased_check = ctx_i.first_read;
+    if (soft_decode) begin
+      dec_req_o.src = CL_SRC_SLOT;
+      dec_req_o.src_addr = '0;
+      dec_req_o.soft_slot = ctx_i.soft_slot;
+      dec_req_o.mode = (ctx_i.step == CL_STEP_SOFT2) ? CL_MODE_SOFT2 : CL_MODE_SOFT3;
+      dec_req_o.erased_check = 1'b0;
+    end
   end
 
-  // Sense command
+  // Sense command. A sweep or soft command without a known center carries a
+  // walk position other than zero, and cl_sense then centers it on the
+  // walk's first entry.
   always_comb begin
     sense_cmd_o = '0;
     sense_cmd_o.owner = evt_i.owner;
@@ -409,7 +644,28 @@ module cl_sched_step
     sense_cmd_o.page = ctx_i.page;
     sense_cmd_o.page_type = ctx_i.page_type;
     sense_cmd_o.codeword = ctx_i.codeword;
+    unique case (ctx_i.state)
+      CL_JOB_VALLEY_SWEEP: begin
+        sense_cmd_o.walk   = CL_WALK_BITS'(!ctx_i.center_known);
+        sense_cmd_o.role   = CL_ROLE_VALLEY_BASE;
+        sense_cmd_o.center = ctx_i.center;
+      end
+      CL_JOB_VALLEY_SENSE: begin
+        sense_cmd_o.walk   = '0;
+        sense_cmd_o.center = ctx_i.best;
+      end
+      CL_JOB_SOFT_SENSE: begin
+        sense_cmd_o.walk = CL_WALK_BITS'(!ctx_i.center_known);
+        sense_cmd_o.role = ctx_i.soft_added ? CL_ROLE_SOFT_MINUS2 : CL_ROLE_SOFT_CENTER;
+        sense_cmd_o.center = soft_center;
+        sense_cmd_o.soft_slot = ctx_i.soft_slot;
+      end
+      default: ;
+    endcase
   end
+
+  // Valley search request
+  assign valley_req_o = '{owner: evt_i.owner, page_type: ctx_i.page_type, center: ctx_i.center};
 
   // History write-back of a delivered retry read
   assign hist_upd_o = '{
@@ -439,8 +695,25 @@ module cl_sched_step
              |-> decoding)
   `CL_ASSERT(cl_sched_step_erased_checked,
              (evt_valid_i && (evt_i.kind == CL_EVT_DMEM) && live_i
-              && (dmem_evt_i.kind == CL_DMEM_EVT_ERASED)) |-> ctx_i.first_read)
-  `CL_ASSERT(cl_sched_step_sense_count_max, sense_load_o |-> (ctx_i.senses != '1))
+              && (dmem_evt_i.kind == CL_DMEM_EVT_ERASED)) |-> (ctx_i.first_read && !soft_decode))
+  `CL_ASSERT(cl_sched_step_sense_count_max,
+             sense_load_o
+             |-> ((32'(ctx_i.senses) + 32'(command_senses(ctx_i.state, ctx_i.step,
+                                                          ctx_i.soft_added, ctx_i.page_type)))
+                  < (1 << CL_SENSE_COUNT_BITS)))
+  // Steps wait for every sense of their command
+  `CL_ASSERT(cl_sched_step_idle_senses_at_start, (ctx_we_o && start) |-> (ctx_o.senses == '0))
+  `CL_ASSERT(cl_sched_step_valley_after_sweep,
+             valley_load_o |-> ((ctx_i.senses == '0) && !ctx_i.sense_failed && ctx_i.center_known))
+  `CL_ASSERT(cl_sched_step_soft_release_quiet, soft_release_valid_o |-> (ctx_o.senses == '0))
+  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> held)
+  `CL_ASSERT(cl_sched_step_soft_decode_planes,
+             (dec_load_o && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
+  `CL_ASSERT(cl_sched_step_soft_claim_quiet, soft_claim_valid_o |-> (ctx_i.senses == '0))
+  `CL_ASSERT(cl_sched_step_soft_claim_unheld, soft_claim_valid_o |-> !ctx_i.soft_held)
+  `CL_ASSERT(cl_sched_step_group_sense_expected,
+             (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i
+              && (sense_done_i.role != CL_ROLE_READ)) |-> group_sense)
   // verilog_format: on
 
 endmodule
