@@ -32,7 +32,13 @@ rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv
 rtl/sense/cl_sense_jobs.sv
 rtl/sense/cl_sense_plan.sv
+rtl/vref/cl_valley_pkg.sv
+rtl/vref/cl_vref.sv
+rtl/vref/cl_vref_count.sv
+rtl/vref/cl_vref_search.sv
+rtl/vref/cl_vref_table.sv
 rtl/descr/cl_descr.sv
+rtl/soft/cl_soft_slots.sv
 rtl/soft/cl_soft.sv
 rtl/dmem/cl_dmem.sv
 rtl/dmem/cl_dmem_bank.sv

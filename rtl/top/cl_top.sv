@@ -175,6 +175,24 @@ module cl_top
   logic                            hist_upd_ready;
   cl_hist_update_t                 hist_upd;
 
+  // Valley search and soft slots
+  logic                            valley_req_valid;
+  logic                            valley_req_ready;
+  cl_valley_req_t                  valley_req;
+  logic                            valley_rsp_valid;
+  logic                            valley_rsp_ready;
+  cl_valley_rsp_t                  valley_rsp;
+  logic                            soft_claim_valid;
+  cl_soft_claim_t                  soft_claim;
+  logic                            soft_release_valid;
+  cl_soft_slot_t                   soft_release;
+  cl_soft_valid_t [CL_SOFT_SLOTS-1:0] soft_valid;
+  logic                            tap_valid;
+  logic                            soft_tap_ready;
+  cl_sense_tap_t                   tap;
+  logic                            count_valid;
+  cl_vref_count_t                  count;
+
   // Decodes
   logic                            dec_req_valid;
   logic                            dec_req_ready;
@@ -249,6 +267,17 @@ module cl_top
   assign unused_xor_client = ^{rd_req_ready[CL_RD_CLIENT_XOR], rd_data_valid[CL_RD_CLIENT_XOR],
                                rd_data[CL_RD_CLIENT_XOR], rd_data_last[CL_RD_CLIENT_XOR],
                                rd_data_error[CL_RD_CLIENT_XOR]};
+
+  // cl_sense holds a soft-role tap until cl_soft takes it and passes every
+  // other tap at once, so cl_soft sees soft roles only and cl_vref counts a
+  // beat when cl_sense lets it go.
+  logic tap_soft_role;
+  logic soft_tap_valid;
+  logic vref_tap_ready;
+
+  assign tap_soft_role = (tap.role >= CL_ROLE_SOFT_CENTER) && (tap.role <= CL_ROLE_SOFT_PLUS2);
+  assign soft_tap_valid = tap_valid && tap_soft_role;
+  assign vref_tap_ready = soft_tap_ready || !tap_soft_role;
 
   cl_regs u_regs (
     .clk_i               (clk_i),
@@ -341,6 +370,17 @@ module cl_top
     .post_result_valid_i(post_result_valid),
     .post_result_ready_o(post_result_ready),
     .post_result_i      (post_result),
+    .valley_req_valid_o (valley_req_valid),
+    .valley_req_ready_i (valley_req_ready),
+    .valley_req_o       (valley_req),
+    .valley_rsp_valid_i (valley_rsp_valid),
+    .valley_rsp_ready_o (valley_rsp_ready),
+    .valley_rsp_i       (valley_rsp),
+    .soft_claim_valid_o (soft_claim_valid),
+    .soft_claim_o       (soft_claim),
+    .soft_release_valid_o(soft_release_valid),
+    .soft_release_o     (soft_release),
+    .soft_valid_i       (soft_valid),
     .active_jobs_o      (active_jobs),
     .quarantined_o      (quarantined),
     .idle_o             (idle),
@@ -394,16 +434,46 @@ module cl_top
     .wr_resp_valid_i     (wr_resp_valid[CL_WR_CLIENT_SENSE]),
     .wr_resp_ready_o     (wr_resp_ready[CL_WR_CLIENT_SENSE]),
     .wr_resp_error_i     (wr_resp_error[CL_WR_CLIENT_SENSE]),
+    .tap_valid_o         (tap_valid),
+    .tap_ready_i         (soft_tap_ready),
+    .tap_o               (tap),
+    .count_valid_i       (count_valid),
+    .count_i             (count),
     .sense_error_o       (sense_error),
     .log_valid_o         (log_valid[CL_LOG_SENSE]),
     .log_ready_i         (log_ready[CL_LOG_SENSE]),
     .log_o               (log_entry[CL_LOG_SENSE])
   );
 
+  cl_vref u_vref (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_sync_n),
+    .cfg_i             (cfg),
+    .tap_valid_i       (tap_valid),
+    .tap_ready_i       (vref_tap_ready),
+    .tap_i             (tap),
+    .count_valid_o     (count_valid),
+    .count_o           (count),
+    .valley_req_valid_i(valley_req_valid),
+    .valley_req_ready_o(valley_req_ready),
+    .valley_req_i      (valley_req),
+    .valley_rsp_valid_o(valley_rsp_valid),
+    .valley_rsp_ready_i(valley_rsp_ready),
+    .valley_rsp_o      (valley_rsp)
+  );
+
   cl_soft u_soft (
     .clk_i             (clk_i),
     .rst_ni            (rst_sync_n),
     .cfg_i             (cfg),
+    .tap_valid_i       (soft_tap_valid),
+    .tap_ready_o       (soft_tap_ready),
+    .tap_i             (tap),
+    .soft_claim_valid_i(soft_claim_valid),
+    .soft_claim_i      (soft_claim),
+    .soft_release_valid_i(soft_release_valid),
+    .soft_release_i    (soft_release),
+    .soft_valid_o      (soft_valid),
     .load_valid_i      (load_valid),
     .load_ready_o      (load_ready),
     .load_i            (load),
