@@ -72,8 +72,6 @@ module cl_sched_step
   );
   localparam logic [CL_ITER_TOTAL_BITS-1:0] IterTotalMax = '1;
   localparam logic [7:0] MiscorrectionsMax = '1;
-  localparam logic [CL_AXI_ADDR_BITS-1:0] JobStride = CL_SLOTS_PER_JOB * CL_CW_BYTES;
-  localparam logic [CL_AXI_ADDR_BITS-1:0] SlotStride = CL_CW_BYTES;
   localparam int unsigned IterSumBits = CL_ITER_TOTAL_BITS + 1;
   localparam int unsigned SweepLevelsTwo = 2 * CL_SWEEP_POSITIONS;
   localparam int unsigned SweepLevelsThree = 3 * CL_SWEEP_POSITIONS;
@@ -112,36 +110,35 @@ module cl_sched_step
     return cl_count_t'(value[CL_DISPARITY_BITS-1] ? -value : value);
   endfunction
 
-  cl_job_t                               job;
-  cl_desc_check_t                        check;
-  logic                                  bad;
-  cl_step_mask_t                         runnable;
-  cl_step_mask_t                         later_steps;
-  logic                                  drop;
-  logic                                  stale;
-  logic                                  decoding;
-  logic                                  staged_decode;
-  logic                                  soft_decode;
-  logic                                  last_sense;
-  logic                                  read_sense;
-  logic                                  group_sense;
-  logic                                  first_failure;
-  cl_reason_e                            group_reason;
-  logic                                  closer;
-  logic                                  fail;
-  cl_reason_e                            fail_reason;
-  logic                                  decode_failed;
-  cl_reason_e                            decode_reason;
-  logic                                  start;
-  logic                                  held;
-  cl_step_e                              start_step;
-  logic                                  finish;
-  cl_status_e                            finish_status;
-  cl_reason_e                            finish_reason;
-  logic           [     IterSumBits-1:0] iter_sum;
-  logic           [    CL_WALK_BITS-1:0] walk_next;
-  logic           [CL_AXI_ADDR_BITS-1:0] staging_addr;
-  cl_offsets_t                           soft_center;
+  cl_job_t                           job;
+  cl_desc_check_t                    check;
+  logic                              bad;
+  cl_step_mask_t                     runnable;
+  cl_step_mask_t                     later_steps;
+  logic                              drop;
+  logic                              stale;
+  logic                              decoding;
+  logic                              staged_decode;
+  logic                              soft_decode;
+  logic                              last_sense;
+  logic                              read_sense;
+  logic                              group_sense;
+  logic                              first_failure;
+  cl_reason_e                        group_reason;
+  logic                              closer;
+  logic                              fail;
+  cl_reason_e                        fail_reason;
+  logic                              decode_failed;
+  cl_reason_e                        decode_reason;
+  logic                              start;
+  logic                              held;
+  cl_step_e                          start_step;
+  logic                              finish;
+  cl_status_e                        finish_status;
+  cl_reason_e                        finish_reason;
+  logic           [ IterSumBits-1:0] iter_sum;
+  logic           [CL_WALK_BITS-1:0] walk_next;
+  cl_offsets_t                       soft_center;
 
   assign job = evt_i.owner.job;
 
@@ -162,10 +159,6 @@ module cl_sched_step
 
   // Steps after the one that runs
   assign later_steps = ctx_i.step_mask & ~((cl_step_mask_t'(2) << ctx_i.step) - 1'b1);
-
-  // Decode input address of a staged read
-  assign staging_addr = cfg_i.staging_base + CL_AXI_ADDR_BITS'(job) * JobStride
-      + CL_AXI_ADDR_BITS'(ctx_i.slot) * SlotStride;
 
   assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
@@ -605,74 +598,15 @@ module cl_sched_step
     end
   end
 
-  // Decode request
-  always_comb begin
-    dec_req_o = '0;
-    dec_req_o.ctx.owner = evt_i.owner;
-    dec_req_o.ctx.step = ctx_i.step;
-    dec_req_o.ctx.out_addr = {ctx_i.out_addr, CL_ADDR_LSB'(0)};
-    dec_req_o.ctx.deliver = 1'b1;
-    dec_req_o.src = CL_SRC_BUFFER;
-    dec_req_o.src_addr = (ctx_i.step == CL_STEP_HARD) ? {ctx_i.hard_addr, CL_ADDR_LSB'(0)}
-                                                      : staging_addr;
-    dec_req_o.mode = CL_MODE_HARD;
-    dec_req_o.die = ctx_i.die;
-    dec_req_o.page_type = ctx_i.page_type;
-    dec_req_o.seed = cl_page_seed(ctx_i.die, ctx_i.block, ctx_i.page, ctx_i.page_type);
-    dec_req_o.codeword = ctx_i.codeword;
-    dec_req_o.erased_check = ctx_i.first_read;
-    if (soft_decode) begin
-      dec_req_o.src = CL_SRC_SLOT;
-      dec_req_o.src_addr = '0;
-      dec_req_o.soft_slot = ctx_i.soft_slot;
-      dec_req_o.mode = (ctx_i.step == CL_STEP_SOFT2) ? CL_MODE_SOFT2 : CL_MODE_SOFT3;
-      dec_req_o.erased_check = 1'b0;
-    end
-  end
-
-  // Sense command. A sweep or soft command without a known center carries a
-  // walk position other than zero, and cl_sense then centers it on the
-  // walk's first entry.
-  always_comb begin
-    sense_cmd_o = '0;
-    sense_cmd_o.owner = evt_i.owner;
-    sense_cmd_o.step = ctx_i.step;
-    sense_cmd_o.role = CL_ROLE_READ;
-    sense_cmd_o.walk = ctx_i.walk;
-    sense_cmd_o.die = ctx_i.die;
-    sense_cmd_o.block = ctx_i.block;
-    sense_cmd_o.page = ctx_i.page;
-    sense_cmd_o.page_type = ctx_i.page_type;
-    sense_cmd_o.codeword = ctx_i.codeword;
-    unique case (ctx_i.state)
-      CL_JOB_VALLEY_SWEEP: begin
-        sense_cmd_o.walk   = CL_WALK_BITS'(!ctx_i.center_known);
-        sense_cmd_o.role   = CL_ROLE_VALLEY_BASE;
-        sense_cmd_o.center = ctx_i.center;
-      end
-      CL_JOB_VALLEY_SENSE: begin
-        sense_cmd_o.walk   = '0;
-        sense_cmd_o.center = ctx_i.best;
-      end
-      CL_JOB_SOFT_SENSE: begin
-        sense_cmd_o.walk = CL_WALK_BITS'(!ctx_i.center_known);
-        sense_cmd_o.role = ctx_i.soft_added ? CL_ROLE_SOFT_MINUS2 : CL_ROLE_SOFT_CENTER;
-        sense_cmd_o.center = soft_center;
-        sense_cmd_o.soft_slot = ctx_i.soft_slot;
-      end
-      default: ;
-    endcase
-  end
-
-  // Valley search request
-  assign valley_req_o = '{owner: evt_i.owner, page_type: ctx_i.page_type, center: ctx_i.center};
-
-  // History write-back of a delivered retry read
-  assign hist_upd_o = '{
-          group: ctx_i.block[CL_GROUP_LSB+:CL_GROUP_BITS],
-          page_type: ctx_i.page_type,
-          entry: ctx_i.read_entry
-      };
+  cl_sched_cmd u_cmd (
+      .cfg_i       (cfg_i),
+      .owner_i     (evt_i.owner),
+      .ctx_i       (ctx_i),
+      .dec_req_o   (dec_req_o),
+      .sense_cmd_o (sense_cmd_o),
+      .valley_req_o(valley_req_o),
+      .hist_upd_o  (hist_upd_o)
+  );
 
   cl_sched_cpl u_cpl (
       .clk_i  (clk_i),
