@@ -405,10 +405,12 @@ Completion record
    * - 4, 5
      - 
      - offset vector of the last read decoded: byte l of words 4 and 5 is
-       the signed offset of level l (0 to 6); zero for the HARD input
+       the signed offset of level l (0 to 6); zero for the HARD input, the
+       best vector for the VALLEY read and the soft center for a soft decode
    * - 6
      - [7:0], [15:8]
-     - retry table entry of the last read decoded, decode restarts
+     - retry table entry of the last read decoded (0 unless it was a retry
+       read), decode restarts
 
 The reason is that of the job's last failure and is 0 for DELIVERED,
 ERASED and BAD_DESCRIPTOR. DELIVERY_ERROR carries reason AXI.
@@ -423,6 +425,33 @@ voltage V(l+1)). The role names the sense within its job: 0 a read to be
 decoded, 1 to 5 the soft senses (center, -1, +1, -2, +2 steps), 8 + 7l + p
 valley sweep position p of the page's l-th level, 32 + m XOR member m.
 
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - roles
+     - offsets
+   * - RETRY
+     - 0
+     - retry table entry (h + n) mod length at walk position n
+   * - VALLEY
+     - 8 to 21 (lower and upper page) or 8 to 28 (middle page)
+     - the valley center with the page's l-th level moved by (p - 3) x
+       sweep step
+   * - VALLEY
+     - 0, once the search has ended
+     - the best vector
+   * - SOFT2
+     - 1, 2, 3
+     - the soft center with every level of the page moved by 0, -1 and +1
+       soft steps
+   * - SOFT3
+     - 1 to 5, or 4 and 5 when the SOFT2 slot is reused
+     - as SOFT2, and -2 and +2 soft steps
+
+Every offset saturates to -128 and 127. The sweep senses of a job are all
+requested at once, and so are the senses of a soft step.
+
 Every request gets exactly one response on the sense data stream. The beats
 of one response are contiguous, and responses to different requests may
 come in any order. ``tuser`` carries the request's tag and a status on every
@@ -435,12 +464,13 @@ role, is a protocol error: the block drains it, logs it and, where its job
 still waits for that sense, fails the sense.
 
 The block holds ``sense_tready_o`` low only while it waits for room in the
-staging path, which always drains.
+staging path or in the soft slot memory, which both always drain.
 
-Staging. Each sense to be decoded is written to the staging buffer at
-``STAGING_BASE`` + job x 72Z + slot x 9Z (slot 0 to 7), as 9Z/32 beats of 256
-bits. The block reports the sense done only after every write response for
-it has returned.
+Staging. Each sense is written to the staging buffer at
+``STAGING_BASE`` + job x 72Z + slot x 9Z, as 9Z/32 beats of 256 bits. A read
+to be decoded takes a free slot from 0 to 6, and the sweep and soft senses
+of a job all go to slot 7, which is never read back. The block reports a
+sense done only after every write response for it has returned.
 
 Buffer interface
 ----------------

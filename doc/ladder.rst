@@ -40,7 +40,7 @@ step is built. Each job ends with exactly one completion record.
      - the XOR of the corrected members
      - none
 
-In this version of the RTL only HARD and RETRY are built. A job whose
+In this version of the RTL every step but XOR is built. A job whose
 enabled steps have all failed or are not built completes UNCORRECTABLE with
 the reason of its last failure, and a job with no built step enabled
 completes UNCORRECTABLE with reason NO_STEP and last step none.
@@ -116,7 +116,15 @@ lowest k on a tie, and the level's best offset is the bin's midpoint rounded
 down: c[l] + k x sweep step + floor(sweep step / 2). Levels not read by the
 page keep c. Sweep offsets and best offsets saturate to -128 and 127. A
 final read at the best vector is then staged and decoded with the hard
-table. A sweep sense that fails fails the step with reason SENSE.
+table, like a retry read. A sweep sense that fails fails the step with
+reason SENSE (AXI for a staging write error), and the search is not run.
+All sweep senses are issued at once, and the search starts only when every
+one of them has ended.
+
+For example, a middle page reads levels 1, 3 and 5. With sweep step 2 and
+c = (0, -4, 0, 6, 0, 2, 0), the sweep is 21 senses, the first seven moving
+level 1 through -10, -8, ..., 2. If the smallest smoothed bin of level 1 is
+k = -1, its best offset is -4 - 2 + 1 = -5.
 
 SOFT2 and SOFT3
 ---------------
@@ -134,6 +142,13 @@ job's SOFT2 slot only when that slot's h and w1 planes are valid; otherwise
 it takes a fresh slot and senses all five. A failed sense leaves its plane
 invalid and fails the step with reason SENSE. The decode input is the slot,
 mapped with the 2-bit or 3-bit table of the job's die and page type.
+
+A job that finds no soft slot free waits for one, and waiting jobs get
+slots in the order in which they asked, so none waits forever. A job keeps
+its slot from SOFT2 into SOFT3 when the SOFT2 planes are valid, and gives
+it back when it completes or leaves the soft steps, never while one of its
+senses is still outstanding. A SOFT3 that cannot reuse the slot gives it
+back and waits for a fresh one.
 
 XOR
 ---
