@@ -27,6 +27,7 @@ rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv

@@ -395,19 +395,26 @@ module cl_sched
   assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
 
   // Soft slot pool
-  logic          [CL_SOFT_SLOTS-1:0] soft_free_q;
-  cl_soft_slot_t                     soft_pick;
-  logic                              soft_claim;
-  logic                              soft_release;
-  logic                              soft_return;
-  cl_soft_slot_t                     e1_soft_q;
+  logic          soft_available;
+  cl_soft_slot_t soft_pick;
+  logic          soft_claim;
+  logic          soft_release;
+  logic          soft_return;
+  cl_soft_slot_t e1_soft_q;
 
-  always_comb begin
-    soft_pick = '0;
-    for (int i = CL_SOFT_SLOTS - 1; i >= 0; i--) begin
-      if (soft_free_q[i]) soft_pick = cl_soft_slot_t'(i);
-    end
-  end
+  cl_sched_soft u_soft_pool (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .available_o    (soft_available),
+      .pick_o         (soft_pick),
+      .take_i         (grant[CL_EVT_SOFT_GRANT]),
+      .return_valid_i (soft_return),
+      .return_i       (e1_soft_q),
+      .claim_valid_i  (soft_claim),
+      .claim_i        (soft_claim_o),
+      .release_valid_i(soft_release),
+      .release_i      (soft_release_o)
+  );
 
   always_comb begin
     request = '0;
@@ -416,7 +423,7 @@ module cl_sched
     request[CL_EVT_DMEM] = dmem_in_valid && side_room;
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
-    request[CL_EVT_SOFT_GRANT] = soft_queue_valid && (soft_free_q != '0);
+    request[CL_EVT_SOFT_GRANT] = soft_queue_valid && soft_available;
     request[CL_EVT_ISSUE_CPL] = cpl_queue_valid && !cpl_out_valid_q && !e1_issue_cpl;
     request[CL_EVT_ISSUE_DECODE] = dec_queue_valid && !dec_out_valid_q && !e1_issue_decode;
     request[CL_EVT_ISSUE_VALLEY] = valley_queue_valid && !valley_out_valid_q && !e1_issue_valley;
@@ -577,16 +584,6 @@ module cl_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      soft_free_q <= '1;
-    end else begin
-      if (grant[CL_EVT_SOFT_GRANT]) soft_free_q[soft_pick] <= 1'b0;
-      if (soft_return) soft_free_q[e1_soft_q] <= 1'b1;
-      if (soft_release) soft_free_q[soft_release_o] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
       gen_q <= '0;
       allocated_q <= '0;
     end else begin
@@ -691,9 +688,11 @@ module cl_sched
                    hist_upd_valid_o, log_valid_o, desc_ready_o, sense_done_ready_o,
                    dmem_evt_ready_o, post_result_ready_o, valley_req_valid_o, valley_rsp_ready_o,
                    soft_claim_valid_o, soft_release_valid_o})
-  `CL_ASSERT(
-      cl_sched_no_ready_in_reset_release,
-      !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o || post_result_ready_o || valley_rsp_ready_o))
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_no_ready_in_reset_release,
+             !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o
+                         || post_result_ready_o || valley_rsp_ready_o))
+  // verilog_format: on
 
   // Queues never overflow and output registers are loaded only when empty
   `CL_ASSERT(cl_sched_dec_queue_room, dec_queue_push |-> dec_queue_push_ready)
@@ -717,61 +716,24 @@ module cl_sched
   `CL_ASSERT(cl_sched_active_no_underflow, active_dec |-> (active_q != '0))
   `CL_ASSERT(cl_sched_quarantine_no_underflow, quarantine_dec |-> (quarantined_q != '0))
   `CL_ASSERT(cl_sched_one_grant, $onehot0(grant))
-  `CL_ASSERT(
-      cl_sched_one_queue_entry_per_job,
-      (32'(dec_queue_count) + 32'(sense_queue_count) + 32'(cpl_queue_count) + 32'(valley_queue_count) + 32'(soft_queue_count)) <= 32'(active_q))
-
-  // Soft slots: a slot is granted only when free, goes back only when taken,
-  // and belongs to one job at a time
-  `CL_ASSERT(cl_sched_soft_grant_free, grant[CL_EVT_SOFT_GRANT] |-> soft_free_q[soft_pick])
-  `CL_ASSERT(cl_sched_soft_return_taken, soft_return |-> !soft_free_q[e1_soft_q])
-  `CL_ASSERT(cl_sched_soft_release_taken, soft_release |-> !soft_free_q[soft_release_o])
-  `CL_ASSERT(cl_sched_soft_claim_taken, soft_claim |-> !soft_free_q[soft_claim_o.slot])
-  `CL_ASSERT(cl_sched_soft_return_release_apart,
-             (soft_return && soft_release) |-> (e1_soft_q != soft_release_o))
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_one_queue_entry_per_job,
+             (32'(dec_queue_count) + 32'(sense_queue_count) + 32'(cpl_queue_count)
+              + 32'(valley_queue_count) + 32'(soft_queue_count)) <= 32'(active_q))
+  // verilog_format: on
 
 `ifndef CL_NO_ASSERT
-  // Owner of each slot as the claims and releases give it
-  logic       [CL_SOFT_SLOTS-1:0] owned_q;
-  cl_jobref_t [CL_SOFT_SLOTS-1:0] owner_q;
-  logic       [CL_SOFT_SLOTS-1:0] same_job;
-
-  always_comb begin
-    for (int unsigned i = 0; i < CL_SOFT_SLOTS; i++) begin
-      same_job[i] = owned_q[i] && (owner_q[i].job == soft_claim_o.owner.job);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owned_q <= '0;
-      owner_q <= '0;
-    end else begin
-      if (soft_claim) begin
-        owned_q[soft_claim_o.slot] <= 1'b1;
-        owner_q[soft_claim_o.slot] <= soft_claim_o.owner;
-      end
-      if (soft_release) owned_q[soft_release_o] <= 1'b0;
-    end
-  end
-
-  `CL_ASSERT(
-      cl_sched_soft_claim_one_owner,
-      soft_claim |-> (!owned_q[soft_claim_o.slot] || (owner_q[soft_claim_o.slot] == soft_claim_o.owner)))
-  `CL_ASSERT(cl_sched_soft_one_slot_per_job,
-             soft_claim |-> ((same_job & ~(CL_SOFT_SLOTS'(1) << soft_claim_o.slot)) == '0))
-  `CL_ASSERT(cl_sched_soft_release_owned, soft_release |-> owned_q[soft_release_o])
-  `CL_ASSERT(cl_sched_soft_free_not_owned, (soft_free_q & owned_q) == '0)
-
   // A decode from a slot finds the planes of its mode valid in cl_soft
   cl_soft_valid_t dec_planes;
 
   assign dec_planes = (dec_req_o.mode == CL_MODE_SOFT3) ? cl_soft_valid_t'(5'b11111)
                                                         : cl_soft_valid_t'(5'b00111);
 
-  `CL_ASSERT(
-      cl_sched_soft_decode_planes_valid,
-      (dec_req_valid_o && (dec_req_o.src == CL_SRC_SLOT)) |-> ((soft_valid_i[dec_req_o.soft_slot] & dec_planes) == dec_planes))
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_soft_decode_planes_valid,
+             (dec_req_valid_o && (dec_req_o.src == CL_SRC_SLOT))
+             |-> ((soft_valid_i[dec_req_o.soft_slot] & dec_planes) == dec_planes))
+  // verilog_format: on
 `endif
 
 endmodule
