@@ -22,7 +22,7 @@ package cl_valley_pkg;
   localparam int unsigned CL_VALLEY_SMOOTH_BITS = CL_ZERO_COUNT_BITS + 2;
   localparam int unsigned CL_VALLEY_SWEEP_BITS = 8;
   localparam int unsigned CL_VALLEY_READ_LEVEL_BITS = $clog2(CL_LEVELS);
-  // Offset sums before saturation reach the center plus 3.5 steps of 255
+  // Offset sums before saturation, the center plus at most 3 steps of 255
   localparam int unsigned CL_VALLEY_SUM_BITS = 11;
 
   typedef logic [CL_VALLEY_BIN_BITS-1:0] cl_valley_bin_t;

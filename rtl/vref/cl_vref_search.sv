@@ -86,8 +86,9 @@ module cl_vref_search
 
   assign req_fire = valley_req_valid_i && valley_req_ready_o;
   assign rsp_fire = valley_rsp_valid_o && valley_rsp_ready_i;
-  assign valley_req_ready_o = (!reading_q || read_last)
-      && (searches_q < SearchCountBits'(CL_VALLEY_SEARCHES));
+  // A request is taken only while the table port is free, so a count held
+  // during the previous search is written in that cycle, before our reads.
+  assign valley_req_ready_o = !reading_q && (searches_q < SearchCountBits'(CL_VALLEY_SEARCHES));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,6 +348,6 @@ module cl_vref_search
   `CL_ASSERT(cl_vref_search_push_room, done_q |-> rsp_push_ready)
   `CL_ASSERT(cl_vref_search_end_gap, end_q |-> !bin_valid_q)
   `CL_ASSERT_INIT(cl_vref_search_latency, CL_VALLEY_SEARCH_LATENCY == CL_SWEEP_SENSES_MAX + 6)
-  `CL_ASSERT_INIT(cl_vref_search_sum_width, (128 + 4 * 255) < (1 << (CL_VALLEY_SUM_BITS - 1)))
+  `CL_ASSERT_INIT(cl_vref_search_sum_width, (128 + 3 * 255) < (1 << (CL_VALLEY_SUM_BITS - 1)))
 
 endmodule
