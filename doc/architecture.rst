@@ -63,9 +63,9 @@ Units
        outstanding count, slot mask)
      - retry reads
    * - cl_vref
-     - ones counts of every sense, ones disparity, valley search
-     - per-job count table
-     - no
+     - ones counts of every sense, valley search
+     - per-job count table of the sweep senses
+     - yes
    * - cl_descr
      - page keystream with jump-ahead, zero count of the raw read
      - LFSR state of the codeword being loaded
@@ -132,6 +132,87 @@ requirements suggests, and every requirement is still met:
   is exactly the histogram bin between them, so the adjacent-offset
   histograms that the requirements name are formed without a memory of their
   own.
+
+Ones counts and valley search (cl_vref)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+cl_vref watches the sense tap of cl_sense. Every data beat that is
+transferred on the tap (valid, and ready from cl_soft) goes through a
+3-stage ``cl_popcount`` into a running sum, and the tap with ``last`` closes
+the sum. The count leaves on ``count_o`` with the tap's owner, role and ok
+exactly ``CL_VREF_COUNT_LATENCY`` (4) cycles after that tap, whether the tap
+carries data or not, and cl_sense turns it into the ones disparity. The
+counter takes a beat every cycle and never stalls the tap.
+
+Good counts (``ok`` set) of the sweep roles 8 to 28 are also written to the
+count table, one word of generation and ones count per job and role, at
+address job x 21 + role - 8. A count with ``ok`` clear is not written, so a
+failed sweep sense leaves the older word in place. The table is a
+``cl_ram_1p`` of 1,344 words of 20 bits at Z = 512 (19 at Z = 256), which
+the wrapper's tiling rule puts on 21 fakeram7_64x21 macros. In flops it
+would take 26,880 bits.
+
+A valley request from cl_sched reads the job's 21 words in role order, one a
+cycle, and the counts stream through the search. Words of levels that the
+page type does not read are not read from the RAM, but their cycles are
+kept, so the latency is the same for every page type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - work
+   * - 0
+     - request taken, job's first table address formed
+   * - 1 to 21
+     - table reads, level slot j = 0, 1, 2, position k = 0 to 6
+   * - 2 to 22
+     - word out of the RAM, bin b[k-1] = abs(ones[k] - ones[k-1]) for k of
+       1 and above
+   * - 3 to 24
+     - smoothed sum of the bin before, s[i] = b[i-1] + b[i] + b[i+1], the
+       first bin standing in for b[-1] and s[5] = b[4] + 2 b[5] formed in the
+       cycle after b[5]
+   * - 4 to 25
+     - running minimum of s, replaced only by a smaller value, so the lowest
+       bin wins a tie, and the level's best bin kept after s[5]
+   * - 26
+     - best offset c[l] + (bin - 3) x step + floor(step / 2) on each of the
+       page's levels, saturated to -128 and 127, the others kept at c, and
+       the response queued
+   * - 27
+     - ``valley_rsp_valid_o``
+
+The response is valid ``CL_VALLEY_SEARCH_LATENCY`` = 27 cycles after the
+request is taken when no earlier response is waiting. A two-entry response
+queue lets two searches be in flight, and at most one request is taken every
+22 cycles. The sweep step is read from ``cfg_i`` in cycle 26, so like every
+other setting it must not change while jobs run.
+
+A count that arrives while a search reads the table waits in a holding
+register and is written in the next cycle without a read. Good counts come
+at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
+request is taken only in a cycle without a read, so a held count is in the
+RAM before the next search starts, and a job whose last count was held can
+be searched right after. cl_sched must send the request only after the
+``sense_done`` of every sweep sense of the job. A word read for a request
+with another generation is a design error and fails the assertion
+``cl_vref_search_count_fresh``. Because the generation has 4 bits, a word
+left from a multiple of 16 generations earlier would not be noticed.
+
+``make tb-vref`` checks the unit on its own. Sense data is random, or built
+with a given ones count, and its expected count comes from a popcount in C.
+Every search is compared with ``cl_valley_search`` of the C model, and every
+count and response with its exact cycle. The directed cases cover every page
+type, sweep steps of 0, 1, 2, 7, 128 and 255, ties, centers at and next to
+-128 and 127 with the best bin at either end, ones counts of 0 and N, roles
+in any order, two jobs interleaved, stale and failed counts around the fresh
+ones, a held response queue and counts held during a search. A random run
+with six jobs at a time and noise traffic follows. Every response that no
+earlier response held back came at 27 cycles (180 of 182 searches with
+seed 1, ``make tb-vref``). Two further runs give the search a stale and a
+missing count and pass only when the assertion stops them.
 
 Data flow of a job
 ------------------
