@@ -56,12 +56,12 @@ Units
      - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list
      - HARD and RETRY, no watchdog or abort yet
    * - cl_sense
-     - sense plan (history and retry lookups, walk arithmetic, slot
-       allocation), sense requests, ingest of sense data with its tag check,
-       staging writes
+     - sense plan (history and retry lookups, walk arithmetic, sweep and
+       soft expansion, slot allocation), sense requests, ingest of sense data
+       with its tag check, staging writes, sense taps to cl_vref and cl_soft
      - the history table, per-job sense state (generation, awaited roles,
-       outstanding count, slot mask)
-     - retry reads
+       outstanding count, slot mask, soft slot)
+     - yes
    * - cl_vref
      - ones counts of every sense, ones disparity, valley search
      - per-job count table
@@ -212,6 +212,76 @@ when all of its data is buffered and a read burst only when the client's
 buffer has room for all of its beats, so neither the W nor the R channel
 waits on a client. Of the 32 tracking entries each client has 4 reserved and
 uses at most 24. One ID per client keeps each client's responses in order.
+
+Sense unit
+----------
+
+A sense command from cl_sched passes four stages in cl_sense: history
+lookup, walk arithmetic, retry table read and issue. The issue stage turns
+the command into its sense requests, one per cycle while the request queue
+toward the channel has room, and each request carries its own role and
+offset vector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - command (step, role)
+     - requests
+     - staged into
+   * - RETRY, READ
+     - one at retry entry (h + walk) mod length
+     - a free slot, 0 to 6
+   * - VALLEY, READ
+     - one at the command's center (the best vector)
+     - a free slot, 0 to 6
+   * - VALLEY, VALLEY_BASE
+     - 7 per read level j of the page, role 8 + 7j + k, with level j at
+       center + (k - 3) x sweep step
+     - slot 7
+   * - SOFT2, SOFT_CENTER
+     - roles 1 to 3 at 0, -1 and +1 soft step on every read level of the page
+     - slot 7
+   * - SOFT3, SOFT_CENTER
+     - roles 1 to 5, adding -2 and +2 soft steps
+     - slot 7
+   * - SOFT3, SOFT_MINUS2
+     - roles 4 and 5
+     - slot 7
+
+Shifted offsets saturate to -128 and 127. A VALLEY, SOFT2 or SOFT3 command
+with a non-zero ``walk`` field ignores its center and takes the retry table
+vector of walk position 0 instead, which is what the ladder wants when the
+walk left no vector. Every sense result of a command reports the command's
+center in its offsets, so cl_sched learns a looked-up center from the first
+sweep result.
+
+Slot 7 of each job is its scratch slot. It is never handed to a read that
+will be decoded, and all sweep and soft senses of the job write it in
+whatever order they arrive, because the buffer copy is never read back. The
+soft planes are built from the taps instead.
+
+Every beat of a claimed response also goes out as a tap, through a
+two-entry queue, to cl_vref and cl_soft. A tap is taken when cl_soft is
+ready or when its role is not a soft role (1 to 5), so only cl_soft can hold
+the sense stream back, and only on soft senses. A response ends with
+exactly one tap with ``last`` set, and its ``ok`` is set only for a good
+status with exactly 9Z/16 beats (288 at Z = 512). Beats past the codeword are
+not tapped, and a failed status ends the response with a tap without data.
+
+cl_vref answers every last tap with a ones count exactly
+``CL_VREF_COUNT_LATENCY`` cycles later. cl_sense does not wait for
+``count_valid_i``. It knows when the count is due and puts it into an
+eight-entry queue in that cycle, and checks with assertions that the count
+came and belongs to the expected sense. Counts come in the order of the last
+taps, which is the order of the responses in the tracking FIFO, so the end
+of a response waits there until both its write responses and its count are
+in. The sense result then carries the disparity 2 x ones - N.
+
+A staging write error is only known once the write response returns, after
+the last tap went out with ``ok`` set, so cl_soft can mark that plane valid.
+The sense result fails with reason AXI, and cl_sched releases the soft slot
+when the step fails, so that plane is never decoded.
 
 Decoder engine
 --------------
