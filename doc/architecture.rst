@@ -53,8 +53,9 @@ Units
      - the per-job step machine as one event pipeline, context allocation
        with generations, decode and sense commands, staging slot release,
        history updates, completion records
-     - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list
-     - HARD and RETRY, no watchdog or abort yet
+     - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list,
+       the soft slot pool
+     - every step but XOR, no watchdog or abort yet
    * - cl_sense
      - sense plan (history and retry lookups, walk arithmetic, sweep and
        soft expansion, slot allocation), sense requests, ingest of sense data
@@ -214,6 +215,34 @@ earlier response held back came at 27 cycles (180 of 182 searches with
 seed 1, ``make tb-vref``). Two further runs give the search a stale and a
 missing count and pass only when the assertion stops them.
 
+Valley and soft steps (cl_sched)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sweep and the soft steps use the same event pipeline as RETRY. One
+sense command asks cl_sense for all senses of a sweep or a soft step, and
+the context counts them (14 or 21 for a sweep, 3, 5 or 2 for a soft step).
+Each sense result decrements the count, and the step moves on only when it
+reaches zero. A failed sense is remembered with its role, so the failure
+with the lowest role gives the reason however the results arrive.
+
+The valley center comes from the retry results: the context keeps the
+vector of the good retry sense with the smallest ones disparity so far.
+When RETRY did not run or gave no good sense, the sweep command carries a
+non-zero walk position, cl_sense looks the center up from the history and
+retry tables, and we learn it from the first sweep or soft result, which
+carries the center of its command. Once every sweep sense has ended good, a
+valley request goes to cl_vref through its own job queue, and the response
+arrives as an event that sends the final read at the best vector.
+
+The four soft slots are a free mask in ``cl_sched_soft``. A job entering a
+soft step joins a FIFO of waiting jobs, and a grant event gives the lowest
+free slot to the job at its head, so slots go out in request order. The
+grant claims the slot in cl_soft, and a grant for a job that no longer
+waits is taken back. A job keeps its slot into SOFT3 when the SOFT2 planes
+are valid, and releases it when it completes, leaves the soft steps or
+needs a fresh slot for SOFT3. Every release comes from a result after which
+the job has no sense outstanding, so no tap of the owner can follow it.
+
 Data flow of a job
 ------------------
 
@@ -275,8 +304,9 @@ which reads the context again, so a decode request held back by cl_dmem
 never stops the results that free its banks. An event whose generation does
 not match the context, or which the job's state does not expect, is dropped
 and logged as an internal error with bit 16 of the info set. A job waits for
-one thing at a time (a sense, a decode or room in the completion ring), so
-it has at most one decode in flight and one step active.
+one thing at a time (the senses of one command, a valley search, a soft
+slot, a decode or room in the completion ring), so it has at most one
+decode in flight and one step active.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and
