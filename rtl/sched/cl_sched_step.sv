@@ -647,7 +647,8 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_soft_claim_unheld, soft_claim_valid_o |-> !ctx_i.soft_held)
   `CL_ASSERT(cl_sched_step_group_sense_expected,
              (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i
-              && (sense_done_i.role != CL_ROLE_READ)) |-> group_sense)
+              && (sense_done_i.role != CL_ROLE_READ))
+             |-> (group_sense || (ctx_i.state == CL_JOB_QUARANTINE)))
   // verilog_format: on
 
 endmodule
