@@ -105,27 +105,35 @@ module cl_vref_search
   cl_valley_req_t      read_req_q;
   cl_valley_req_t      tail_req_q;
 
+  cl_valley_level_t    slot_next;
+  logic                slot_read;
+  logic                slot_next_read;
+  logic                read_en_q;
+
   assign read_last = reading_q && (slot_q == LastSlot) && (position_q == LastPosition);
-  assign read_en_o = reading_q && (level_count_t'(slot_q) < page_level_count(read_req_q.page_type));
+  assign slot_next = (position_q == LastPosition) ? slot_q + 1'b1 : slot_q;
+  assign slot_read = level_count_t'(slot_q) < page_level_count(read_req_q.page_type);
+  assign slot_next_read = level_count_t'(slot_next) < page_level_count(read_req_q.page_type);
+  assign read_en_o = read_en_q;
   assign read_addr_o = addr_q;
 
+  // The read enable is a flop because it selects the address of every macro
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reading_q <= 1'b0;
+      read_en_q <= 1'b0;
       slot_q <= '0;
       position_q <= '0;
     end else if (req_fire) begin
       reading_q <= 1'b1;
+      read_en_q <= page_level_count(valley_req_i.page_type) != '0;
       slot_q <= '0;
       position_q <= '0;
     end else if (reading_q) begin
       reading_q <= !read_last;
-      if (position_q == LastPosition) begin
-        position_q <= '0;
-        slot_q <= slot_q + 1'b1;
-      end else begin
-        position_q <= position_q + 1'b1;
-      end
+      read_en_q <= !read_last && slot_next_read;
+      slot_q <= slot_next;
+      position_q <= (position_q == LastPosition) ? '0 : position_q + 1'b1;
     end
   end
 
@@ -343,6 +351,7 @@ module cl_vref_search
   // Every count the search uses was written for the request's generation
   `CL_ASSERT(cl_vref_search_count_fresh,
              (data_valid_q && data_used_q) |-> (read_entry_i.gen == data_gen_q))
+  `CL_ASSERT(cl_vref_search_read_enable, read_en_o == (reading_q && slot_read))
   `CL_ASSERT(cl_vref_search_count_range, searches_q <= SearchCountBits'(CL_VALLEY_SEARCHES))
   `CL_ASSERT(cl_vref_search_queued, rsp_queued <= searches_q)
   `CL_ASSERT(cl_vref_search_push_room, done_q |-> rsp_push_ready)
