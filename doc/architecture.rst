@@ -196,10 +196,13 @@ at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
 request is taken only in a cycle without a read, so a held count is in the
 RAM before the next search starts, and a job whose last count was held can
 be searched right after. cl_sched must send the request only after the
-``sense_done`` of every sweep sense of the job. A word read for a request
-with another generation is a design error and fails the assertion
-``cl_vref_search_count_fresh``. Because the generation has 4 bits, a word
-left from a multiple of 16 generations earlier would not be noticed.
+``sense_done`` of every sweep sense of the job. Two assertions check this.
+``cl_vref_search_count_fresh`` fails when a word read for a request has
+another generation. Because the generation has only 4 bits, simulation also
+keeps a shadow of the table with a written bit per word, cleared by the
+job's search, and ``cl_vref_sweep_complete`` fails when a request arrives
+before every word of its page type was written for its generation. A second
+search of one sweep is therefore an error as well.
 
 ``make tb-vref`` checks the unit on its own. Sense data is random, or built
 with a given ones count, and its expected count comes from a popcount in C.
@@ -212,7 +215,7 @@ ones, a held response queue and counts held during a search. A random run
 with six jobs at a time and noise traffic follows. Every response that no
 earlier response held back came at 27 cycles (180 of 182 searches with
 seed 1, ``make tb-vref``). Two further runs give the search a stale and a
-missing count and pass only when the assertion stops them.
+missing count and pass only when both assertions fail.
 
 Data flow of a job
 ------------------

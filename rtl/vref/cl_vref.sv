@@ -73,4 +73,53 @@ module cl_vref
       .read_entry_i      (read_entry)
   );
 
+`ifndef CL_NO_ASSERT
+  // Shadow of the table: which words were written, and for which generation,
+  // since the job's last search. A search clears its job, so every search
+  // needs a sweep of its own.
+  localparam int unsigned TwoLevelRoles = 2 * CL_SWEEP_POSITIONS;
+  localparam int unsigned SweepBits = $clog2(CL_SWEEP_SENSES_MAX);
+
+  logic     [  CL_JOBS-1:0][CL_SWEEP_SENSES_MAX-1:0] written_q;
+  cl_gen_t  [  CL_JOBS-1:0][CL_SWEEP_SENSES_MAX-1:0] written_gen_q;
+  cl_role_t                                          sweep_index;
+  logic     [SweepBits-1:0]                          sweep_slot;
+  logic                                              sweep_write;
+  logic                                              req_fire;
+  logic                                              sweep_done;
+
+  assign sweep_index = count.role - CL_ROLE_VALLEY_BASE;
+  assign sweep_write = count_valid && count.ok && (count.role >= CL_ROLE_VALLEY_BASE)
+      && (sweep_index < cl_role_t'(CL_SWEEP_SENSES_MAX));
+  assign sweep_slot = SweepBits'(sweep_index);
+  assign req_fire = valley_req_valid_i && valley_req_ready_o;
+
+  always_comb begin
+    sweep_done = 1'b1;
+    for (int unsigned index = 0; index < CL_SWEEP_SENSES_MAX; index++) begin
+      if ((index < TwoLevelRoles) || (valley_req_i.page_type == CL_PAGE_MIDDLE)) begin
+        if (!written_q[valley_req_i.owner.job][index]
+            || (written_gen_q[valley_req_i.owner.job][index] != valley_req_i.owner.gen)) begin
+          sweep_done = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      if (req_fire) written_q[valley_req_i.owner.job] <= '0;
+      if (sweep_write) written_q[count.owner.job][sweep_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_write) written_gen_q[count.owner.job][sweep_slot] <= count.owner.gen;
+  end
+
+  `CL_ASSERT(cl_vref_sweep_complete, req_fire |-> sweep_done)
+`endif
+
 endmodule

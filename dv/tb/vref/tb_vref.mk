@@ -22,9 +22,10 @@ TB_VREF_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_vref --build-jobs 2 +incdir+rtl/common \
   -CFLAGS "-O2 -DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)"
 
-# The stale and missing runs must stop at the search's freshness assertion
+# The stale and missing runs must fail both the request check against the
+# shadow of the table and the search's check of every word it reads
 TB_VREF_FAIL_RUNS := stale missing
-TB_VREF_ASSERT := assertion cl_vref_search_count_fresh failed
+TB_VREF_ASSERTS := cl_vref_sweep_complete cl_vref_search_count_fresh
 
 .PHONY: tb-vref tb-vref-build
 
@@ -43,11 +44,14 @@ tb-vref: $(TB_VREF_BIN)
 	  || { tail -n 40 $(TB_VREF_OUT)/run/all.log; exit 1; }
 	tail -n 2 $(TB_VREF_OUT)/run/all.log
 	for run in $(TB_VREF_FAIL_RUNS); do \
+	  log=$(TB_VREF_OUT)/run/$$run.log; \
 	  if $(TB_VREF_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_VREF_SEED) \
-	    +test=$$run +seed=$(TB_VREF_SEED) > $(TB_VREF_OUT)/run/$$run.log 2>&1; then \
-	    tail -n 5 $(TB_VREF_OUT)/run/$$run.log; echo "tb-vref: $$run run ended without the assertion"; exit 1; \
+	    +verilator+error+limit+2 +test=$$run +seed=$(TB_VREF_SEED) > $$log 2>&1; then \
+	    tail -n 5 $$log; echo "tb-vref: $$run run ended without failing"; exit 1; \
 	  fi; \
-	  grep -q "$(TB_VREF_ASSERT)" $(TB_VREF_OUT)/run/$$run.log \
-	    || { tail -n 5 $(TB_VREF_OUT)/run/$$run.log; echo "tb-vref: $$run run failed elsewhere"; exit 1; }; \
-	  echo "tb-vref: $$run count caught by the assertion"; \
+	  for name in $(TB_VREF_ASSERTS); do \
+	    grep -q "assertion $$name failed" $$log \
+	      || { tail -n 5 $$log; echo "tb-vref: $$run run did not fail $$name"; exit 1; }; \
+	  done; \
+	  echo "tb-vref: $$run count caught by $(TB_VREF_ASSERTS)"; \
 	done
