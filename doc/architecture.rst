@@ -190,6 +190,33 @@ queue lets two searches be in flight, and at most one request is taken every
 22 cycles. The sweep step is read from ``cfg_i`` in cycle 26, so like every
 other setting it must not change while jobs run.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - port
+     - direction
+     - use
+   * - ``cfg_i``
+     - in
+     - ``sweep_step`` only
+   * - ``tap_valid_i``, ``tap_i``
+     - in
+     - sense tap of cl_sense
+   * - ``tap_ready_i``
+     - in
+     - ready of the tap as cl_sense sees it, observed only, so a beat
+       counts when it is transferred
+   * - ``count_valid_o``, ``count_o``
+     - out
+     - ones count of each response, to cl_sense, no handshake
+   * - ``valley_req_valid_i``, ``valley_req_ready_o``, ``valley_req_i``
+     - in
+     - search request from cl_sched
+   * - ``valley_rsp_valid_o``, ``valley_rsp_ready_i``, ``valley_rsp_o``
+     - out
+     - best vector, in request order
+
 A count that arrives while a search reads the table waits in a holding
 register and is written in the next cycle without a read. Good counts come
 at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
