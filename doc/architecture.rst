@@ -191,16 +191,46 @@ queue lets two searches be in flight, and at most one request is taken every
 22 cycles. The sweep step is read from ``cfg_i`` in cycle 26, so like every
 other setting it must not change while jobs run.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - port
+     - direction
+     - use
+   * - ``cfg_i``
+     - in
+     - ``sweep_step`` only
+   * - ``tap_valid_i``, ``tap_i``
+     - in
+     - sense tap of cl_sense
+   * - ``tap_ready_i``
+     - in
+     - ready of the tap as cl_sense sees it, observed only, so a beat
+       counts when it is transferred
+   * - ``count_valid_o``, ``count_o``
+     - out
+     - ones count of each response, to cl_sense, no handshake
+   * - ``valley_req_valid_i``, ``valley_req_ready_o``, ``valley_req_i``
+     - in
+     - search request from cl_sched
+   * - ``valley_rsp_valid_o``, ``valley_rsp_ready_i``, ``valley_rsp_o``
+     - out
+     - best vector, in request order
+
 A count that arrives while a search reads the table waits in a holding
 register and is written in the next cycle without a read. Good counts come
 at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
 request is taken only in a cycle without a read, so a held count is in the
 RAM before the next search starts, and a job whose last count was held can
 be searched right after. cl_sched must send the request only after the
-``sense_done`` of every sweep sense of the job. A word read for a request
-with another generation is a design error and fails the assertion
-``cl_vref_search_count_fresh``. Because the generation has 4 bits, a word
-left from a multiple of 16 generations earlier would not be noticed.
+``sense_done`` of every sweep sense of the job. Two assertions check this.
+``cl_vref_search_count_fresh`` fails when a word read for a request has
+another generation. Because the generation has only 4 bits, simulation also
+keeps a shadow of the table with a written bit per word, cleared by the
+job's search, and ``cl_vref_sweep_complete`` fails when a request arrives
+before every word of its page type was written for its generation. A second
+search of one sweep is therefore an error as well.
 
 ``make tb-vref`` checks the unit on its own. Sense data is random, or built
 with a given ones count, and its expected count comes from a popcount in C.
@@ -213,7 +243,7 @@ ones, a held response queue and counts held during a search. A random run
 with six jobs at a time and noise traffic follows. Every response that no
 earlier response held back came at 27 cycles (180 of 182 searches with
 seed 1, ``make tb-vref``). Two further runs give the search a stale and a
-missing count and pass only when the assertion stops them.
+missing count and pass only when both assertions fail.
 
 Valley and soft steps (cl_sched)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
