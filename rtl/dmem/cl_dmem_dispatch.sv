@@ -65,7 +65,7 @@ module cl_dmem_dispatch
   logic                                  allocate;
   logic        [$clog2(SoftDepth+1)-1:0] unused_soft_count;
 
-  assign request_soft = (dec_req_i.src == CL_SRC_SLOT);
+  assign request_soft = (dec_req_i.src == CL_SRC_SLOT) && (dec_req_i.mode != CL_MODE_HARD);
   assign dec_req_ready_o = request_soft ? soft_push_ready : hard_push_ready;
 
   cl_fifo #(

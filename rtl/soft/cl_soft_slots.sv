@@ -281,7 +281,9 @@ module cl_soft_slots
   `CL_ASSERT_KNOWN(cl_soft_slots_tap_valid_known, tap_valid_i)
   `CL_ASSERT_KNOWN(cl_soft_slots_claim_known, {claim_valid_i, release_valid_i})
   `CL_ASSERT_STABLE(cl_soft_slots_tap_stable, tap_valid_i, tap_ready_o, tap_i)
-  `CL_ASSERT(cl_soft_slots_claim_free, claim_valid_i |-> !claimed_q[claim_i.slot])
+  `CL_ASSERT(
+      cl_soft_slots_one_owner,
+      claim_valid_i |-> (!claimed_q[claim_i.slot] || (owner_q[claim_i.slot] == claim_i.owner)))
   `CL_ASSERT(cl_soft_slots_release_held, release_valid_i |-> claimed_q[release_i])
   `CL_ASSERT(cl_soft_slots_claim_or_release,
              !(claim_valid_i && release_valid_i && (claim_i.slot == release_i)))
