@@ -75,7 +75,7 @@ Units
        4-bit LLRs, bank writes), and the soft slots that accumulate sense
        planes
      - the four soft slots
-     - loader only
+     - yes
    * - cl_dmem
      - dispatch of decode requests to free LLR banks and of loaded banks to
        the engines, the erased check, every decoder memory
@@ -212,6 +212,65 @@ when all of its data is buffered and a read burst only when the client's
 buffer has room for all of its beats, so neither the W nor the R channel
 waits on a client. Of the 32 tracking entries each client has 4 reserved and
 uses at most 24. One ID per client keeps each client's responses in order.
+
+Soft slots and the slot loader
+------------------------------
+
+cl_soft holds four soft slots, and cl_sched owns their free list. A claim
+gives a slot to a job (job and generation) and clears its five per-sense
+valid bits. Each slot keeps the three planes of the soft index: h from the
+center sense, w1 as the XOR of the senses at -1 and +1 step, and w2 as the
+XOR of those at -2 and +2. The planes are built while the senses stream in
+from the sense tap, so a soft decode never reads its senses back from the
+buffer.
+
+Two 128-bit tap beats make one 256-bit word of a plane. The first sense of
+a plane writes its words, and the second reads each word at its odd beat and
+writes back the XOR one pair later. A pair of beats therefore costs at most
+one read and one write on a one-port RAM, so a slot keeps up with one beat
+per cycle. Which sense counts as first is decided by which one began first,
+so the order in which cl_sched issues the -1 and +1 senses does not matter.
+``tap_ready_o`` drops for a single cycle when an odd beat would find both
+word registers full, and never holds back an even beat.
+
+A tap is used only when its job and generation match the slot's owner, and
+every other tap is taken and dropped. A claim or release of a slot also
+drops the words still on their way to it, so a stale sense can never write
+a plane of the next owner. A valid bit is set by the tap with ``last`` and
+``ok`` of that sense, so a failed or short sense leaves its plane invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - valid bit
+     - sense
+     - plane
+   * - 0
+     - center (role 1)
+     - h
+   * - 1, 2
+     - -1, +1 step (roles 2, 3)
+     - w1
+   * - 3, 4
+     - -2, +2 step (roles 4, 5)
+     - w2
+
+A load with ``src`` = ``CL_SRC_SLOT`` reads the three planes of one word of
+its slot per cycle into a two-entry FIFO, and from there it takes the same
+path as a buffer load. The word's soft index {h, w1, w2} selects one of 16
+LLRs, the table value and its negation for the keystream bit, and the
+shortened bits are pinned as for hard loads. A SOFT2 load uses w2 = 0 and a
+SOFT3 load all three planes. A slot load fills a bank in 144 cycles at
+Z = 512 plus a few cycles of pipeline, the rate of a buffer load at full AXI
+bandwidth. The loader takes the RAM port only in cycles in which
+the tap leaves that slot alone. Its zero count is reported but not used,
+because cl_dmem checks only buffer loads for an erased page.
+
+Every plane of every slot is its own ``cl_ram_1p`` of ``CL_CW_BEATS``
+words of 256 bits (144 words at Z = 512), twelve RAMs in all. At Z = 512
+each maps to one fakeram7_256x256 macro, 12 macros, of which 144 of the 256
+words are used. At Z = 256 the wrapper picks four fakeram7_128x64 macros per
+plane, 48 macros.
 
 Decoder engine
 --------------
@@ -417,9 +476,9 @@ so that behaviour has to be confirmed for a real register file.
      - not built yet
    * - soft slots
      - cl_soft
-     - 3 planes of 36,864 bits per slot
+     - 144 x 256 per plane, 3 planes per slot
      - 1P
-     - not built, 4 slots
+     - fakeram7_256x256, 1 x 1, 12, 12
      - not built yet
    * - XOR accumulators
      - cl_xor
