@@ -50,10 +50,12 @@ module cl_sense_plan
   localparam int unsigned DeltaBits = CL_OFFSET_BITS + 3;
   localparam int unsigned SumOffsetBits = DeltaBits + 1;
   localparam int unsigned CenterPosition = (CL_SWEEP_POSITIONS - 1) / 2;
-  localparam cl_role_t SweepLastRole2 = CL_ROLE_VALLEY_BASE + cl_role_t'(2 * CL_SWEEP_POSITIONS - 1);
-  localparam cl_role_t SweepLastRole3 = CL_ROLE_VALLEY_BASE + cl_role_t'(3 * CL_SWEEP_POSITIONS - 1);
-  localparam logic signed [DeltaBits:0] OffsetMin = -128;
-  localparam logic signed [DeltaBits:0] OffsetMax = 127;
+  localparam int unsigned SweepSenses2 = 2 * CL_SWEEP_POSITIONS;
+  localparam int unsigned SweepSenses3 = 3 * CL_SWEEP_POSITIONS;
+  localparam cl_role_t SweepLastRole2 = CL_ROLE_VALLEY_BASE + cl_role_t'(SweepSenses2 - 1);
+  localparam cl_role_t SweepLastRole3 = CL_ROLE_VALLEY_BASE + cl_role_t'(SweepSenses3 - 1);
+  localparam logic signed [SumOffsetBits-1:0] OffsetMin = -128;
+  localparam logic signed [SumOffsetBits-1:0] OffsetMax = 127;
 
   typedef logic [CL_RETRY_INDEX_BITS-1:0] entry_t;
   typedef logic [CL_LEVELS-1:0] level_mask_t;
