@@ -86,6 +86,7 @@ module cl_soft
 
   typedef enum logic [1:0] {
     CMD_IDLE,
+    CMD_TABLE,
     CMD_LOOKUP,
     CMD_ISSUE
   } cmd_state_e;
@@ -115,6 +116,8 @@ module cl_soft
   cl_src_e                              cmd_src_q;
   cl_soft_slot_t                        cmd_slot_q;
   cl_llr_mode_e                         cmd_mode_q;
+  cl_die_t                              cmd_die_q;
+  cl_page_type_e                        cmd_page_type_q;
   logic          [CL_AXI_ADDR_BITS-1:0] cmd_addr_q;
   load_entry_t                          entry_q;
   logic                                 command_taken;
@@ -126,10 +129,12 @@ module cl_soft
   assign load_ready_o = (cmd_state_q == CMD_IDLE);
   assign command_taken = load_valid_i && load_ready_o;
 
-  assign llr_rd_en_o = command_taken;
-  assign llr_rd_die_o = load_i.die;
-  assign llr_rd_page_type_o = load_i.page_type;
-  assign llr_rd_mode_o = load_i.mode;
+  // The table is read from the registered command, so no path runs from the
+  // load port straight to the table RAM in cl_regs.
+  assign llr_rd_en_o = (cmd_state_q == CMD_TABLE);
+  assign llr_rd_die_o = cmd_die_q;
+  assign llr_rd_page_type_o = cmd_page_type_q;
+  assign llr_rd_mode_o = cmd_mode_q;
 
   // A soft load reads its slot, so it needs no buffer request
   assign entry_from_slot = (entry_q.src == CL_SRC_SLOT);
@@ -142,7 +147,8 @@ module cl_soft
   always_comb begin
     cmd_state_d = cmd_state_q;
     unique case (cmd_state_q)
-      CMD_IDLE: if (command_taken) cmd_state_d = CMD_LOOKUP;
+      CMD_IDLE: if (command_taken) cmd_state_d = CMD_TABLE;
+      CMD_TABLE: cmd_state_d = CMD_LOOKUP;
       CMD_LOOKUP: cmd_state_d = CMD_ISSUE;
       CMD_ISSUE: if (entry_push) cmd_state_d = CMD_IDLE;
       default: cmd_state_d = CMD_IDLE;
@@ -160,9 +166,11 @@ module cl_soft
   always_ff @(posedge clk_i) begin
     if (command_taken) begin
       cmd_bank_q <= load_i.bank;
-      cmd_src_q  <= load_i.src;
+      cmd_src_q <= load_i.src;
       cmd_slot_q <= load_i.soft_slot;
       cmd_mode_q <= load_i.mode;
+      cmd_die_q <= load_i.die;
+      cmd_page_type_q <= load_i.page_type;
       cmd_addr_q <= load_i.src_addr;
     end
     if (cmd_state_q == CMD_LOOKUP) begin
