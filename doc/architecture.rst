@@ -242,7 +242,9 @@ ones, a held response queue and counts held during a search. A random run
 with six jobs at a time and noise traffic follows. Every response that no
 earlier response held back came at 27 cycles (180 of 182 searches with
 seed 1, ``make tb-vref``). Two further runs give the search a stale and a
-missing count and pass only when both assertions fail.
+missing count and pass only when both assertions fail. The same runs also
+pass with the table built from the ASAP7 macro models, whose read data is
+random outside the cycle after a read (``make tb-vref TB_VREF_MACROS=1``).
 
 Data flow of a job
 ------------------

@@ -4,7 +4,10 @@ Z ?= 512
 
 TB_VREF_DIR := dv/tb/vref
 TB_VREF_Z ?= $(Z)
-TB_VREF_OUT := $(BUILD)/tb_vref/z$(TB_VREF_Z)
+# TB_VREF_MACROS=1 builds the count table from the ASAP7 macro models, whose
+# read data is random outside the cycle after a read
+TB_VREF_MACROS ?= 0
+TB_VREF_OUT := $(BUILD)/tb_vref/z$(TB_VREF_Z)$(if $(filter 1,$(TB_VREF_MACROS)),_macros)
 TB_VREF_BIN := $(TB_VREF_OUT)/obj/cl_tb_vref
 TB_VREF_SEED ?= 1
 
@@ -12,6 +15,7 @@ TB_VREF_RTL := \
   rtl/pkg/cl_code_pkg_z$(TB_VREF_Z).sv \
   rtl/pkg/cl_pkg.sv \
   $(sort $(wildcard rtl/common/*.sv)) \
+  $(if $(filter 1,$(TB_VREF_MACROS)),$(sort $(wildcard syn/models/*.sv))) \
   $(sort $(wildcard rtl/vref/*.sv))
 
 TB_VREF_SV := $(TB_VREF_DIR)/cl_tb_vref.vlt $(TB_VREF_DIR)/cl_tb_vref.sv
@@ -20,6 +24,7 @@ TB_VREF_DEPS := $(TB_VREF_SV) $(TB_VREF_RTL) $(TB_VREF_C) $(wildcard dv/model/*.
 
 TB_VREF_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_vref --build-jobs 2 +incdir+rtl/common \
+  $(if $(filter 1,$(TB_VREF_MACROS)),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique) \
   -CFLAGS "-O2 -DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)"
 
 # The stale and missing runs must fail both the request check against the
