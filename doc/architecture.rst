@@ -245,6 +245,11 @@ seed 1, ``make tb-vref``). Two further runs give the search a stale and a
 missing count and pass only when both assertions fail. The same runs also
 pass with the table built from the ASAP7 macro models, whose read data is
 random outside the cycle after a read (``make tb-vref TB_VREF_MACROS=1``).
+``make fv-vref`` proves for one search at Z = 256, with free counts, center
+and sweep step, that the request is taken, the response comes at exactly 27
+cycles and carries the request's owner. The same run with the best vector
+compared to a reference (``TB_VREF_FV_VALUE=1``) was still undecided after
+30 minutes, so the arithmetic rests on the simulation alone.
 
 Data flow of a job
 ------------------
