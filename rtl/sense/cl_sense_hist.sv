@@ -69,7 +69,9 @@ module cl_sense_hist
     assign upd_addr = entry_addr(upd_i.group, upd_i.page_type);
     assign lookup_addr = entry_addr(lookup_group_i, lookup_page_type_i);
     assign sw_addr = entry_addr(sw_group_i, sw_page_type_i);
-    assign same_entry = upd_valid_i && (upd_addr == sw_addr);
+    // Compared on the fields, to keep the address adders out of the ready path
+    assign same_entry = upd_valid_i && (upd_i.group == sw_group_i)
+        && (upd_i.page_type == sw_page_type_i);
 
     assign upd_ready_o = !clear_q;
     assign lookup_ready_o = !clear_q;

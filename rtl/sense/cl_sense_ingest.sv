@@ -102,7 +102,6 @@ module cl_sense_ingest
   logic                                       hit_q;
   cl_slot_t                                   slot_q;
   cl_soft_slot_t                              soft_slot_q;
-  logic          [      CL_AXI_ADDR_BITS-1:0] base_q;
   beat_count_t                                beats_q;
   logic          [    CL_SENSE_DATA_BITS-1:0] low_q;
   logic          [            PackedBits-1:0] packed_q;
@@ -157,8 +156,10 @@ module cl_sense_ingest
   assign hit = first ? claim_hit_i : hit_q;
   assign slot = first ? claim_slot_i : slot_q;
   assign soft_slot = first ? claim_soft_slot_i : soft_slot_q;
-  assign base = cfg_i.staging_base + CL_AXI_ADDR_BITS'(sense_tuser_i.tag.job) * JobStride
-      + CL_AXI_ADDR_BITS'(claim_slot_i) * SlotStride;
+  // Slot address from the registered claim, off the path from the stream
+  // through the claim lookup, because the first beat is never written
+  assign base = cfg_i.staging_base + CL_AXI_ADDR_BITS'(tag_q.job) * JobStride
+      + CL_AXI_ADDR_BITS'(slot_q) * SlotStride;
   assign index = first ? '0 : beats_q;
   assign beats_next = (index == '1) ? index : index + 1'b1;
 
@@ -191,7 +192,7 @@ module cl_sense_ingest
 
   assign request_push = open_burst;
   assign request_push_data = '{
-          addr: base_q + (CL_AXI_ADDR_BITS'(packed_q) << BeatBytesLog),
+          addr: base + (CL_AXI_ADDR_BITS'(packed_q) << BeatBytesLog),
           beats: CL_AXI_REQ_BEATS_BITS'(burst_beats)
       };
 
@@ -213,7 +214,6 @@ module cl_sense_ingest
       hit_q <= 1'b0;
       slot_q <= '0;
       soft_slot_q <= '0;
-      base_q <= '0;
       beats_q <= '0;
       packed_q <= '0;
       burst_left_q <= '0;
@@ -227,7 +227,6 @@ module cl_sense_ingest
           hit_q <= claim_hit_i;
           slot_q <= claim_slot_i;
           soft_slot_q <= claim_soft_slot_i;
-          base_q <= base;
         end
         if (first) begin
           packed_q <= '0;

@@ -44,6 +44,7 @@ module cl_sense_plan
 
   localparam int unsigned SumBits = 7;
   localparam int unsigned LengthBits = 6;
+  localparam int SplitBit = 3;
   localparam int unsigned LevelBits = 2;
   localparam int unsigned PositionBits = 3;
   localparam int unsigned MultipleBits = 4;
@@ -65,17 +66,22 @@ module cl_sense_plan
   typedef logic signed [DeltaBits-1:0] delta_t;
 
   // Remainder by restoring long division, one compare and subtract per
-  // dividend bit. The length is 1 to 32, and 0 is taken as 1.
-  function automatic entry_t wrap_entry(logic [SumBits-1:0] sum, logic [LengthBits-1:0] length);
-    logic [SumBits-1:0] divisor;
+  // dividend bit. The seven steps are split over stages B and C to meet the
+  // clock. The length is 1 to 32, and 0 is taken as 1.
+  function automatic logic [SumBits-1:0] divisor_of(logic [LengthBits-1:0] length);
+    return (length == '0) ? SumBits'(1) : SumBits'(length);
+  endfunction
+
+  function automatic logic [SumBits-1:0] divide_steps(
+      logic [SumBits-1:0] remainder_in, logic [SumBits-1:0] dividend, logic [SumBits-1:0] divisor,
+      int first, int last);
     logic [SumBits-1:0] remainder;
-    divisor   = (length == '0) ? SumBits'(1) : SumBits'(length);
-    remainder = '0;
-    for (int i = SumBits - 1; i >= 0; i--) begin
-      remainder = {remainder[SumBits-2:0], sum[i]};
+    remainder = remainder_in;
+    for (int i = first; i >= last; i--) begin
+      remainder = {remainder[SumBits-2:0], dividend[i]};
       if (remainder >= divisor) remainder = remainder - divisor;
     end
-    return entry_t'(remainder);
+    return remainder;
   endfunction
 
   function automatic logic walk_start(cl_step_e step, logic [5:0] walk);
@@ -167,7 +173,10 @@ module cl_sense_plan
   entry_t                      b_hist_q;
   logic                        c_valid_q;
   cl_sense_cmd_t               c_cmd_q;
-  entry_t                      c_entry_q;
+  logic          [SumBits-1:0] c_partial_q;
+  logic          [SumBits-1:0] c_sum_q;
+  logic          [SumBits-1:0] c_divisor_q;
+  entry_t                      c_entry;
   logic                        d_valid_q;
   cl_sense_cmd_t               d_cmd_q;
   entry_t                      d_entry_q;
@@ -197,7 +206,8 @@ module cl_sense_plan
   entry_t                      b_hist;
   entry_t                      b_start;
   logic          [SumBits-1:0] b_sum;
-  entry_t                      b_entry;
+  logic          [SumBits-1:0] b_divisor;
+  logic          [SumBits-1:0] b_partial;
   cl_offsets_t                 d_center;
   level_mask_t                 d_moved;
   delta_t                      d_delta;
@@ -231,12 +241,16 @@ module cl_sense_plan
   )) ? b_hist : start_q[b_cmd_q.owner.job];
   assign b_sum = SumBits'(b_start)
       + ((b_cmd_q.step == CL_STEP_RETRY) ? SumBits'(b_cmd_q.walk) : '0);
-  assign b_entry = wrap_entry(b_sum, cfg_i.retry_length[b_cmd_q.page_type]);
+  assign b_divisor = divisor_of(cfg_i.retry_length[b_cmd_q.page_type]);
+  assign b_partial = divide_steps('0, b_sum, b_divisor, SumBits - 1, SplitBit);
+
+  // Stage C: the last division steps
+  assign c_entry = entry_t'(divide_steps(c_partial_q, c_sum_q, c_divisor_q, SplitBit - 1, 0));
 
   // Stage C to D: retry table lookup and the request count
   assign retry_rd_en_o = c_move && table_center(c_cmd_q.step, c_cmd_q.walk);
   assign retry_rd_page_type_o = c_cmd_q.page_type;
-  assign retry_rd_entry_o = c_entry_q;
+  assign retry_rd_entry_o = c_entry;
 
   assign c_sweep = is_sweep(c_cmd_q.step, c_cmd_q.role);
   assign c_soft = is_soft(c_cmd_q.step, c_cmd_q.role);
@@ -346,12 +360,14 @@ module cl_sense_plan
     if (a_move) b_cmd_q <= cmd_i;
     if (b_fresh_q) b_hist_q <= lookup_entry_i;
     if (b_move) begin
-      c_cmd_q   <= b_cmd_q;
-      c_entry_q <= b_entry;
+      c_cmd_q <= b_cmd_q;
+      c_partial_q <= b_partial;
+      c_sum_q <= b_sum;
+      c_divisor_q <= b_divisor;
     end
     if (c_move) begin
       d_cmd_q   <= c_cmd_q;
-      d_entry_q <= c_entry_q;
+      d_entry_q <= c_entry;
     end
     if (d_fresh_q) d_offsets_q <= retry_rd_offsets_i;
   end
