@@ -1,0 +1,81 @@
+# Unit testbench of cl_vref (Verilator, DPI to the C model)
+BUILD ?= build
+Z ?= 512
+
+TB_VREF_DIR := dv/tb/vref
+TB_VREF_Z ?= $(Z)
+# TB_VREF_MACROS=1 builds the count table from the ASAP7 macro models, whose
+# read data is random outside the cycle after a read
+TB_VREF_MACROS ?= 0
+TB_VREF_OUT := $(BUILD)/tb_vref/z$(TB_VREF_Z)$(if $(filter 1,$(TB_VREF_MACROS)),_macros)
+TB_VREF_BIN := $(TB_VREF_OUT)/obj/cl_tb_vref
+TB_VREF_SEED ?= 1
+
+TB_VREF_RTL := \
+  rtl/pkg/cl_code_pkg_z$(TB_VREF_Z).sv \
+  rtl/pkg/cl_pkg.sv \
+  $(sort $(wildcard rtl/common/*.sv)) \
+  $(if $(filter 1,$(TB_VREF_MACROS)),$(sort $(wildcard syn/models/*.sv))) \
+  $(sort $(wildcard rtl/vref/*.sv))
+
+TB_VREF_SV := $(TB_VREF_DIR)/cl_tb_vref.vlt $(TB_VREF_DIR)/cl_tb_vref.sv
+TB_VREF_C := $(abspath dv/model/cl_model.c $(TB_VREF_DIR)/cl_tb_vref.c)
+TB_VREF_DEPS := $(TB_VREF_SV) $(TB_VREF_RTL) $(TB_VREF_C) $(wildcard dv/model/*.h)
+
+TB_VREF_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
+  --top-module cl_tb_vref --build-jobs 2 +incdir+rtl/common \
+  $(if $(filter 1,$(TB_VREF_MACROS)),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique) \
+  -CFLAGS "-O2 -DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)"
+
+# The stale and missing runs must fail both the request check against the
+# shadow of the table and the search's check of every word it reads
+TB_VREF_FAIL_RUNS := stale missing
+TB_VREF_ASSERTS := cl_vref_sweep_complete cl_vref_search_count_fresh
+
+.PHONY: tb-vref tb-vref-build
+
+tb-vref-build: $(TB_VREF_BIN)
+
+$(TB_VREF_BIN): $(TB_VREF_DEPS)
+	mkdir -p $(TB_VREF_OUT)
+	verilator $(TB_VREF_VFLAGS) --Mdir $(TB_VREF_OUT)/obj -o cl_tb_vref \
+	  $(TB_VREF_RTL) $(TB_VREF_SV) $(TB_VREF_C) > $(TB_VREF_OUT)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_VREF_OUT)/build.log; exit 1; }
+
+tb-vref: $(TB_VREF_BIN)
+	mkdir -p $(TB_VREF_OUT)/run
+	$(TB_VREF_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_VREF_SEED) \
+	  +test=all +seed=$(TB_VREF_SEED) > $(TB_VREF_OUT)/run/all.log 2>&1 \
+	  || { tail -n 40 $(TB_VREF_OUT)/run/all.log; exit 1; }
+	tail -n 2 $(TB_VREF_OUT)/run/all.log
+	for run in $(TB_VREF_FAIL_RUNS); do \
+	  log=$(TB_VREF_OUT)/run/$$run.log; \
+	  if $(TB_VREF_BIN) +verilator+rand+reset+2 +verilator+seed+$(TB_VREF_SEED) \
+	    +verilator+error+limit+2 +test=$$run +seed=$(TB_VREF_SEED) > $$log 2>&1; then \
+	    tail -n 5 $$log; echo "tb-vref: $$run run ended without failing"; exit 1; \
+	  fi; \
+	  for name in $(TB_VREF_ASSERTS); do \
+	    grep -q "assertion $$name failed" $$log \
+	      || { tail -n 5 $$log; echo "tb-vref: $$run run did not fail $$name"; exit 1; }; \
+	  done; \
+	  echo "tb-vref: $$run count caught by $(TB_VREF_ASSERTS)"; \
+	done
+
+# Formal run of one search of cl_vref_search at Z = 256, 32 cycles deep. It
+# proves the handshake, the 27-cycle latency and the owner of the response.
+# TB_VREF_FV_VALUE=1 adds the best vector against a reference written from
+# doc/ladder.rst, which the solver has not decided within its 30 minutes.
+TB_VREF_FV_OUT := $(BUILD)/fv_vref/run
+TB_VREF_FV_VALUE ?= 0
+TB_VREF_FV_FILES := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
+  rtl/vref/cl_valley_pkg.sv rtl/vref/cl_vref_search.sv $(TB_VREF_DIR)/cl_fv_vref_search.sv
+
+.PHONY: fv-vref
+
+fv-vref:
+	rm -rf $(TB_VREF_FV_OUT)
+	mkdir -p $(TB_VREF_FV_OUT)
+	printf '%s\n' +incdir+$(abspath rtl/common) $(abspath $(TB_VREF_FV_FILES)) > $(TB_VREF_FV_OUT)/files.f
+	sed 's/@DEFINES@/$(if $(filter 1,$(TB_VREF_FV_VALUE)),-DCL_FV_VALUE)/' \
+	  $(TB_VREF_DIR)/cl_fv_vref_search.sby > $(TB_VREF_FV_OUT)/search.sby
+	cd $(TB_VREF_FV_OUT) && TMPDIR=/tmp sby -f search.sby
