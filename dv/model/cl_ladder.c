@@ -109,6 +109,9 @@ typedef struct {
   uint8_t keystream[CL_CW_BYTES];
   int hard_read_checked;
   unsigned reason;
+  /* Senses issued so far and the index of the last one */
+  unsigned sense_count;
+  unsigned last_sense;
   /* Smallest |ones disparity| of the retry walk */
   int walk_seen;
   int32_t walk_disparity;
@@ -122,7 +125,7 @@ typedef struct {
 enum { SENSE_OK, SENSE_FAILED, SENSE_STAGE_ERROR };
 enum { LOAD_DECODE, LOAD_ERASED };
 
-static const cl_ladder_faults_t no_faults = {0, 0, 0, 0, 0, 0, 0, 0, {0, 0}, {0, 0}, 0, 0, 0, 0, 0};
+static const cl_ladder_faults_t no_faults;
 
 static unsigned saturate255(unsigned x)
 {
@@ -140,7 +143,13 @@ static int sense(job_t *job, const cl_page_addr_t *addr, unsigned role,
 {
   cl_ladder_result_t *res = job->result;
   cl_ladder_sense_t *entry = NULL;
+  unsigned index = job->sense_count++;
 
+  job->last_sense = index;
+  if (index < 64) {
+    inject_fail |= (int)((job->faults->sense_fail_seq >> index) & 1u);
+    inject_stage |= (int)((job->faults->stage_error_seq >> index) & 1u);
+  }
   if (res->senses < CL_LADDER_SENSES_MAX) {
     entry = &res->sense[res->senses++];
     entry->role = role;
@@ -161,6 +170,12 @@ static int sense(job_t *job, const cl_page_addr_t *addr, unsigned role,
 static unsigned sense_reason(int status)
 {
   return status == SENSE_FAILED ? CL_REASON_SENSE : CL_REASON_AXI;
+}
+
+/* Decode input read error on the staged copy of the last sense */
+static int staged_load_error(const job_t *job)
+{
+  return job->last_sense < 64 && ((job->faults->load_error_seq >> job->last_sense) & 1u);
 }
 
 /* Loader: disparity of every loaded hard read and the erased check on the
@@ -296,6 +311,7 @@ static int step_retry(job_t *job)
     res->retry_reads++;
     int status = sense(job, &job->addr, CL_ROLE_READ, offsets, faults->retry_sense_fail & bit,
                        faults->retry_stage_error & bit, raw);
+    int load_error = (faults->retry_load_error & bit) || staged_load_error(job);
     if (status != SENSE_OK) {
       job->reason = sense_reason(status);
       return 0;
@@ -308,14 +324,14 @@ static int step_retry(job_t *job)
       memcpy(job->walk_vector, offsets, CL_LEVELS);
     }
 
-    if (hard_read(job, CL_STEP_RETRY, raw, faults->retry_load_error & bit, offsets, entry)) {
+    if (hard_read(job, CL_STEP_RETRY, raw, load_error, offsets, entry)) {
       if (res->status == CL_STATUS_DELIVERED) {
         res->history_write = 1;
         res->history_entry = entry;
       }
       return 1;
     }
-    if (faults->retry_load_error & bit)
+    if (load_error)
       return 0;
   }
   return 0;
@@ -349,7 +365,8 @@ static int step_valley(job_t *job)
       cl_valley_sweep_offsets(res->valley_center, job->desc->page_type, j, k,
                               job->cfg->sweep_step, offsets);
       int one = sense(job, &job->addr, CL_ROLE_VALLEY_BASE + position, offsets,
-                      (faults->sweep_fail >> position) & 1u, 0, raw);
+                      (faults->sweep_fail >> position) & 1u,
+                      (faults->sweep_stage_error >> position) & 1u, raw);
       if (one != SENSE_OK && status == SENSE_OK)
         status = one;
       ones[j][k] = cl_ones_count(raw);
@@ -370,7 +387,8 @@ static int step_valley(job_t *job)
     job->reason = sense_reason(status);
     return 0;
   }
-  return hard_read(job, CL_STEP_VALLEY, raw, faults->valley_load_error, res->valley_best, 0);
+  return hard_read(job, CL_STEP_VALLEY, raw, faults->valley_load_error || staged_load_error(job),
+                   res->valley_best, 0);
 }
 
 static int step_soft(job_t *job, unsigned step)
@@ -449,7 +467,7 @@ static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*dec
       job->reason = sense_reason(status);
       return 0;
     }
-    if (faults->member_load_error & bit) {
+    if ((faults->member_load_error & bit) || staged_load_error(job)) {
       job->reason = CL_REASON_AXI;
       return 0;
     }

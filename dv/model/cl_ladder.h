@@ -61,7 +61,9 @@ enum {
 #define CL_STEP_BIT(step) (1u << (step))
 #define CL_STEPS_ALL 0x3Fu
 /* Steps built in this version of the RTL */
-#define CL_STEPS_RTL (CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY))
+#define CL_STEPS_RTL                                                                               \
+  (CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY) | CL_STEP_BIT(CL_STEP_VALLEY) |         \
+   CL_STEP_BIT(CL_STEP_SOFT2) | CL_STEP_BIT(CL_STEP_SOFT3))
 
 typedef struct {
   unsigned die;
@@ -115,13 +117,17 @@ void cl_ladder_default_cfg(cl_ladder_cfg_t *cfg);
 
 /* Injected errors. Retry masks have one bit per walk position, the sweep
    mask bit 7j + k for position k of the page's level j, the soft masks
-   bit r - 1 for role r, the member masks one bit per stripe member. */
+   bit r - 1 for role r, the member masks one bit per stripe member. The
+   sequence masks have bit n for the job's n-th sense in issue order, as a
+   channel model sees them; a load error there hits the decode input read of
+   that sense's staged copy. */
 typedef struct {
   int hard_load_error;
   uint32_t retry_sense_fail;
   uint32_t retry_stage_error;
   uint32_t retry_load_error;
   uint32_t sweep_fail;
+  uint32_t sweep_stage_error;
   int valley_sense_fail;
   int valley_stage_error;
   int valley_load_error;
@@ -132,6 +138,9 @@ typedef struct {
   uint32_t member_stage_error;
   uint32_t member_load_error;
   int out_write_error;
+  uint64_t sense_fail_seq;
+  uint64_t stage_error_seq;
+  uint64_t load_error_seq;
 } cl_ladder_faults_t;
 
 /* Raw bits of one sense (9Z bytes); non-zero is a failed sense */

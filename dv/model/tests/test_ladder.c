@@ -405,7 +405,8 @@ static void descriptors(void)
   d.stripe_members = 31;
   CHECK(!cl_desc_bad(&d, 1), "good stripe");
 
-  /* No runnable step */
+  /* No runnable step, in a build with HARD and RETRY only */
+  cfg.steps_built = CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY);
   job.desc.step_mask = CL_STEP_BIT(CL_STEP_VALLEY) | CL_STEP_BIT(CL_STEP_SOFT3);
   run(&job, &cfg, NULL, &res);
   CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_NO_STEP &&
@@ -421,6 +422,7 @@ static void descriptors(void)
   /* Unbuilt steps after a failed HARD keep its reason */
   cfg = (cl_ladder_cfg_t){0};
   base_cfg(&cfg, 0);
+  cfg.steps_built = CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY);
   memset(job.raw, 0x55, CL_CW_BYTES);
   job.desc.step_mask = CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_SOFT2);
   run(&job, &cfg, NULL, &res);
@@ -521,6 +523,29 @@ static void later_steps(void)
             res.last_step == CL_STEP_VALLEY && res.senses == 2 + 21 && !res.valley_searched,
         "sweep failure");
 
+  /* The first failure in role order decides, whatever its kind */
+  memset(&faults, 0, sizeof faults);
+  faults.sweep_stage_error = 1u << 3;
+  faults.sweep_fail = 1u << 12;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_AXI &&
+            res.senses == 2 + 21 && !res.valley_searched,
+        "sweep staging error ahead of a sweep failure: reason %u", res.reason);
+
+  /* Sequence masks count the job's senses in issue order */
+  memset(&faults, 0, sizeof faults);
+  faults.sense_fail_seq = 1ull << 5;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_SENSE &&
+            res.senses == 2 + 21 && !res.sense[5].ok && res.sense[6].ok,
+        "sequence mask on sweep position 3");
+  memset(&faults, 0, sizeof faults);
+  faults.load_error_seq = 1ull << 23;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_AXI &&
+            res.senses == 2 + 21 + 1 && res.valley_searched && res.decodes == 2,
+        "load error on the VALLEY read: reason %u decodes %u", res.reason, res.decodes);
+
   /* SOFT2 miscorrects with an all-zero table, SOFT3 reuses its slot */
   make_job(&job, 41, 0, 0.0, CL_STEP_BIT(CL_STEP_SOFT2) | CL_STEP_BIT(CL_STEP_SOFT3));
   base_cfg(&cfg, 0);
@@ -613,6 +638,72 @@ static void later_steps(void)
   }
 }
 
+/* Stressed wordlines on the top-level testbench's NAND (raw BER 0.04% fresh):
+   codewords that HARD and RETRY cannot correct and SOFT2, SOFT3 or VALLEY can */
+static void stress_cases(void)
+{
+  static const struct {
+    double retention_mv;
+    double disturb_mv;
+    unsigned mask;
+    unsigned sweep_step;
+  } stress[] = {
+      {170.0, 0.0, 0x1B, 2},
+      {0.0, 600.0, 0x1B, 2},
+      {0.0, 700.0, 0x1B, 2},
+      {250.0, 0.0, 0x07, 6},
+  };
+  cl_nand_params_t tb_params;
+  cl_nand_default_params(&tb_params);
+  cl_nand_calibrate(&tb_params, 0.0004, 3);
+  cl_nand_t *saved = nand;
+  nand = cl_nand_create(77, &tb_params);
+
+  unsigned soft_total[2] = {0, 0};
+  for (unsigned c = 0; c < sizeof stress / sizeof stress[0]; c++) {
+    unsigned delivered[CL_STEP_XOR + 1] = {0};
+    unsigned moved = 0;
+    for (unsigned i = 0; i < 12; i++) {
+      job_case_t job;
+      cl_ladder_cfg_t cfg;
+      cl_ladder_result_t res;
+      static const int8_t zero[CL_LEVELS] = {0};
+      unsigned page_type = i % 3;
+      make_job(&job, 200 + 20 * c + i, page_type, stress[c].retention_mv, stress[c].mask);
+      cl_nand_set_stress(nand, job.desc.die, job.desc.block, job.desc.page,
+                         stress[c].retention_mv, stress[c].disturb_mv);
+      cl_nand_sense(nand, job.desc.die, job.desc.block, job.desc.page, page_type,
+                    job.desc.codeword, zero, job.raw);
+      cl_ladder_default_cfg(&cfg);
+      cfg.iter_limit = 12;
+      cfg.retry_length[page_type] = 2;
+      cfg.retry_limit = 2;
+      memset(cfg.retry_table[page_type][1], -1, CL_LEVELS);
+      cfg.sweep_step = stress[c].sweep_step;
+      run(&job, &cfg, NULL, &res);
+      if (res.status == CL_STATUS_DELIVERED) {
+        delivered[res.last_step]++;
+        CHECK(memcmp(res.payload, job.payload, CL_PAYLOAD_BYTES) == 0, "stress payload");
+      }
+      moved += res.valley_searched && memcmp(res.valley_best, res.valley_center, CL_LEVELS) != 0;
+    }
+    printf("retention %.0f mV, disturb %.0f mV: delivered HARD %u RETRY %u VALLEY %u SOFT2 %u "
+           "SOFT3 %u, valley moved %u\n",
+           stress[c].retention_mv, stress[c].disturb_mv, delivered[0], delivered[1], delivered[2],
+           delivered[3], delivered[4], moved);
+    soft_total[0] += delivered[CL_STEP_SOFT2];
+    soft_total[1] += delivered[CL_STEP_SOFT3];
+    if (stress[c].mask & CL_STEP_BIT(CL_STEP_SOFT2))
+      CHECK(delivered[CL_STEP_SOFT2] + delivered[CL_STEP_SOFT3] > 0,
+            "soft steps deliver what HARD and RETRY cannot");
+    else
+      CHECK(delivered[CL_STEP_VALLEY] > 0 && moved > 0, "VALLEY moves the vector and delivers");
+  }
+  CHECK(soft_total[0] > 0 && soft_total[1] > 0, "both soft steps deliver on stressed wordlines");
+  cl_nand_free(nand);
+  nand = saved;
+}
+
 int main(void)
 {
   static const int8_t zero[CL_LEVELS] = {0};
@@ -645,6 +736,7 @@ int main(void)
   retry_paths();
   descriptors();
   later_steps();
+  stress_cases();
 
   cl_nand_free(nand);
   return test_finish();
