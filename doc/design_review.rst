@@ -57,9 +57,14 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        slot only with valid h and w1 planes and otherwise senses all five
        into a fresh slot (not built yet).
      - Model test ``ladder`` checks that SOFT3 senses all five after a SOFT2
-       sense failure. The RTL test is not written yet. It will fail each
-       SOFT2 sense in mid-stream, run SOFT3 with SOFT2 disabled, and inject a
-       double-bit error into a slot.
+       sense failure. ``soft_errors`` (top) fails each SOFT2 sense in
+       mid-stream with SOFT3 after it and checks the five fresh senses, and
+       fails each SOFT3 sense in a fresh slot and in the reused one.
+       ``soft`` (top) runs SOFT3 with SOFT2 disabled. ``soft_slots`` (top)
+       keeps more soft jobs than slots, checks that no more than four hold
+       soft senses at once, and sends a stale copy of a finished job's soft
+       response while its slot belongs to another job. A double-bit error in
+       a slot is not tested (SECDED not built).
    * - R4
      - The 4-bit generation wraps after 16 allocations of a context (about
        50 µs of short jobs) while a slow sense is still out, so its late
@@ -154,8 +159,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - Soft decodes go to the head of the decode queue (built in cl_dmem).
        The target is measured with an engine free, and the busy figure is
        reported beside it.
-     - Not written yet. A top-level run will time the last beat of a SOFT3
-       sense to the engine start, with one engine idle and with both busy.
+     - ``latency`` (top) times the last beat of a SOFT3 read to the engine
+       start at full AXI bandwidth, failing above 700 cycles with an engine
+       free, and prints the figure with both engines busy.
    * - S1
      - CRC-32 is affine. If parity is the XOR of whole codewords, a failed
        parity codeword can never be delivered, and if parity is encoded

@@ -72,7 +72,10 @@ Tests
      - a full completion ring with more jobs finishing; long senses with many
        walks at once and the staged content checked at load time
    * - top ``random``
-     - 300 jobs, up to 64 in flight, random back-pressure and errors
+     - 300 jobs, up to 64 in flight, random back-pressure and errors, random
+       soft and sweep steps, and one job in seven on a stressed wordline
+       with a random subset of the steps (the full ladder in 40% of them)
+       and faults on any of its first 31 senses
    * - top ``reset_mid``
      - reset in mid-traffic, an AXI4-Lite access in the first cycle after
        the release, traffic resuming
@@ -80,10 +83,85 @@ Tests
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the
        error log
+   * - top ``soft``
+     - SOFT2 and SOFT3 deliveries on wordlines with retention (170 and
+       185 mV) and read-disturb (600 and 700 mV) shifts that HARD and RETRY
+       cannot correct: SOFT3 added to the SOFT2 slot after a failed SOFT2
+       decode, SOFT3 alone into a fresh slot, SOFT2 alone, and soft steps
+       after a VALLEY step
+   * - top ``valley``
+     - VALLEY at sweep step 6 on 250 mV retention: the center taken from a
+       three-read walk, VALLEY without RETRY centered on the history entry,
+       a center of +124 that saturates the sweep and the best vector, a
+       search that picks the wrong side followed by soft steps centered on
+       its result, and the full ladder with every step in order
+   * - top ``soft_errors``
+     - a failed status in mid-stream on every soft role (SOFT2 with and
+       without SOFT3 after it, SOFT3 into a fresh slot, SOFT3 added to the
+       SOFT2 slot), failures at the first and last beat, a short and a long
+       response, staging write errors on soft senses, and a sweep sense that
+       fails or hits a staging write error with SOFT2 after it
+   * - top ``soft_slots``
+     - twelve soft jobs on long senses, more than the four slots, and a
+       stale copy of a finished job's soft response sent while its slot
+       belongs to another job
+   * - top ``soft_wrong``
+     - soft decodes that converge to a codeword with a wrong CRC (SOFT2 and
+       SOFT3 both miscorrect, nothing is written out) and an all-zero SOFT2
+       table whose miscorrection is followed by a SOFT3 delivery
+   * - top ``latency``
+     - last beat of a SOFT3 read to decoder start at full AXI bandwidth,
+       six reads with an engine free (fails above 700 cycles) and one with
+       both engines busy with 20-iteration decodes (printed)
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND
        model, valley search, XOR rebuild, ladder decisions for every step
+
+Soft path checks
+----------------
+
+The top-level scoreboard runs ``cl_ladder_run`` for every job with the
+registers as they are at launch, so VALLEY, SOFT2 and SOFT3 are checked the
+way HARD and RETRY are. Every sense request is compared in order with the
+model's list (role and all seven offsets), which checks the step order, the
+sweep vectors and the soft vectors at the port. The completion is compared
+field by field, so a VALLEY delivery checks the chosen vector and a soft
+decode its iterations, corrected bits and center vector, and a delivered
+payload is compared byte for byte.
+
+Faults are injected by the index of a sense within its job, counted at the
+channel model, and the model takes the same indices (``sense_fail_seq``,
+``stage_error_seq`` and ``load_error_seq`` of ``cl_ladder_faults_t``). A
+test that wants a fault on, say, the +1 sense of SOFT2 runs the model once
+without faults to find the index and again with the fault.
+
+A few checks are specific to the soft path:
+
+* Sweep and soft senses must all be staged into one scratch slot per job
+  (the monitor learns the slot from the first such write). The monitor that
+  fails a write to a staged, unloaded slot stays on for every other slot.
+* At no time may more than four jobs have soft senses requested and not yet
+  answered at the port, because a job issues soft senses only into a slot
+  it holds. ``soft_slots`` also checks that four is reached.
+* A stale copy of an answered soft response (``SENSE_DUPLICATE``) is sent
+  once the job has completed and its slot has been reused. It must be
+  drained and counted as an unknown tag, and every later job must still
+  match the model. The RTL's own owner check in the soft slots (design
+  review R3) sits behind cl_sense's tag match, so from the ports it can
+  only be shown that such a response changes nothing.
+* The soft read latency runs from the handshake of the last beat of the
+  job's last SOFT3 response to the next engine start handshake. The engine
+  start is taken from cl_top's internal nets ``eng_start_valid`` and
+  ``eng_start_ready`` by a hierarchical reference, the only place where the
+  testbench looks inside the block. Only the measured job decodes at that
+  time, so the next start is its own. With both engines busy, two HARD-only
+  jobs with 20-iteration decodes are launched during the SOFT3 senses, and
+  the test checks that both started before the last beat.
+
+Every run prints a ``bit-exact`` line: the completions equal to the model
+in every field, the decodes behind them per step, and the payloads compared
+per delivering step. ``make tb-top`` adds these up over the CI list.
 
 Tests still to write
 --------------------
@@ -92,12 +170,9 @@ These follow the units that are not built yet: abort and watchdog expiry at
 every stage of a job with a new job taking the context straight after, a
 watchdog expiry or abort of a delivered job waiting on a full completion
 ring, a sense withheld past the watchdog while its context is reallocated;
-SOFT2 sense failures in mid-stream followed by SOFT3, SOFT3 with SOFT2
-disabled, the 700-cycle soft read latency with an engine free and with both
-busy; double-bit errors in an LLR bank, the APP memory, a soft slot and the
+double-bit errors in an LLR bank, the APP memory, a soft slot and the
 output buffer, including one at the last iteration and restarts with a
-staging slot still held; XOR rebuilds of 31 members and of an even stripe;
-the valley search on NAND pages with shifted states.
+staging slot still held; XOR rebuilds of 31 members and of an even stripe.
 
 Planted faults
 --------------

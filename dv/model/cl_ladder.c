@@ -106,6 +106,7 @@ typedef struct {
   cl_sense_fn_t sense;
   void *sense_context;
   cl_page_addr_t addr;
+  unsigned step;
   uint8_t keystream[CL_CW_BYTES];
   int hard_read_checked;
   unsigned reason;
@@ -125,7 +126,7 @@ typedef struct {
 enum { SENSE_OK, SENSE_FAILED, SENSE_STAGE_ERROR };
 enum { LOAD_DECODE, LOAD_ERASED };
 
-static const cl_ladder_faults_t no_faults;
+static const cl_ladder_faults_t no_faults = {0};
 
 static unsigned saturate255(unsigned x)
 {
@@ -211,6 +212,7 @@ static unsigned decode(job_t *job, const uint8_t *h, const uint8_t *w1, const ui
     abort();
 
   res->decodes++;
+  res->step_decodes[job->step]++;
   res->iterations = dec.iterations;
   res->iterations_total = saturate255(res->iterations_total + dec.iterations);
   res->corrected_bits = check->corrected;
@@ -567,6 +569,7 @@ void cl_ladder_run(const cl_job_desc_t *desc, const cl_ladder_cfg_t *cfg,
     if (!(runnable & CL_STEP_BIT(step)))
       continue;
     result->last_step = step;
+    job->step = step;
     int done = 0;
     switch (step) {
     case CL_STEP_HARD:

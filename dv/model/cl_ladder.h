@@ -176,8 +176,9 @@ typedef struct {
   /* Payload sent to the output address (also for DELIVERY_ERROR) */
   int payload_written;
   uint8_t payload[CL_PAYLOAD_BYTES];
-  /* Decodes run and senses issued, in issue order */
+  /* Decodes run (also per step) and senses issued, in issue order */
   unsigned decodes;
+  unsigned step_decodes[CL_STEP_XOR + 1];
   unsigned senses;
   cl_ladder_sense_t sense[CL_LADDER_SENSES_MAX];
   /* VALLEY center and result */

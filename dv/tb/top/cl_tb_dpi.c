@@ -37,7 +37,11 @@ enum {
   RES_PAYLOAD_WRITTEN,
   RES_DECODES,
   RES_SENSES,
-  RES_FIELDS
+  RES_VALLEY_SEARCHED,
+  RES_VALLEY_CENTER0,
+  RES_VALLEY_BEST0 = RES_VALLEY_CENTER0 + CL_LEVELS,
+  RES_STEP_DECODES0 = RES_VALLEY_BEST0 + CL_LEVELS,
+  RES_FIELDS = RES_STEP_DECODES0 + CL_STEP_XOR + 1
 };
 
 static cl_nand_t *nand;
@@ -242,13 +246,15 @@ int cl_tb_best_offsets(int die, int block, int page, int page_type, int codeword
   return best_errors;
 }
 
-/* Expected outcome of one job from the ladder model */
+/* Expected outcome of one job from the ladder model. The fault masks have bit n for the
+   job's n-th sense, which is the index the channel model counts per NAND address. */
 int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_limit,
-                 const svOpenArrayHandle retry_lengths, int erased_threshold, int history_entry,
-                 int history_built, int xor_built, const svOpenArrayHandle retry_table,
-                 const svOpenArrayHandle llr_table, const svOpenArrayHandle hard_input,
-                 int hard_load_error, int sense_fail, int stage_error, int load_error,
-                 int out_write_error, const svOpenArrayHandle result_fields,
+                 const svOpenArrayHandle retry_lengths, int erased_threshold, int soft_step,
+                 int sweep_step, int history_entry, int history_built, int xor_built,
+                 const svOpenArrayHandle retry_table, const svOpenArrayHandle llr_table,
+                 const svOpenArrayHandle hard_input, int hard_load_error, long long sense_fail,
+                 long long stage_error, long long load_error, int out_write_error,
+                 const svOpenArrayHandle result_fields,
                  const svOpenArrayHandle payload, const svOpenArrayHandle sense_offsets,
                  const svOpenArrayHandle sense_roles)
 {
@@ -277,6 +283,8 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   for (int t = 0; t < CL_PAGE_TYPES; t++)
     cfg.retry_length[t] = (unsigned)lengths[t];
   cfg.erased_threshold = (unsigned)erased_threshold;
+  cfg.soft_step = (unsigned)soft_step;
+  cfg.sweep_step = (unsigned)sweep_step;
   cfg.history_entry = (unsigned)history_entry;
   cfg.history_built = history_built;
   cfg.xor_built = xor_built;
@@ -285,9 +293,9 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
 
   memset(&faults, 0, sizeof faults);
   faults.hard_load_error = hard_load_error;
-  faults.retry_sense_fail = (uint32_t)sense_fail;
-  faults.retry_stage_error = (uint32_t)stage_error;
-  faults.retry_load_error = (uint32_t)load_error;
+  faults.sense_fail_seq = (uint64_t)sense_fail;
+  faults.stage_error_seq = (uint64_t)stage_error;
+  faults.load_error_seq = (uint64_t)load_error;
   faults.out_write_error = out_write_error;
 
   memset(&result, 0, sizeof result);
@@ -311,6 +319,13 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   fields[RES_PAYLOAD_WRITTEN] = result.payload_written;
   fields[RES_DECODES] = (int)result.decodes;
   fields[RES_SENSES] = (int)(result.senses < CL_LADDER_SENSES_MAX ? result.senses : CL_LADDER_SENSES_MAX);
+  fields[RES_VALLEY_SEARCHED] = result.valley_searched;
+  for (int l = 0; l < CL_LEVELS; l++) {
+    fields[RES_VALLEY_CENTER0 + l] = result.valley_center[l];
+    fields[RES_VALLEY_BEST0 + l] = result.valley_best[l];
+  }
+  for (int t = 0; t <= CL_STEP_XOR; t++)
+    fields[RES_STEP_DECODES0 + t] = (int)result.step_decodes[t];
   memcpy(out_payload, result.payload, CL_PAYLOAD_BYTES);
   memset(out_offsets, 0, CL_LADDER_SENSES_MAX * CL_LEVELS);
   memset(out_roles, 0, CL_LADDER_SENSES_MAX);

@@ -66,6 +66,8 @@ package cl_tb_pkg;
     input int retry_limit,
     input int retry_lengths[],
     input int erased_threshold,
+    input int soft_step,
+    input int sweep_step,
     input int history_entry,
     input int history_built,
     input int xor_built,
@@ -73,9 +75,9 @@ package cl_tb_pkg;
     input byte llr_table[],
     input byte unsigned hard_input[],
     input int hard_load_error,
-    input int sense_fail,
-    input int stage_error,
-    input int load_error,
+    input longint sense_fail,
+    input longint stage_error,
+    input longint load_error,
     input int out_write_error,
     output int result_fields[],
     output byte unsigned payload[],
@@ -101,7 +103,11 @@ package cl_tb_pkg;
   localparam int RES_PAYLOAD_WRITTEN = 20;
   localparam int RES_DECODES = 21;
   localparam int RES_SENSES = 22;
-  localparam int RES_FIELDS = 23;
+  localparam int RES_VALLEY_SEARCHED = 23;
+  localparam int RES_VALLEY_CENTER0 = 24;
+  localparam int RES_VALLEY_BEST0 = 31;
+  localparam int RES_STEP_DECODES0 = 38;
+  localparam int RES_FIELDS = 44;
 
   // Senses the ladder model reports per job
   localparam int SENSES_MAX = 128;
@@ -132,7 +138,8 @@ package cl_tb_pkg;
     SENSE_FAIL_LAST,
     SENSE_SHORT,
     SENSE_LONG,
-    SENSE_WITHHOLD
+    SENSE_WITHHOLD,
+    SENSE_DUPLICATE
   } sense_fault_e;
 
   // Codeword content of a programmed address
@@ -161,6 +168,14 @@ package cl_tb_pkg;
     sense_fault_e    fault;
     bit              answered;
   } sense_request_t;
+
+  // End of one response on the sense stream; request is -1 for an unknown or stale tag
+  typedef struct {
+    realtime at;
+    cl_tag_t tag;
+    int      request;
+    bit      stale;
+  } response_end_t;
 
   // One AXI burst at the buffer model
   typedef struct {
@@ -469,11 +484,11 @@ package cl_tb_pkg;
     int                     history_start;
     int                     group_slot;
 
-    // Injected faults; bit n of a mask is retry walk position n
+    // Injected faults; bit n of a mask is the job's n-th sense
     bit                     hard_load_error;
-    int unsigned            sense_fail_mask;
-    int unsigned            stage_error_mask;
-    int unsigned            load_error_mask;
+    bit              [63:0] sense_fail_mask;
+    bit              [63:0] stage_error_mask;
+    bit              [63:0] load_error_mask;
     bit                     out_write_error;
     sense_fault_e           sense_faults     [                     $];
 
@@ -527,12 +542,14 @@ package cl_tb_pkg;
 
   // A creation or launch request for the job process of cl_tb_top
   class tb_service;
-    bit          launch;
-    tb_job       job;
-    nand_addr_t  address;
-    int          step_mask;
-    cw_kind_e    kind;
-    bit          aged;
+    bit         launch;
+    tb_job      job;
+    nand_addr_t address;
+    int         step_mask;
+    cw_kind_e   kind;
+    bit         aged;
+    real        retention_mv;
+    real        disturb_mv;
   endclass
 
 endpackage

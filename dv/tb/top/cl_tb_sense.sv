@@ -25,7 +25,9 @@ module cl_tb_sense
     int           beats;
     int           fail_beat;
     bit           spurious;
+    bit           stale;
   } response_t;
+
 
   // Knobs, set by the test
   int              req_ready_pct = 60;
@@ -39,6 +41,8 @@ module cl_tb_sense
   sense_request_t  requests            [       $];
   sense_request_t  request_log         [       $];
   sense_request_t  start_log           [       $];
+  response_end_t   end_log             [       $];
+  response_t       stale_q             [       $];
   int              die_q               [    Dies]         [$];
   int              die_busy            [    Dies];
   longint unsigned die_done            [    Dies];
@@ -56,6 +60,7 @@ module cl_tb_sense
   int              failed_sent;
   int              length_errors_sent;
   int              withheld = 0;
+  int              stale_sent;
   int              responses_sent;
   int              requests_total = 0;
   int              max_queue;
@@ -67,6 +72,7 @@ module cl_tb_sense
     failed_sent = 0;
     length_errors_sent = 0;
     spurious_sent = 0;
+    stale_sent = 0;
     spurious_budget = 0;
     streaming = 0;
     beat = 0;
@@ -90,6 +96,16 @@ module cl_tb_sense
 
   function automatic void inject_spurious(int count);
     spurious_budget += count;
+  endfunction
+
+  // Copies of answered responses kept back by SENSE_DUPLICATE go out now, after their
+  // jobs have moved on, so the block sees them as stale
+  function automatic bit stream_idle();
+    return ready_q.size() == 0 && !streaming;
+  endfunction
+
+  function automatic void release_stale();
+    while (stale_q.size() != 0) ready_q.push_back(stale_q.pop_front());
   endfunction
 
   function automatic int outstanding();
@@ -137,6 +153,7 @@ module cl_tb_sense
     rsp.tag = requests[index].req.tag;
     rsp.fault = requests[index].fault;
     rsp.spurious = 1'b0;
+    rsp.stale = 1'b0;
     rsp.fail_beat = -1;
     case (rsp.fault)
       SENSE_FAIL_FIRST: rsp.beats = 1;
@@ -157,6 +174,7 @@ module cl_tb_sense
     rsp.beats = CL_SENSE_BEATS;
     rsp.fail_beat = -1;
     rsp.spurious = 1'b1;
+    rsp.stale = 1'b0;
     rsp.tag.job = cl_job_t'(rng.range(0, CL_JOBS - 1));
     rsp.tag.role = cl_role_t'(rng.chance(50) ? 6 : 7);
     rsp.tag.gen = cl_gen_t'(rng.range(0, 15));
@@ -224,6 +242,7 @@ module cl_tb_sense
       die_busy[d] = -1;
     end
     ready_q.delete();
+    stale_q.delete();
     start_log.delete();
     streaming = 1'b0;
     beat = 0;
@@ -253,7 +272,13 @@ module cl_tb_sense
       // Dies
       for (int d = 0; d < Dies; d++) begin
         if (die_busy[d] >= 0 && die_done[d] <= cycle) begin
-          ready_q.push_back(make_response(die_busy[d]));
+          response_t answer;
+          answer = make_response(die_busy[d]);
+          ready_q.push_back(answer);
+          if (answer.fault == SENSE_DUPLICATE) begin
+            answer.stale = 1'b1;
+            stale_q.push_back(answer);
+          end
           die_busy[d] = -1;
         end
         if (die_busy[d] < 0 && die_q[d].size() != 0) begin
@@ -267,9 +292,15 @@ module cl_tb_sense
       if (tvalid_o && tready_i) begin
         beat++;
         if (beat == current.beats) begin
+          response_end_t ending;
           streaming = 1'b0;
           responses_sent++;
-          if (current.request >= 0) requests[current.request].answered = 1'b1;
+          if (current.request >= 0 && !current.stale) requests[current.request].answered = 1'b1;
+          ending.at = $realtime;
+          ending.tag = current.tag;
+          ending.request = current.stale ? -1 : current.request;
+          ending.stale = current.stale;
+          end_log.push_back(ending);
         end
       end
       if (!streaming && spurious_budget > 0 && rng.chance(spurious_pct)) begin
@@ -285,9 +316,15 @@ module cl_tb_sense
         pick = rng.range(0, ready_q.size() - 1);
         current = ready_q[pick];
         ready_q.delete(pick);
-        if (current.fault inside {SENSE_FAIL_FIRST, SENSE_FAIL_MID, SENSE_FAIL_LAST}) failed_sent++;
-        if (current.fault inside {SENSE_SHORT, SENSE_LONG}) length_errors_sent++;
-        start_log.push_back(requests[current.request]);
+        if (current.stale) begin
+          spurious_sent++;
+          stale_sent++;
+        end else begin
+          if (current.fault inside {SENSE_FAIL_FIRST, SENSE_FAIL_MID, SENSE_FAIL_LAST})
+            failed_sent++;
+          if (current.fault inside {SENSE_SHORT, SENSE_LONG}) length_errors_sent++;
+          start_log.push_back(requests[current.request]);
+        end
         load_stream(current);
         streaming = 1'b1;
         beat = 0;

@@ -45,7 +45,7 @@
   function automatic void add_sense_fault(tb_job job, int n, sense_fault_e fault);
     while (job.sense_faults.size() <= n) job.sense_faults.push_back(SENSE_GOOD);
     job.sense_faults[n] = fault;
-    if (fault != SENSE_GOOD && fault != SENSE_WITHHOLD) job.sense_fail_mask[n] = 1'b1;
+    if (!(fault inside {SENSE_GOOD, SENSE_WITHHOLD, SENSE_DUPLICATE})) job.sense_fail_mask[n] = 1'b1;
   endfunction
 
   task automatic new_job(output tb_job job, input int step_mask, input cw_kind_e kind, input bit aged,
@@ -322,7 +322,9 @@
 
     // Bad descriptors and steps that are not built
     launch_bad_descriptors();
-    new_job(job, MaskValley | MaskSoft2 | MaskSoft3, CW_NORMAL, 1'b0);
+    new_job(job, MaskXor, CW_NORMAL, 1'b0);
+    job.words[5] = 32'h000A_0000;
+    job.words[6] = 32'd3;
     launch(job);
     require(job, CL_STATUS_UNCORRECTABLE, CL_STEP_NONE, "only unbuilt steps");
     if (job.result[RES_REASON] != CL_REASON_NO_STEP) $fatal(1, "setup of unbuilt steps: model reason %0d",
@@ -456,6 +458,7 @@
     start_reader();
     tune_retry_vectors();
     randomize_traffic();
+    set_steps(rng.range(2, 6), rng.range(2, 6));
     set_retry_limit(rng.range(2, 8));
     set_retry_length(rng.range(2, 8), rng.range(2, 8), rng.range(2, 8));
     /* verilator unroll_disable */
@@ -495,11 +498,13 @@
       int mask;
       cw_kind_e kind;
       bit aged;
+      bit stressed;
       if (i == prefill) reg_write(CL_REG_CTRL, 32'h1);
       while (live_count >= max_live) @(posedge clk);
       pick = rng.range(0, 99);
       kind = CW_NORMAL;
       aged = 1'b0;
+      stressed = 1'b0;
       mask = MaskHard;
       if (pick < 40) begin
         mask = rng.chance(70) ? MaskHard : (MaskHard | MaskRetry);
@@ -513,13 +518,32 @@
         kind = CW_BAD_CRC;
         mask = rng.chance(50) ? MaskHard : (MaskHard | MaskRetry);
       end else if (pick < 86) begin
-        mask = MaskValley | MaskSoft2;
+        // Every later step, on wordlines with retention or read-disturb shifts
+        stressed = 1'b1;
+        mask = rng.chance(40) ? (MaskHard | MaskRetry | MaskValley | MaskSoft2 | MaskSoft3)
+                              : int'(rng.range(1, 31));
+        if (rng.chance(10)) kind = CW_BAD_CRC;
       end else begin
         aged = rng.chance(50);
         mask = MaskHard | MaskRetry;
       end
-      new_job(job, mask, kind, aged);
-      if (pick >= 86 || rng.chance(5)) begin
+      if (stressed) begin
+        if (rng.chance(60)) new_stressed_job(job, mask, kind, real'(rng.range(120, 300)), 0.0);
+        else new_stressed_job(job, mask, kind, real'(rng.range(0, 100)), real'(rng.range(500, 750)));
+      end else begin
+        new_job(job, mask, kind, aged);
+      end
+      if (stressed && rng.chance(25)) begin
+        int n;
+        n = rng.range(0, 30);
+        case (rng.range(0, 4))
+          0: add_sense_fault(job, n, sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
+          1: job.stage_error_mask[n] = 1'b1;
+          2: job.load_error_mask[n] = 1'b1;
+          3: add_sense_fault(job, n, SENSE_DUPLICATE);
+          default: job.out_write_error = 1'b1;
+        endcase
+      end else if (rng.chance(5)) begin
         case (rng.range(0, 5))
           0: add_sense_fault(job, rng.range(0, 2), sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
           1: job.stage_error_mask[rng.range(0, 2)] = 1'b1;
@@ -533,6 +557,9 @@
     end
     if (prefill == total) reg_write(CL_REG_CTRL, 32'h1);
     wait_done("random");
+    u_sense.release_stale();
+    while (!u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
     stop_reader();
     check_counters(1'b1);
   endtask
@@ -865,6 +892,432 @@
     reg_write(CL_REG_IRQ_MASK, 0);
   endtask
 
+  // Soft path setup: a retry table that does not follow the stress (zero and -1 on every
+  // level), so HARD and RETRY fail on stressed wordlines and the later steps are reached
+  task automatic soft_setup(int iter_limit);
+    byte minus_one[CL_LEVELS];
+    configure(iter_limit);
+    foreach (minus_one[l]) minus_one[l] = -1;
+    set_retry_length(2, 2, 2);
+    set_retry_limit(2);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) set_retry_entry(t, 1, minus_one);
+  endtask
+
+  // A job on a wordline with its own retention and read-disturb shift
+  task automatic new_stressed_job(output tb_job job, input int step_mask, input cw_kind_e kind,
+                                  input real retention, input real disturb, input int page_type = -1);
+    nand_addr_t address;
+    int group;
+    if (page_type < 0) page_type = rng.range(0, CL_PAGE_TYPES - 1);
+    group = free_group(page_type);
+    address = new_address(group, page_type, rng.range(0, 3));
+    create_job(job, address, step_mask, kind, 1'b1, retention, disturb);
+  endtask
+
+  // Outcome wanted from the model when screening candidate jobs
+  function automatic bit model_gives(tb_job job, int status, int step);
+    return job.result[RES_STATUS] == status && job.result[RES_LAST_STEP] == step;
+  endfunction
+
+  // Stressed candidates until the model gives the wanted status and last step; the
+  // candidates that do not are never launched
+  task automatic find_job(output tb_job job, input int step_mask, input cw_kind_e kind,
+                          input real retention, input real disturb, input int status,
+                          input int step, input string scenario);
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      new_stressed_job(job, step_mask, kind, retention, disturb);
+      expect_job(job);
+      if (model_gives(job, status, step)) return;
+    end
+    $fatal(1, "setup of %s: no candidate in 40 gives %s at step %0d", scenario, status_name(status), step);
+  endtask
+
+  // Index of the job's sense with this role, counting occurrences from 0
+  function automatic int sense_index(tb_job job, int role, int occurrence);
+    int seen;
+    seen = 0;
+    for (int n = 0; n < job.result[RES_SENSES]; n++) begin
+      if (int'(job.sense_roles[n]) == role) begin
+        if (seen == occurrence) return n;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic string vector_text(tb_job job, int base);
+    string text;
+    text = "";
+    for (int l = 0; l < CL_LEVELS; l++) text = {text, $sformatf(" %0d", job.result[base+l])};
+    return text;
+  endfunction
+
+  // SOFT2 and SOFT3 deliver codewords that HARD and RETRY cannot correct
+  task automatic test_soft();
+    tb_job job;
+    int full;
+    full = MaskHard | MaskRetry | MaskSoft2 | MaskSoft3;
+    cycle_budget = 4_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+
+    // Retention: SOFT2 delivers, and SOFT3 delivers after a SOFT2 decode failure
+    /* verilator unroll_disable */
+    for (int i = 0; i < 3; i++) begin
+      find_job(job, full, CW_NORMAL, 170.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT2, "soft SOFT2 on retention");
+      launch(job);
+    end
+    /* verilator unroll_disable */
+    for (int i = 0; i < 2; i++) begin
+      find_job(job, full, CW_NORMAL, 185.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT3, "soft SOFT3 on retention");
+      if (sense_index(job, CL_ROLE_SOFT_CENTER, 1) >= 0)
+        $fatal(1, "setup of soft: SOFT3 after a failed SOFT2 decode senses all five again");
+      launch(job);
+    end
+
+    // Read disturb on the lower states
+    find_job(job, full, CW_NORMAL, 0.0, 600.0, CL_STATUS_DELIVERED, CL_STEP_SOFT2, "soft SOFT2 on read disturb");
+    launch(job);
+    find_job(job, full, CW_NORMAL, 0.0, 700.0, CL_STATUS_DELIVERED, CL_STEP_SOFT3, "soft SOFT3 on read disturb");
+    launch(job);
+
+    // SOFT3 alone senses all five into a fresh slot; SOFT2 alone; a soft step after VALLEY
+    find_job(job, MaskHard | MaskSoft3, CW_NORMAL, 185.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT3,
+             "soft SOFT3 without SOFT2");
+    launch(job);
+    find_job(job, MaskSoft2, CW_NORMAL, 170.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT2, "soft SOFT2 alone");
+    launch(job);
+    find_job(job, MaskRetry | MaskValley | MaskSoft2 | MaskSoft3, CW_NORMAL, 0.0, 700.0, CL_STATUS_DELIVERED,
+             CL_STEP_SOFT3, "soft SOFT3 after VALLEY");
+    launch(job);
+
+    wait_done("soft");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // VALLEY on shifted distributions: every sweep sense and the chosen vector against the model
+  task automatic test_valley();
+    tb_job job;
+    tb_job valley_jobs[$];
+    byte vector[CL_LEVELS];
+    int group;
+    cycle_budget = 5_000_000;
+    reset_dut();
+    soft_setup(12);
+    set_steps(4, 6);
+    set_retry_length(3, 3, 3);
+    set_retry_limit(3);
+    foreach (vector[l]) vector[l] = 2;
+    for (int t = 0; t < CL_PAGE_TYPES; t++) set_retry_entry(t, 2, vector);
+    start_reader();
+
+    // The walk's smallest disparity picks the center, the sweep moves the vector and delivers
+    /* verilator unroll_disable */
+    for (int i = 0; i < 4; i++) begin
+      find_job(job, MaskHard | MaskRetry | MaskValley, CW_NORMAL, 250.0, 0.0, CL_STATUS_DELIVERED,
+               CL_STEP_VALLEY, "valley delivery");
+      launch(job);
+      valley_jobs.push_back(job);
+    end
+
+    // VALLEY without RETRY centers on the history entry
+    new_stressed_job(job, MaskValley, CW_NORMAL, 250.0, 0.0);
+    set_history(int'(job.address.block[11:4]), int'(job.address.page_type), 2);
+    launch(job);
+    valley_jobs.push_back(job);
+
+    // A center near the top of the offset range saturates the sweep and the best vector. The
+    // walks above read the retry table as they go, so it changes only once they are done.
+    wait_done("valley deliveries");
+    foreach (vector[l]) vector[l] = 8'sd124;
+    set_retry_entry(1, 0, vector);
+    new_stressed_job(job, MaskValley, CW_NORMAL, 0.0, 0.0, 1);
+    group = int'(job.address.block[11:4]);
+    set_history(group, 1, 0);
+    launch(job);
+    valley_jobs.push_back(job);
+
+    // A search that picks the wrong side fails, and the soft steps center on its result;
+    // the full ladder runs every step in order
+    find_job(job, MaskRetry | MaskValley | MaskSoft2 | MaskSoft3, CW_NORMAL, 420.0, 0.0,
+             CL_STATUS_UNCORRECTABLE, CL_STEP_SOFT3, "valley then soft");
+    launch(job);
+    valley_jobs.push_back(job);
+    find_job(job, MaskHard | MaskRetry | MaskValley | MaskSoft2 | MaskSoft3, CW_NORMAL, 420.0, 0.0,
+             CL_STATUS_UNCORRECTABLE, CL_STEP_SOFT3, "full ladder");
+    if (sense_index(job, CL_ROLE_VALLEY_BASE, 0) < 0 || sense_index(job, CL_ROLE_SOFT_PLUS2, 0) < 0)
+      $fatal(1, "setup of full ladder: the model skips a step");
+    launch(job);
+    valley_jobs.push_back(job);
+
+    wait_done("valley");
+    /* verilator unroll_disable */
+    foreach (valley_jobs[i]) begin
+      tb_job done_job;
+      done_job = valley_jobs[i];
+      tb_note($sformatf("%s: center%s best%s", done_job.describe(), vector_text(done_job, RES_VALLEY_CENTER0),
+                        vector_text(done_job, RES_VALLEY_BEST0)));
+      void'(tb_check(done_job.result[RES_VALLEY_SEARCHED] != 0,
+                     {done_job.describe(), " model ran no valley search"}));
+    end
+    void'(tb_check_eq(valley_jobs[0].senses_seen, valley_jobs[0].result[RES_SENSES], "valley senses of the first job"));
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Sense failures, wrong lengths and staging errors on every soft role and a sweep sense
+  task automatic soft_fault_job(int step_mask, real retention, int role, int occurrence, sense_fault_e fault,
+                                bit stage_error, string scenario);
+    tb_job job;
+    int n;
+    n = -1;
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 20 && n < 0; attempt++) begin
+      new_stressed_job(job, step_mask, CW_NORMAL, retention, 0.0);
+      expect_job(job);
+      n = sense_index(job, role, occurrence);
+    end
+    if (n < 0) $fatal(1, "setup of %s: the model issues no sense with role %0d (%0d)", scenario, role, occurrence);
+    if (stage_error) job.stage_error_mask[n] = 1'b1;
+    else add_sense_fault(job, n, fault);
+    launch(job);
+    if (job.result[RES_REASON] != (stage_error ? CL_REASON_AXI : CL_REASON_SENSE) &&
+        job.result[RES_STATUS] != CL_STATUS_DELIVERED)
+      $fatal(1, "setup of %s: model reason %0d", scenario, job.result[RES_REASON]);
+    tb_note($sformatf("%s: sense %0d, model %s step %0d", scenario, n, status_name(job.result[RES_STATUS]),
+                      job.result[RES_LAST_STEP]));
+  endtask
+
+  task automatic test_soft_errors();
+    cycle_budget = 8_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+
+    // SOFT2 roles, with SOFT3 after it (fresh slot) and alone
+    /* verilator unroll_disable */
+    for (int role = 1; role <= 3; role++) begin
+      soft_fault_job(MaskSoft2 | MaskSoft3, 170.0, role, 0, SENSE_FAIL_MID, 1'b0, "SOFT2 failure, SOFT3 after");
+      soft_fault_job(MaskSoft2, 170.0, role, 0, SENSE_FAIL_MID, 1'b0, "SOFT2 failure alone");
+    end
+
+    // SOFT3 roles in a fresh slot, and its two senses added to the SOFT2 slot
+    /* verilator unroll_disable */
+    for (int role = 1; role <= 5; role++)
+      soft_fault_job(MaskSoft3, 185.0, role, 0, SENSE_FAIL_MID, 1'b0, "SOFT3 failure, fresh slot");
+    soft_fault_job(MaskSoft2 | MaskSoft3, 250.0, CL_ROLE_SOFT_MINUS2, 0, SENSE_FAIL_MID, 1'b0,
+                   "SOFT3 failure, reused slot");
+    soft_fault_job(MaskSoft2 | MaskSoft3, 250.0, CL_ROLE_SOFT_PLUS2, 0, SENSE_FAIL_MID, 1'b0,
+                   "SOFT3 failure, reused slot");
+
+    // Failure at the first beat and at the last, wrong lengths and staging write errors
+    soft_fault_job(MaskSoft2 | MaskSoft3, 170.0, CL_ROLE_SOFT_PLUS1, 0, SENSE_FAIL_FIRST, 1'b0, "SOFT2 first beat");
+    soft_fault_job(MaskSoft3, 185.0, CL_ROLE_SOFT_CENTER, 0, SENSE_FAIL_LAST, 1'b0, "SOFT3 last beat");
+    soft_fault_job(MaskSoft2 | MaskSoft3, 170.0, CL_ROLE_SOFT_MINUS1, 0, SENSE_SHORT, 1'b0, "SOFT2 short response");
+    soft_fault_job(MaskSoft3, 185.0, CL_ROLE_SOFT_PLUS2, 0, SENSE_LONG, 1'b0, "SOFT3 long response");
+    soft_fault_job(MaskSoft2 | MaskSoft3, 170.0, CL_ROLE_SOFT_MINUS1, 0, SENSE_GOOD, 1'b1, "SOFT2 staging error");
+    soft_fault_job(MaskSoft3, 185.0, CL_ROLE_SOFT_MINUS2, 0, SENSE_GOOD, 1'b1, "SOFT3 staging error");
+
+    // A sweep sense failing, then SOFT2
+    soft_fault_job(MaskValley | MaskSoft2, 170.0, CL_ROLE_VALLEY_BASE + 9, 0, SENSE_FAIL_MID, 1'b0,
+                   "sweep failure, SOFT2 after");
+    soft_fault_job(MaskValley | MaskSoft2, 170.0, CL_ROLE_VALLEY_BASE + 4, 0, SENSE_GOOD, 1'b1,
+                   "sweep staging error, SOFT2 after");
+
+    wait_done("soft_errors");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // More soft jobs than slots, and a stale copy of a finished job's soft sense arriving
+  // while its slot belongs to another job (design review R3)
+  task automatic test_soft_slots();
+    tb_job job;
+    tb_job first;
+    int n;
+    int requests_before;
+    cycle_budget = 6_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+    u_sense.sense_min = 1500;
+    u_sense.sense_max = 3000;
+
+    new_stressed_job(first, MaskSoft2 | MaskSoft3, CW_NORMAL, 170.0, 0.0);
+    expect_job(first);
+    n = sense_index(first, CL_ROLE_SOFT_MINUS1, 0);
+    add_sense_fault(first, n, SENSE_DUPLICATE);
+    launch(first);
+    /* verilator unroll_disable */
+    for (int i = 0; i < 7; i++) begin
+      new_stressed_job(job, (i % 2 == 0) ? (MaskSoft2 | MaskSoft3) : MaskSoft3, CW_NORMAL,
+                       rng.chance(50) ? 170.0 : 220.0, 0.0);
+      launch(job);
+    end
+    while (!first.completed) repeat (64) @(posedge clk);
+
+    // The second batch takes the freed slots, then the stale copy comes
+    requests_before = u_sense.requests_total;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 4; i++) begin
+      new_stressed_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, 170.0, 0.0);
+      launch(job);
+    end
+    while (u_sense.requests_total < requests_before + 2) @(posedge clk);
+    u_sense.release_stale();
+    wait_done("soft_slots");
+    while (!u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    void'(tb_check_eq(u_sense.stale_sent, 1, "stale copies sent"));
+    void'(tb_check_eq(soft_jobs_max, CL_SOFT_SLOTS, "jobs holding soft senses at once"));
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Soft decodes that converge to a wrong codeword: the job moves on and nothing is delivered
+  task automatic test_soft_wrong();
+    tb_job job;
+    int zeros[8];
+    cycle_budget = 4_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+
+    // A codeword stored with a wrong CRC: SOFT2 and SOFT3 both converge to it
+    /* verilator unroll_disable */
+    for (int i = 0; i < 3; i++) begin
+      find_job(job, MaskHard | MaskRetry | MaskSoft2 | MaskSoft3, CW_BAD_CRC, 170.0, 0.0,
+               CL_STATUS_UNCORRECTABLE, CL_STEP_SOFT3, "soft_wrong bad CRC");
+      if (job.result[RES_REASON] != CL_REASON_MISCORRECTION || job.result[RES_MISCORRECTIONS] < 2)
+        $fatal(1, "setup of soft_wrong: model reason %0d with %0d miscorrections", job.result[RES_REASON],
+               job.result[RES_MISCORRECTIONS]);
+      launch(job);
+    end
+
+    // An all-zero SOFT2 table converges to the all-zero codeword, then SOFT3 delivers
+    foreach (zeros[i]) zeros[i] = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 2; i++) begin
+      tb_job candidate;
+      /* verilator unroll_disable */
+      for (int attempt = 0; attempt < 40; attempt++) begin
+        new_stressed_job(candidate, MaskSoft2 | MaskSoft3, CW_NORMAL, 185.0, 0.0);
+        set_llr(int'(candidate.address.die), int'(candidate.address.page_type), 1, zeros);
+        expect_job(candidate);
+        if (model_gives(candidate, CL_STATUS_DELIVERED, CL_STEP_SOFT3) &&
+            candidate.result[RES_MISCORRECTIONS] == 1)
+          break;
+      end
+      if (!model_gives(candidate, CL_STATUS_DELIVERED, CL_STEP_SOFT3))
+        $fatal(1, "setup of soft_wrong: no SOFT3 delivery after a SOFT2 miscorrection");
+      launch(candidate);
+    end
+
+    wait_done("soft_wrong");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Last beat of a SOFT3 read to decoder start, with an engine free and with both busy
+  function automatic realtime start_after(realtime at);
+    foreach (eng_start_times[i]) if (eng_start_times[i] > at) return eng_start_times[i];
+    return -1.0;
+  endfunction
+
+  function automatic int starts_between(realtime from, realtime upto);
+    int count;
+    count = 0;
+    foreach (eng_start_times[i]) if (eng_start_times[i] > from && eng_start_times[i] <= upto) count++;
+    return count;
+  endfunction
+
+  localparam realtime ClockPeriod = 2.6;
+  localparam int SoftLatencyLimit = 700;
+
+  task automatic test_latency();
+    tb_job job;
+    tb_job busy[2];
+    int worst;
+    int total;
+    int runs;
+    realtime last_beat;
+    realtime start;
+    realtime launched;
+    cycle_budget = 4_000_000;
+    reset_dut();
+    soft_setup(20);
+    start_reader();
+
+    // Full AXI bandwidth and a sense stream without gaps
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct = 100;
+    u_mem.ar_ready_pct = 100;
+    u_mem.b_valid_pct = 100;
+    u_mem.r_valid_pct = 100;
+    u_mem.b_delay_max = 0;
+    u_mem.r_delay_max = 0;
+    u_sense.req_ready_pct = 100;
+    u_sense.tvalid_pct = 100;
+    u_sense.sense_min = 400;
+    u_sense.sense_max = 400;
+
+    // One job at a time: SOFT3 into a fresh slot and SOFT3 added to the SOFT2 slot
+    worst = 0;
+    total = 0;
+    runs = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 6; i++) begin
+      int cycles;
+      new_stressed_job(job, (i % 2 == 0) ? MaskSoft3 : (MaskSoft2 | MaskSoft3), CW_NORMAL, 250.0, 0.0);
+      launch(job);
+      if (job.result[RES_STEP_DECODES0+STEP_SOFT3] != 1) $fatal(1, "setup of latency: no SOFT3 decode");
+      while (!job.completed) repeat (16) @(posedge clk);
+      last_beat = soft_end_time[job.ctx_index];
+      start = start_after(last_beat);
+      if (!tb_check(start > 0.0, $sformatf("%s: no decoder start after the last SOFT3 beat", job.describe())))
+        continue;
+      cycles = int'((start - last_beat) / ClockPeriod);
+      tb_note($sformatf("%s: %0d cycles from the last SOFT3 beat (role %0d) to decoder start", job.describe(), cycles,
+                        soft_end_role[job.ctx_index]));
+      void'(tb_check(cycles <= SoftLatencyLimit, $sformatf(
+                     "%s: %0d cycles from the last SOFT3 beat to decoder start, limit %0d",
+                     job.describe(), cycles, SoftLatencyLimit)));
+      if (cycles > worst) worst = cycles;
+      total += cycles;
+      runs++;
+    end
+    if (runs != 0)
+      $display("latency: last SOFT3 beat to decoder start with an engine free: %0d cycles at most, %0d on average over %0d reads (limit %0d)",
+               worst, total / runs, runs, SoftLatencyLimit);
+
+    // Both engines busy with 20-iteration hard decodes when the last beat comes
+    new_stressed_job(job, MaskSoft3, CW_NORMAL, 250.0, 0.0);
+    launch(job);
+    while (job.senses_seen == 0) @(posedge clk);
+    repeat (800) @(posedge clk);
+    launched = $realtime;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 2; i++) begin
+      new_job(busy[i], MaskHard, CW_NORMAL, 1'b1);
+      launch(busy[i]);
+      if (busy[i].result[RES_ITERATIONS] != 20) $fatal(1, "setup of latency: busy decode of %0d iterations",
+                                                       busy[i].result[RES_ITERATIONS]);
+    end
+    while (!job.completed || !busy[0].completed || !busy[1].completed) repeat (16) @(posedge clk);
+    last_beat = soft_end_time[job.ctx_index];
+    start = start_after(last_beat);
+    if (tb_check_eq(starts_between(launched, last_beat), 2, "decoder starts of the busy jobs before the last SOFT3 beat") &&
+        tb_check(start > 0.0, "decoder start after the last SOFT3 beat with both engines busy"))
+      $display("latency: last SOFT3 beat to decoder start with both engines busy: %0d cycles",
+               int'((start - last_beat) / ClockPeriod));
+    wait_done("latency");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -876,6 +1329,12 @@
       "random": test_random();
       "reset_mid": test_reset_mid();
       "regs": test_regs();
+      "soft": test_soft();
+      "valley": test_valley();
+      "soft_errors": test_soft_errors();
+      "soft_slots": test_soft_slots();
+      "soft_wrong": test_soft_wrong();
+      "latency": test_latency();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -245,6 +245,8 @@ module cl_tb_top;
   int cfg_retry_limit;
   int cfg_retry_length[CL_PAGE_TYPES];
   int cfg_erased_threshold;
+  int cfg_soft_step;
+  int cfg_sweep_step;
   logic [31:0] cfg_staging_base;
   byte retry_shadow[CL_PAGE_TYPES][CL_RETRY_ENTRIES * CL_LEVELS];
   byte llr_shadow[CL_DIES][CL_PAGE_TYPES][3 * CL_SOFT_INDICES];
@@ -290,8 +292,26 @@ module cl_tb_top;
   int                               ctx_job                   [      CL_JOBS];
   bit                               ctx_faulted               [      CL_JOBS];
   sense_request_t                   ctx_request               [      CL_JOBS];
+  int                               ctx_scratch               [      CL_JOBS];
+  int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
+
+  // Soft senses at the port: requests not yet answered per job and generation, the jobs
+  // holding soft senses at once, and the end of each job's latest soft response
+  int                               soft_pending              [int];
+  int                               soft_jobs_max = 0;
+  realtime                          soft_end_time             [      CL_JOBS];
+  cl_role_t                         soft_end_role             [      CL_JOBS];
+
+  // Decoder starts at cl_top's engine start handshake
+  realtime                          eng_start_times           [            $];
+  int                               eng_starts;
+
+  // Completions that matched the model in every field, and their decodes per step
+  int                               exact_jobs;
+  int                               exact_payloads            [     CL_STEPS];
+  int                               exact_decodes             [     CL_STEPS];
 
   // Events expected in the error log and counters since the last reset
   int                               expect_log                [           16];
@@ -453,6 +473,7 @@ module cl_tb_top;
     key = addr_key(request.address);
     if (ctx_gen[ctx] != int'(request.req.tag.gen)) begin
       ctx_gen[ctx] = int'(request.req.tag.gen);
+      ctx_scratch[ctx] = -1;
       /* verilator unroll_disable */
       for (int s = 0; s < CL_SLOTS_PER_JOB; s++) begin
         slot_state[ctx*CL_SLOTS_PER_JOB+s] = SLOT_FREE;
@@ -461,14 +482,14 @@ module cl_tb_top;
       end
     end
     ctx_request[ctx] = request;
-    ctx_faulted[ctx] = (request.fault != SENSE_GOOD);
+    ctx_faulted[ctx] = !(request.fault inside {SENSE_GOOD, SENSE_DUPLICATE});
     ctx_job[ctx] = live_by_addr.exists(key) ? live_by_addr[key] : -1;
     if (ctx_job[ctx] < 0) return;
     job = jobs[ctx_job[ctx]];
     lo  = longint'(cfg_staging_base) + longint'(ctx) * JOB_STAGING_BYTES;
-    if (request.index < 32 && job.stage_error_mask[request.index])
+    if (request.index < 64 && job.stage_error_mask[request.index])
       u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
-    if (request.index < 32 && job.load_error_mask[request.index])
+    if (request.index < 64 && job.load_error_mask[request.index])
       u_mem.add_rule(1'b0, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, rng.chance(
                      50));
   endtask
@@ -547,6 +568,24 @@ module cl_tb_top;
                 ctx,
                 burst.addr
                 ));
+      end
+      // Sweep and soft senses are only counted and tapped, and share the job's scratch slot
+      if (ctx_request[ctx].req.tag.role != CL_ROLE_READ) begin
+        int scratch;
+        scratch = slot_index % CL_SLOTS_PER_JOB;
+        if (ctx_scratch[ctx] < 0) ctx_scratch[ctx] = scratch;
+        void'(tb_check(
+            ctx_scratch[ctx] == scratch,
+            $sformatf(
+                "context %0d stages role %0d into slot %0d, its earlier sweep or soft senses into slot %0d",
+                ctx,
+                ctx_request[ctx].req.tag.role,
+                scratch,
+                ctx_scratch[ctx])
+        ));
+        slot_state[slot_index] = SLOT_UNTRACKED;
+        scratch_writes++;
+        return;
       end
       if (burst.fail || ctx_faulted[ctx]) begin
         slot_state[slot_index] = SLOT_UNTRACKED;
@@ -653,11 +692,63 @@ module cl_tb_top;
             ));
   endtask
 
+  function automatic bit soft_role(cl_role_t role);
+    return role >= CL_ROLE_SOFT_CENTER && role <= CL_ROLE_SOFT_PLUS2;
+  endfunction
+
+  function automatic int tag_key(cl_tag_t tag);
+    return int'({tag.job, tag.gen});
+  endfunction
+
+  function automatic void note_soft_request(sense_request_t request);
+    int key;
+    int holding;
+    if (!soft_role(request.req.tag.role)) return;
+    key = tag_key(request.req.tag);
+    soft_pending[key] = soft_pending.exists(key) ? soft_pending[key] + 1 : 1;
+    holding = 0;
+    foreach (soft_pending[k]) if (soft_pending[k] > 0) holding++;
+    if (holding > soft_jobs_max) soft_jobs_max = holding;
+    void'(tb_check(
+        holding <= int'(CL_SOFT_SLOTS),
+        $sformatf(
+            "%0d jobs have soft senses outstanding at once, with %0d soft slots (tag %h)",
+            holding,
+            CL_SOFT_SLOTS,
+            request.req.tag)
+    ));
+  endfunction
+
+  function automatic void note_response_end(response_end_t ending);
+    int key;
+    if (ending.request < 0 || !soft_role(ending.tag.role)) return;
+    key = tag_key(ending.tag);
+    if (soft_pending.exists(key) && soft_pending[key] > 0) soft_pending[key]--;
+    soft_end_time[ending.tag.job] = ending.at;
+    soft_end_role[ending.tag.job] = ending.tag.role;
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
-    while (u_sense.request_log.size() != 0) handle_sense_request(u_sense.request_log.pop_front());
+    while (u_sense.request_log.size() != 0) begin
+      sense_request_t request;
+      request = u_sense.request_log.pop_front();
+      note_soft_request(request);
+      handle_sense_request(request);
+    end
     while (u_sense.start_log.size() != 0) handle_sense_start(u_sense.start_log.pop_front());
+    while (u_sense.end_log.size() != 0) note_response_end(u_sense.end_log.pop_front());
     while (u_mem.burst_log.size() != 0) handle_burst(u_mem.burst_log.pop_front());
+  end
+
+  // Decoder start is taken at cl_top's own engine start handshake (a hierarchical reference,
+  // used for the soft read latency only)
+  always @(posedge clk) begin
+    if (rst_n && |(u_dut.eng_start_valid & u_dut.eng_start_ready)) begin
+      eng_starts++;
+      eng_start_times.push_back($realtime);
+      if (eng_start_times.size() > 64) void'(eng_start_times.pop_front());
+    end
   end
 
   // Register helpers
@@ -691,6 +782,12 @@ module cl_tb_top;
     cfg_erased_threshold = value;
   endtask
 
+  task automatic set_steps(int soft_step, int sweep_step);
+    reg_write(CL_REG_STEPS, {16'd0, 8'(sweep_step), 8'(soft_step)});
+    cfg_soft_step  = soft_step;
+    cfg_sweep_step = sweep_step;
+  endtask
+
   task automatic set_retry_entry(int page_type, int entry, byte offsets[CL_LEVELS]);
     logic [31:0] word0;
     logic [31:0] word1;
@@ -718,6 +815,8 @@ module cl_tb_top;
     cfg_retry_limit = 8;
     cfg_retry_length = '{1, 1, 1};
     cfg_erased_threshold = 256;
+    cfg_soft_step = 4;
+    cfg_sweep_step = 2;
     cfg_staging_base = '0;
     foreach (retry_shadow[t, i]) retry_shadow[t][i] = 0;
     /* verilator unroll_disable */
@@ -762,7 +861,9 @@ module cl_tb_top;
       ctx_gen[c] = -1;
       ctx_job[c] = -1;
       ctx_faulted[c] = 1'b0;
+      ctx_scratch[c] = -1;
     end
+    soft_pending.delete();
     foreach (expect_log[i]) expect_log[i] = 0;
     expect_miscorrections = 0;
     expect_decodes = 0;
@@ -835,14 +936,12 @@ module cl_tb_top;
   endfunction
 
   task automatic create_job_now(tb_job job, nand_addr_t address, int step_mask, cw_kind_e kind,
-                                bit aged);
-    real retention;
+                                real retention, real disturb);
     job.tag = 16'(next_tag);
     next_tag = (next_tag + 1) & 16'hFFFF;
     job.address = address;
     job.kind = kind;
-    job.aged = aged;
-    retention = aged ? aged_retention_mv : 0.0;
+    job.aged = retention != 0.0 || disturb != 0.0;
     foreach (scratch_kinds[i])
       scratch_kinds[i] = (kind == CW_ERASED) ? int'(CW_ERASED) : int'(CW_NORMAL);
     if (kind == CW_BAD_CRC) scratch_kinds[4*address.page_type+address.codeword] = int'(CW_BAD_CRC);
@@ -852,7 +951,7 @@ module cl_tb_top;
             int'(address.page),
             scratch_kinds,
             retention,
-            0.0
+            disturb
         ) != 0)
       $fatal(
           1,
@@ -925,6 +1024,8 @@ module cl_tb_top;
             cfg_retry_limit,
             cfg_retry_length,
             cfg_erased_threshold,
+            cfg_soft_step,
+            cfg_sweep_step,
             job.history_start,
             int'(CL_HISTORY_EN),
             int'(CL_XOR_EN),
@@ -932,9 +1033,9 @@ module cl_tb_top;
             llr_flat,
             hard_bytes,
             int'(job.hard_load_error),
-            int'(job.sense_fail_mask),
-            int'(job.stage_error_mask),
-            int'(job.load_error_mask),
+            longint'(job.sense_fail_mask),
+            longint'(job.stage_error_mask),
+            longint'(job.load_error_mask),
             int'(job.out_write_error),
             job.result,
             job.payload,
@@ -1018,7 +1119,8 @@ module cl_tb_top;
       command = service_queue.pop_front();
       if (command.launch) launch_now(command.job);
       else
-        create_job_now(command.job, command.address, command.step_mask, command.kind, command.aged);
+        create_job_now(command.job, command.address, command.step_mask, command.kind,
+                       command.retention_mv, command.disturb_mv);
       service_done++;
     end
   end
@@ -1032,7 +1134,8 @@ module cl_tb_top;
 
   // Program the wordline and prepare a job; faults and descriptor tweaks go in before launch
   task automatic create_job(output tb_job job, input nand_addr_t address, input int step_mask,
-                            input cw_kind_e kind, input bit aged);
+                            input cw_kind_e kind, input bit aged, input real retention = -1.0,
+                            input real disturb = 0.0);
     tb_service command;
     job = new(jobs.size());
     jobs.push_back(job);
@@ -1043,6 +1146,8 @@ module cl_tb_top;
     command.step_mask = step_mask;
     command.kind = kind;
     command.aged = aged;
+    command.retention_mv = (retention >= 0.0) ? retention : (aged ? aged_retention_mv : 0.0);
+    command.disturb_mv = disturb;
     run_service(command);
   endtask
 
@@ -1061,6 +1166,8 @@ module cl_tb_top;
     cl_cpl_t cpl;
     tb_job   job;
     string   who;
+    int      failed_before;
+    failed_before = checks_failed;
     cpl = {words[7], words[6], words[5], words[4], words[3], words[2], words[1], words[0]};
     if (!live_by_tag.exists(int'(cpl.desc_tag))) begin
       tb_fail($sformatf(
@@ -1146,6 +1253,13 @@ module cl_tb_top;
     end else if (job.result[RES_STATUS] != int'(CL_STATUS_DELIVERY_ERROR)) begin
       void'(tb_check_eq(job.out_beats, 0,
                         {who, " data-out beats written for a job that is not delivered"}));
+    end
+
+    if (checks_failed == failed_before) begin
+      exact_jobs++;
+      for (int t = 0; t < int'(CL_STEPS); t++) exact_decodes[t] += job.result[RES_STEP_DECODES0+t];
+      if (job.result[RES_STATUS] == int'(CL_STATUS_DELIVERED))
+        exact_payloads[job.result[RES_LAST_STEP]%CL_STEPS]++;
     end
 
     // Bookkeeping for the block's counters and log
@@ -1377,9 +1491,18 @@ module cl_tb_top;
     $display("summary: %0d jobs launched, %0d completions read, expected%s", launched, completions,
              line);
     $display(
-        "summary: last steps HARD %0d RETRY %0d none %0d; %0d senses, %0d failed, %0d wrong length, %0d unknown tags, %0d withheld",
-        by_step[0], by_step[1], by_step[7], u_sense.requests_total, u_sense.failed_sent,
-        u_sense.length_errors_sent, u_sense.spurious_sent, u_sense.withheld);
+        "summary: last steps HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d none %0d; %0d senses, %0d failed, %0d wrong length, %0d unknown tags (%0d stale copies), %0d withheld",
+        by_step[0], by_step[1], by_step[2], by_step[3], by_step[4], by_step[7],
+        u_sense.requests_total, u_sense.failed_sent, u_sense.length_errors_sent,
+        u_sense.spurious_sent, u_sense.stale_sent, u_sense.withheld);
+    $display(
+        "summary: %0d jobs with soft senses outstanding at once at most; %0d scratch slot writes; %0d decoder starts",
+        soft_jobs_max, scratch_writes, eng_starts);
+    $display(
+        "bit-exact: %0d completions equal to the model in every field; decodes behind them HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d; delivered payloads HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d",
+        exact_jobs, exact_decodes[0], exact_decodes[1], exact_decodes[2], exact_decodes[3],
+        exact_decodes[4], exact_payloads[0], exact_payloads[1], exact_payloads[2],
+        exact_payloads[3], exact_payloads[4]);
     $display(
         "summary: %0d slots staged, %0d loaded; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
         staged_slots, loaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
@@ -1415,6 +1538,12 @@ module cl_tb_top;
     cycle_budget = 0;
     cycle = 0;
     rng = new(seed);
+    eng_starts = 0;
+    exact_jobs = 0;
+    foreach (exact_payloads[t]) begin
+      exact_payloads[t] = 0;
+      exact_decodes[t]  = 0;
+    end
     u_mem.seed(seed ^ 64'h6D656D);
     u_sense.seed(seed ^ 64'h73656E7365);
     u_axil.seed(seed ^ 64'h61786C);

@@ -20,12 +20,13 @@ TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_dp
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
 TB_TOP_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_top -O2 --build-jobs 0 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
+  --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
   -CFLAGS "-O2 -DCL_Z=$(TB_TOP_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm"
 
 # CI list, test:seed; +jobs scales the job count of the larger tests
 TB_TOP_TESTS := smoke:1 regs:1 hard_retry:1 erased:1 errors:1 ring_full:1 \
-  retry_long_sense:1 reset_mid:1 random:1 random:2
+  retry_long_sense:1 reset_mid:1 soft:1 valley:1 soft_errors:1 soft_slots:1 soft_wrong:1 \
+  latency:1 random:1 random:2
 TB_TOP_ARGS ?=
 
 TEST ?= smoke
@@ -52,6 +53,9 @@ TB_TOP_STAMPS := $(foreach t,$(TB_TOP_TESTS),$(TB_TOP_OUT)/run/$(subst :,_,$(t))
 
 tb-top: $(TB_TOP_STAMPS)
 	@echo "tb-top: $(words $(TB_TOP_STAMPS)) runs passed"
+	@cat $(TB_TOP_STAMPS:.pass=.log) | awk '/^bit-exact:/ { for (i = 1; i <= NF; i++) if ($$i ~ /^[0-9]+;?$$/) sum[i] += $$i; line = $$0 } \
+	  END { n = split(line, word, " "); out = ""; for (i = 1; i <= n; i++) out = out " " ((i in sum) ? sum[i] (word[i] ~ /;$$/ ? ";" : "") : word[i]); \
+	  print "tb-top total" out }'
 
 $(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
 	mkdir -p $(TB_TOP_OUT)/run
@@ -59,5 +63,6 @@ $(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
 	$(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
 	  $(TB_TOP_ARGS) > $(TB_TOP_OUT)/run/$*.log 2>&1 \
 	  || { tail -n 40 $(TB_TOP_OUT)/run/$*.log; exit 1; }
+	grep -h "^latency:\|^bit-exact:" $(TB_TOP_OUT)/run/$*.log || true
 	grep -h "passed, .* failed" $(TB_TOP_OUT)/run/$*.log | tail -n 1
 	touch $@
