@@ -23,16 +23,24 @@ rtl/axi/cl_axi_split.sv
 rtl/axi/cl_axi_wr.sv
 rtl/axi/cl_axi_wr_buffer.sv
 rtl/sched/cl_sched.sv
+rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv
 rtl/sense/cl_sense_jobs.sv
 rtl/sense/cl_sense_plan.sv
+rtl/vref/cl_valley_pkg.sv
+rtl/vref/cl_vref.sv
+rtl/vref/cl_vref_count.sv
+rtl/vref/cl_vref_search.sv
+rtl/vref/cl_vref_table.sv
 rtl/descr/cl_descr.sv
+rtl/soft/cl_soft_slots.sv
 rtl/soft/cl_soft.sv
 rtl/dmem/cl_dmem.sv
 rtl/dmem/cl_dmem_bank.sv
