@@ -138,9 +138,9 @@ without faults to find the index and again with the fault.
 
 A few checks are specific to the soft path:
 
-* Sweep and soft senses must all be staged into one scratch slot per job
-  (the monitor learns the slot from the first such write). The monitor that
-  fails a write to a staged, unloaded slot stays on for every other slot.
+* Sweep and soft senses must be staged into slot 7 of their job, and a
+  read to be decoded never goes there. The monitor that fails a write to a
+  staged, unloaded slot stays on for slots 0 to 6.
 * At no time may more than four jobs have soft senses requested and not yet
   answered at the port, because a job issues soft senses only into a slot
   it holds. ``soft_slots`` also checks that four is reached.

@@ -12,6 +12,8 @@ module cl_tb_top;
   localparam int unsigned CwBursts = CL_CW_BEATS / 16;
   localparam int unsigned HistorySlots = CL_HISTORY_GROUPS * CL_PAGE_TYPES;
   localparam logic [7:0] OutFill = 8'hE5;
+  // Sweep and soft senses are staged into the last slot of their job, never read back
+  localparam int ScratchSlot = CL_SLOTS_PER_JOB - 1;
 
   // Clock and reset
   logic clk;
@@ -573,20 +575,27 @@ module cl_tb_top;
       if (ctx_request[ctx].req.tag.role != CL_ROLE_READ) begin
         int scratch;
         scratch = slot_index % CL_SLOTS_PER_JOB;
-        if (ctx_scratch[ctx] < 0) ctx_scratch[ctx] = scratch;
+        ctx_scratch[ctx] = scratch;
         void'(tb_check(
-            ctx_scratch[ctx] == scratch,
+            scratch == ScratchSlot,
             $sformatf(
-                "context %0d stages role %0d into slot %0d, its earlier sweep or soft senses into slot %0d",
+                "context %0d stages role %0d into slot %0d, not the scratch slot %0d",
                 ctx,
                 ctx_request[ctx].req.tag.role,
                 scratch,
-                ctx_scratch[ctx])
+                ScratchSlot)
         ));
         slot_state[slot_index] = SLOT_UNTRACKED;
         scratch_writes++;
         return;
       end
+      void'(tb_check(
+          slot_index % CL_SLOTS_PER_JOB != ScratchSlot,
+          $sformatf(
+              "context %0d stages a read to be decoded into the scratch slot (write 0x%08h)",
+              ctx,
+              burst.addr)
+      ));
       if (burst.fail || ctx_faulted[ctx]) begin
         slot_state[slot_index] = SLOT_UNTRACKED;
         return;
