@@ -53,19 +53,20 @@ Units
      - the per-job step machine as one event pipeline, context allocation
        with generations, decode and sense commands, staging slot release,
        history updates, completion records
-     - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list
-     - HARD and RETRY, no watchdog or abort yet
+     - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list,
+       the soft slot pool
+     - every step but XOR, no watchdog or abort yet
    * - cl_sense
-     - sense plan (history and retry lookups, walk arithmetic, slot
-       allocation), sense requests, ingest of sense data with its tag check,
-       staging writes
+     - sense plan (history and retry lookups, walk arithmetic, sweep and
+       soft expansion, slot allocation), sense requests, ingest of sense data
+       with its tag check, staging writes, sense taps to cl_vref and cl_soft
      - the history table, per-job sense state (generation, awaited roles,
-       outstanding count, slot mask)
-     - retry reads
+       outstanding count, slot mask, soft slot)
+     - yes
    * - cl_vref
-     - ones counts of every sense, ones disparity, valley search
-     - per-job count table
-     - no
+     - ones counts of every sense, valley search
+     - per-job count table of the sweep senses
+     - yes
    * - cl_descr
      - page keystream with jump-ahead, zero count of the raw read
      - LFSR state of the codeword being loaded
@@ -133,6 +134,115 @@ requirements suggests, and every requirement is still met:
   histograms that the requirements name are formed without a memory of their
   own.
 
+Ones counts and valley search (cl_vref)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+cl_vref watches the sense tap of cl_sense. Every data beat that is
+transferred on the tap (valid, and ready from cl_soft) goes through a
+3-stage ``cl_popcount`` into a running sum, and the tap with ``last`` closes
+the sum. The count leaves on ``count_o`` with the tap's owner, role and ok
+exactly ``CL_VREF_COUNT_LATENCY`` (4) cycles after that tap, whether the tap
+carries data or not, and cl_sense turns it into the ones disparity. The
+counter takes a beat every cycle and never stalls the tap.
+
+Good counts (``ok`` set) of the sweep roles 8 to 28 are also written to the
+count table, one word of generation and ones count per job and role, at
+address job x 21 + role - 8. A count with ``ok`` clear is not written, so a
+failed sweep sense leaves the older word in place. The table is a
+``cl_ram_1p`` of 1,344 words of 20 bits at Z = 512 (19 at Z = 256), which
+the wrapper's tiling rule puts on 21 fakeram7_64x21 macros. In flops it
+would take 26,880 bits.
+
+A valley request from cl_sched reads the job's 21 words in role order, one a
+cycle, and the counts stream through the search. Words of levels that the
+page type does not read are not read from the RAM, but their cycles are
+kept, so the latency is the same for every page type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - cycle
+     - work
+   * - 0
+     - request taken, job's first table address formed
+   * - 1 to 21
+     - table reads, level slot j = 0, 1, 2, position k = 0 to 6
+   * - 2 to 22
+     - word out of the RAM, bin b[k-1] = abs(ones[k] - ones[k-1]) for k of
+       1 and above
+   * - 3 to 24
+     - smoothed sum of the bin before, s[i] = b[i-1] + b[i] + b[i+1], the
+       first bin standing in for b[-1] and s[5] = b[4] + 2 b[5] formed in the
+       cycle after b[5]
+   * - 4 to 25
+     - running minimum of s, replaced only by a smaller value, so the lowest
+       bin wins a tie, and the level's best bin kept after s[5]
+   * - 26
+     - best offset c[l] + (bin - 3) x step + floor(step / 2) on each of the
+       page's levels, saturated to -128 and 127, the others kept at c, and
+       the response queued
+   * - 27
+     - ``valley_rsp_valid_o``
+
+The response is valid ``CL_VALLEY_SEARCH_LATENCY`` = 27 cycles after the
+request is taken when no earlier response is waiting. A two-entry response
+queue lets two searches be in flight, and at most one request is taken every
+22 cycles. The sweep step is read from ``cfg_i`` in cycle 26, so like every
+other setting it must not change while jobs run.
+
+A count that arrives while a search reads the table waits in a holding
+register and is written in the next cycle without a read. Good counts come
+at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
+request is taken only in a cycle without a read, so a held count is in the
+RAM before the next search starts, and a job whose last count was held can
+be searched right after. cl_sched must send the request only after the
+``sense_done`` of every sweep sense of the job. A word read for a request
+with another generation is a design error and fails the assertion
+``cl_vref_search_count_fresh``. Because the generation has 4 bits, a word
+left from a multiple of 16 generations earlier would not be noticed.
+
+``make tb-vref`` checks the unit on its own. Sense data is random, or built
+with a given ones count, and its expected count comes from a popcount in C.
+Every search is compared with ``cl_valley_search`` of the C model, and every
+count and response with its exact cycle. The directed cases cover every page
+type, sweep steps of 0, 1, 2, 7, 128 and 255, ties, centers at and next to
+-128 and 127 with the best bin at either end, ones counts of 0 and N, roles
+in any order, two jobs interleaved, stale and failed counts around the fresh
+ones, a held response queue and counts held during a search. A random run
+with six jobs at a time and noise traffic follows. Every response that no
+earlier response held back came at 27 cycles (180 of 182 searches with
+seed 1, ``make tb-vref``). Two further runs give the search a stale and a
+missing count and pass only when the assertion stops them.
+
+Valley and soft steps (cl_sched)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sweep and the soft steps use the same event pipeline as RETRY. One
+sense command asks cl_sense for all senses of a sweep or a soft step, and
+the context counts them (14 or 21 for a sweep, 3, 5 or 2 for a soft step).
+Each sense result decrements the count, and the step moves on only when it
+reaches zero. A failed sense is remembered with its role, so the failure
+with the lowest role gives the reason however the results arrive.
+
+The valley center comes from the retry results: the context keeps the
+vector of the good retry sense with the smallest ones disparity so far.
+When RETRY did not run or gave no good sense, the sweep command carries a
+non-zero walk position, cl_sense looks the center up from the history and
+retry tables, and we learn it from the first sweep or soft result, which
+carries the center of its command. Once every sweep sense has ended good, a
+valley request goes to cl_vref through its own job queue, and the response
+arrives as an event that sends the final read at the best vector.
+
+The four soft slots are a free mask in ``cl_sched_soft``. A job entering a
+soft step joins a FIFO of waiting jobs, and a grant event gives the lowest
+free slot to the job at its head, so slots go out in request order. The
+grant claims the slot in cl_soft, and a grant for a job that no longer
+waits is taken back. A job keeps its slot into SOFT3 when the SOFT2 planes
+are valid, and releases it when it completes, leaves the soft steps or
+needs a fresh slot for SOFT3. Every release comes from a result after which
+the job has no sense outstanding, so no tap of the owner can follow it.
+
 Data flow of a job
 ------------------
 
@@ -194,8 +304,9 @@ which reads the context again, so a decode request held back by cl_dmem
 never stops the results that free its banks. An event whose generation does
 not match the context, or which the job's state does not expect, is dropped
 and logged as an internal error with bit 16 of the info set. A job waits for
-one thing at a time (a sense, a decode or room in the completion ring), so
-it has at most one decode in flight and one step active.
+one thing at a time (the senses of one command, a valley search, a soft
+slot, a decode or room in the completion ring), so it has at most one
+decode in flight and one step active.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and
@@ -212,6 +323,76 @@ when all of its data is buffered and a read burst only when the client's
 buffer has room for all of its beats, so neither the W nor the R channel
 waits on a client. Of the 32 tracking entries each client has 4 reserved and
 uses at most 24. One ID per client keeps each client's responses in order.
+
+Sense unit
+----------
+
+A sense command from cl_sched passes four stages in cl_sense: history
+lookup, walk arithmetic, retry table read and issue. The issue stage turns
+the command into its sense requests, one per cycle while the request queue
+toward the channel has room, and each request carries its own role and
+offset vector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - command (step, role)
+     - requests
+     - staged into
+   * - RETRY, READ
+     - one at retry entry (h + walk) mod length
+     - a free slot, 0 to 6
+   * - VALLEY, READ
+     - one at the command's center (the best vector)
+     - a free slot, 0 to 6
+   * - VALLEY, VALLEY_BASE
+     - 7 per read level j of the page, role 8 + 7j + k, with level j at
+       center + (k - 3) x sweep step
+     - slot 7
+   * - SOFT2, SOFT_CENTER
+     - roles 1 to 3 at 0, -1 and +1 soft step on every read level of the page
+     - slot 7
+   * - SOFT3, SOFT_CENTER
+     - roles 1 to 5, adding -2 and +2 soft steps
+     - slot 7
+   * - SOFT3, SOFT_MINUS2
+     - roles 4 and 5
+     - slot 7
+
+Shifted offsets saturate to -128 and 127. A VALLEY, SOFT2 or SOFT3 command
+with a non-zero ``walk`` field ignores its center and takes the retry table
+vector of walk position 0 instead, which is what the ladder wants when the
+walk left no vector. Every sense result of a command reports the command's
+center in its offsets, so cl_sched learns a looked-up center from the first
+sweep result.
+
+Slot 7 of each job is its scratch slot. It is never handed to a read that
+will be decoded, and all sweep and soft senses of the job write it in
+whatever order they arrive, because the buffer copy is never read back. The
+soft planes are built from the taps instead.
+
+Every beat of a claimed response also goes out as a tap, through a
+two-entry queue, to cl_vref and cl_soft. A tap is taken when cl_soft is
+ready or when its role is not a soft role (1 to 5), so only cl_soft can hold
+the sense stream back, and only on soft senses. A response ends with
+exactly one tap with ``last`` set, and its ``ok`` is set only for a good
+status with exactly 9Z/16 beats (288 at Z = 512). Beats past the codeword are
+not tapped, and a failed status ends the response with a tap without data.
+
+cl_vref answers every last tap with a ones count exactly
+``CL_VREF_COUNT_LATENCY`` cycles later. cl_sense does not wait for
+``count_valid_i``. It knows when the count is due and puts it into an
+eight-entry queue in that cycle, and checks with assertions that the count
+came and belongs to the expected sense. Counts come in the order of the last
+taps, which is the order of the responses in the tracking FIFO, so the end
+of a response waits there until both its write responses and its count are
+in. The sense result then carries the disparity 2 x ones - N.
+
+A staging write error is only known once the write response returns, after
+the last tap went out with ``ok`` set, so cl_soft can mark that plane valid.
+The sense result fails with reason AXI, and cl_sched releases the soft slot
+when the step fails, so that plane is never decoded.
 
 Decoder engine
 --------------
