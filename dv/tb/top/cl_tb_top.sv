@@ -491,7 +491,9 @@ module cl_tb_top;
     lo  = longint'(cfg_staging_base) + longint'(ctx) * JOB_STAGING_BYTES;
     if (request.index < 64 && job.stage_error_mask[request.index])
       u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
-    if (request.index < 64 && job.load_error_mask[request.index])
+    // Only a read to be decoded has a decode input read of its staged copy
+    if (request.index < 64 && job.load_error_mask[request.index] &&
+        request.req.tag.role == CL_ROLE_READ)
       u_mem.add_rule(1'b0, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, rng.chance(
                      50));
   endtask
