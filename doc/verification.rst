@@ -73,9 +73,11 @@ Tests
        walks at once and the staged content checked at load time
    * - top ``random``
      - 300 jobs, up to 64 in flight, random back-pressure and errors, random
-       soft and sweep steps, and one job in seven on a stressed wordline
-       with a random subset of the steps (the full ladder in 40% of them)
-       and faults on any of its first 31 senses
+       soft and sweep steps, and about one job in seven on a stressed
+       wordline with a random subset of the steps (the full ladder in 40%
+       of them), a quarter of these with a fault on one of their first 31
+       senses (failed status, wrong length, staging or load error, or a
+       stale copy sent at the end of the run)
    * - top ``reset_mid``
      - reset in mid-traffic, an AXI4-Lite access in the first cycle after
        the release, traffic resuming
@@ -87,8 +89,8 @@ Tests
      - SOFT2 and SOFT3 deliveries on wordlines with retention (170 and
        185 mV) and read-disturb (600 and 700 mV) shifts that HARD and RETRY
        cannot correct: SOFT3 added to the SOFT2 slot after a failed SOFT2
-       decode, SOFT3 alone into a fresh slot, SOFT2 alone, and soft steps
-       after a VALLEY step
+       decode, SOFT3 alone into a fresh slot, SOFT2 alone, and a soft
+       delivery after a failed VALLEY step
    * - top ``valley``
      - VALLEY at sweep step 6 on 250 mV retention: the center taken from a
        three-read walk, VALLEY without RETRY centered on the history entry,
