@@ -184,7 +184,11 @@ Planted faults
 deliberate test bugs: ``dv/mutants/run.sh`` plants each one in a copy of the
 tree and runs its test there, and a kill is a failing check, assertion or
 watchdog, never a build error or a wall-clock time-out. A survivor gets a
-new test or an equivalence proof (``dv/mutants/equiv.sh``). The rows of
-cl_ldpc and cl_dmem run in ``make ci``; the rows of the other units rebuild
-the top-level testbench for every row and are run with ``make mutants``
-outside CI, and the table records their results.
+new test or an equivalence proof (``dv/mutants/equiv.sh``). ``make ci`` runs
+every row that is neither waived nor proved equivalent. The rows that share
+a testbench are planted together in one copy of the tree, each behind a
+run-time selection (``+mutant=N``) that exists only in that copy, so the
+Z = 256 top-level and engine testbenches are built once for all of them.
+The unselected build must pass each catching test for a kill to count, and
+a row whose old text is no longer found in its file is reported for a
+re-check, which is neither a kill nor a pass.
