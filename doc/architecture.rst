@@ -76,7 +76,7 @@ Units
        4-bit LLRs, bank writes), and the soft slots that accumulate sense
        planes
      - the four soft slots
-     - loader only
+     - yes
    * - cl_dmem
      - dispatch of decode requests to free LLR banks and of loaded banks to
        the engines, the erased check, every decoder memory
@@ -191,16 +191,46 @@ queue lets two searches be in flight, and at most one request is taken every
 22 cycles. The sweep step is read from ``cfg_i`` in cycle 26, so like every
 other setting it must not change while jobs run.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - port
+     - direction
+     - use
+   * - ``cfg_i``
+     - in
+     - ``sweep_step`` only
+   * - ``tap_valid_i``, ``tap_i``
+     - in
+     - sense tap of cl_sense
+   * - ``tap_ready_i``
+     - in
+     - ready of the tap as cl_sense sees it, observed only, so a beat
+       counts when it is transferred
+   * - ``count_valid_o``, ``count_o``
+     - out
+     - ones count of each response, to cl_sense, no handshake
+   * - ``valley_req_valid_i``, ``valley_req_ready_o``, ``valley_req_i``
+     - in
+     - search request from cl_sched
+   * - ``valley_rsp_valid_o``, ``valley_rsp_ready_i``, ``valley_rsp_o``
+     - out
+     - best vector, in request order
+
 A count that arrives while a search reads the table waits in a holding
 register and is written in the next cycle without a read. Good counts come
 at least ``CL_SENSE_BEATS`` cycles apart, so one register is enough. A
 request is taken only in a cycle without a read, so a held count is in the
 RAM before the next search starts, and a job whose last count was held can
 be searched right after. cl_sched must send the request only after the
-``sense_done`` of every sweep sense of the job. A word read for a request
-with another generation is a design error and fails the assertion
-``cl_vref_search_count_fresh``. Because the generation has 4 bits, a word
-left from a multiple of 16 generations earlier would not be noticed.
+``sense_done`` of every sweep sense of the job. Two assertions check this.
+``cl_vref_search_count_fresh`` fails when a word read for a request has
+another generation. Because the generation has only 4 bits, simulation also
+keeps a shadow of the table with a written bit per word, cleared by the
+job's search, and ``cl_vref_sweep_complete`` fails when a request arrives
+before every word of its page type was written for its generation. A second
+search of one sweep is therefore an error as well.
 
 ``make tb-vref`` checks the unit on its own. Sense data is random, or built
 with a given ones count, and its expected count comes from a popcount in C.
@@ -213,7 +243,9 @@ ones, a held response queue and counts held during a search. A random run
 with six jobs at a time and noise traffic follows. Every response that no
 earlier response held back came at 27 cycles (180 of 182 searches with
 seed 1, ``make tb-vref``). Two further runs give the search a stale and a
-missing count and pass only when the assertion stops them.
+missing count and pass only when both assertions fail. The same runs also
+pass with the table built from the ASAP7 macro models, whose read data is
+random outside the cycle after a read (``make tb-vref TB_VREF_MACROS=1``).
 
 Valley and soft steps (cl_sched)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -393,6 +425,65 @@ A staging write error is only known once the write response returns, after
 the last tap went out with ``ok`` set, so cl_soft can mark that plane valid.
 The sense result fails with reason AXI, and cl_sched releases the soft slot
 when the step fails, so that plane is never decoded.
+
+Soft slots and the slot loader
+------------------------------
+
+cl_soft holds four soft slots, and cl_sched owns their free list. A claim
+gives a slot to a job (job and generation) and clears its five per-sense
+valid bits. Each slot keeps the three planes of the soft index: h from the
+center sense, w1 as the XOR of the senses at -1 and +1 step, and w2 as the
+XOR of those at -2 and +2. The planes are built while the senses stream in
+from the sense tap, so a soft decode never reads its senses back from the
+buffer.
+
+Two 128-bit tap beats make one 256-bit word of a plane. The first sense of
+a plane writes its words, and the second reads each word at its odd beat and
+writes back the XOR one pair later. A pair of beats therefore costs at most
+one read and one write on a one-port RAM, so a slot keeps up with one beat
+per cycle. Which sense counts as first is decided by which one began first,
+so the order in which cl_sched issues the -1 and +1 senses does not matter.
+``tap_ready_o`` drops for a single cycle when an odd beat would find both
+word registers full, and never holds back an even beat.
+
+A tap is used only when its job and generation match the slot's owner, and
+every other tap is taken and dropped. A claim or release of a slot also
+drops the words still on their way to it, so a stale sense can never write
+a plane of the next owner. A valid bit is set by the tap with ``last`` and
+``ok`` of that sense, so a failed or short sense leaves its plane invalid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - valid bit
+     - sense
+     - plane
+   * - 0
+     - center (role 1)
+     - h
+   * - 1, 2
+     - -1, +1 step (roles 2, 3)
+     - w1
+   * - 3, 4
+     - -2, +2 step (roles 4, 5)
+     - w2
+
+A load with ``src`` = ``CL_SRC_SLOT`` reads the three planes of one word of
+its slot per cycle into a two-entry FIFO, and from there it takes the same
+path as a buffer load. The word's soft index {h, w1, w2} selects one of 16
+LLRs, the table value and its negation for the keystream bit, and the
+shortened bits are pinned as for hard loads. A SOFT2 load uses w2 = 0 and a
+SOFT3 load all three planes. A slot load fills a bank in 144 cycles at
+Z = 512 plus a few cycles of pipeline, the rate of a buffer load at full AXI
+bandwidth. The loader takes the RAM port only in cycles in which
+the tap leaves that slot alone. Its zero count is reported but not used,
+because cl_dmem checks only buffer loads for an erased page.
+
+Every plane of every slot is its own ``cl_ram_1p`` of ``CL_CW_BEATS``
+words of 256 bits (144 words at Z = 512), twelve RAMs in all. At Z = 512
+each maps to one fakeram7_256x256 macro, 12 macros, of which 144 of the 256
+words are used. At Z = 256 the wrapper picks four fakeram7_128x64 macros per
+plane, 48 macros.
 
 Decoder engine
 --------------
@@ -598,9 +689,9 @@ so that behaviour has to be confirmed for a real register file.
      - not built yet
    * - soft slots
      - cl_soft
-     - 3 planes of 36,864 bits per slot
+     - 144 x 256 per plane, 3 planes per slot
      - 1P
-     - not built, 4 slots
+     - fakeram7_256x256, 1 x 1, 12, 12
      - not built yet
    * - XOR accumulators
      - cl_xor
