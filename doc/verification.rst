@@ -178,11 +178,11 @@ Measured figures
    * - last beat of a SOFT3 read to decoder start, an engine free, full
        AXI bandwidth (Z = 512)
      - at most 700 cycles
-     - 187 cycles, each of six reads
+     - 188 cycles, each of six reads
      - ``make tb-top`` (``latency``, seed 1)
    * - the same with both engines in 20-iteration decodes (Z = 512)
      - reported only
-     - 4,508 cycles
+     - 4,509 cycles
      - ``make tb-top`` (``latency``, seed 1)
    * - completions equal to the model in every field over the CI list
        (Z = 512)
