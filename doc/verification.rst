@@ -72,7 +72,12 @@ Tests
      - a full completion ring with more jobs finishing; long senses with many
        walks at once and the staged content checked at load time
    * - top ``random``
-     - 300 jobs, up to 64 in flight, random back-pressure and errors
+     - 300 jobs, up to 64 in flight, random back-pressure and errors, random
+       soft and sweep steps, and about one job in seven on a stressed
+       wordline with a random subset of the steps (the full ladder in 40%
+       of them), a quarter of these with a fault on one of their first 31
+       senses (failed status, wrong length, staging or load error, or a
+       stale copy sent at the end of the run)
    * - top ``reset_mid``
      - reset in mid-traffic, an AXI4-Lite access in the first cycle after
        the release, traffic resuming
@@ -80,10 +85,116 @@ Tests
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the
        error log
+   * - top ``soft``
+     - SOFT2 and SOFT3 deliveries on wordlines with retention (170 and
+       185 mV) and read-disturb (600 and 700 mV) shifts that HARD and RETRY
+       cannot correct: SOFT3 added to the SOFT2 slot after a failed SOFT2
+       decode, SOFT3 alone into a fresh slot, SOFT2 alone, and a soft
+       delivery after a failed VALLEY step
+   * - top ``valley``
+     - VALLEY at sweep step 6 on 250 mV retention: the center taken from a
+       three-read walk, VALLEY without RETRY centered on the history entry,
+       a center of +124 that saturates the sweep and the best vector, a
+       search that picks the wrong side followed by soft steps centered on
+       its result, and the full ladder with every step in order
+   * - top ``soft_errors``
+     - a failed status in mid-stream on every soft role (SOFT2 with and
+       without SOFT3 after it, SOFT3 into a fresh slot, SOFT3 added to the
+       SOFT2 slot), failures at the first and last beat, a short and a long
+       response, staging write errors on soft senses, and a sweep sense that
+       fails or hits a staging write error with SOFT2 after it
+   * - top ``soft_slots``
+     - twelve soft jobs on long senses, more than the four slots, and a
+       stale copy of a finished job's soft response sent while its slot
+       belongs to another job
+   * - top ``soft_wrong``
+     - soft decodes that converge to a codeword with a wrong CRC (SOFT2 and
+       SOFT3 both miscorrect, nothing is written out) and an all-zero SOFT2
+       table whose miscorrection is followed by a SOFT3 delivery
+   * - top ``latency``
+     - last beat of a SOFT3 read to decoder start at full AXI bandwidth,
+       six reads with an engine free (fails above 700 cycles) and one with
+       both engines busy with 20-iteration decodes (printed)
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND
        model, valley search, XOR rebuild, ladder decisions for every step
+
+Soft path checks
+----------------
+
+The top-level scoreboard runs ``cl_ladder_run`` for every job with the
+registers as they are at launch, so VALLEY, SOFT2 and SOFT3 are checked the
+way HARD and RETRY are. Every sense request is compared in order with the
+model's list (role and all seven offsets), which checks the step order, the
+sweep vectors and the soft vectors at the port. The completion is compared
+field by field, so a VALLEY delivery checks the chosen vector and a soft
+decode its iterations, corrected bits and center vector, and a delivered
+payload is compared byte for byte.
+
+Faults are injected by the index of a sense within its job, counted at the
+channel model, and the model takes the same indices (``sense_fail_seq``,
+``stage_error_seq`` and ``load_error_seq`` of ``cl_ladder_faults_t``). A
+test that wants a fault on, say, the +1 sense of SOFT2 runs the model once
+without faults to find the index and again with the fault.
+
+A few checks are specific to the soft path:
+
+* Sweep and soft senses must be staged into slot 7 of their job, and a
+  read to be decoded never goes there. The monitor that fails a write to a
+  staged, unloaded slot stays on for slots 0 to 6.
+* At no time may more than four jobs have soft senses requested and not yet
+  answered at the port, because a job issues soft senses only into a slot
+  it holds. ``soft_slots`` also checks that four is reached.
+* A stale copy of an answered soft response (``SENSE_DUPLICATE``) is sent
+  once the job has completed and its slot has been reused. It must be
+  drained and counted as an unknown tag, and every later job must still
+  match the model. The RTL's own owner check in the soft slots (design
+  review R3) sits behind cl_sense's tag match, so from the ports it can
+  only be shown that such a response changes nothing.
+* The soft read latency runs from the handshake of the last beat of the
+  job's last SOFT3 response to the next engine start handshake. The engine
+  start is taken from cl_top's internal nets ``eng_start_valid`` and
+  ``eng_start_ready`` by a hierarchical reference, the only place where the
+  testbench looks inside the block. Only the measured job decodes at that
+  time, so the next start is its own. With both engines busy, two HARD-only
+  jobs with 20-iteration decodes are launched during the SOFT3 senses, and
+  the test checks that both started before the last beat.
+
+Every run prints a ``bit-exact`` line: the completions equal to the model
+in every field, the decodes behind them per step, and the payloads compared
+per delivering step. ``make tb-top`` adds these up over the CI list.
+
+Measured figures
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - make target
+   * - last beat of a SOFT3 read to decoder start, an engine free, full
+       AXI bandwidth (Z = 512)
+     - at most 700 cycles
+     - 188 cycles, each of six reads
+     - ``make tb-top`` (``latency``, seed 1)
+   * - the same with both engines in 20-iteration decodes (Z = 512)
+     - reported only
+     - 4,509 cycles
+     - ``make tb-top`` (``latency``, seed 1)
+   * - completions equal to the model in every field over the CI list
+       (Z = 512)
+     - every one
+     - 892 of 892, with 632 HARD, 858 RETRY, 23 VALLEY, 45 SOFT2 and 40
+       SOFT3 decodes behind them, and 396 HARD, 227 RETRY, 10 VALLEY, 14
+       SOFT2 and 20 SOFT3 payloads compared byte for byte
+     - ``make tb-top``
+
+The busy figure is the remaining time of the decode ahead of the soft one,
+because soft decodes are queued ahead of hard ones but do not stop a decode
+that has started (design review R12).
 
 Tests still to write
 --------------------
@@ -92,12 +203,9 @@ These follow the units that are not built yet: abort and watchdog expiry at
 every stage of a job with a new job taking the context straight after, a
 watchdog expiry or abort of a delivered job waiting on a full completion
 ring, a sense withheld past the watchdog while its context is reallocated;
-SOFT2 sense failures in mid-stream followed by SOFT3, SOFT3 with SOFT2
-disabled, the 700-cycle soft read latency with an engine free and with both
-busy; double-bit errors in an LLR bank, the APP memory, a soft slot and the
+double-bit errors in an LLR bank, the APP memory, a soft slot and the
 output buffer, including one at the last iteration and restarts with a
-staging slot still held; XOR rebuilds of 31 members and of an even stripe;
-the valley search on NAND pages with shifted states.
+staging slot still held; XOR rebuilds of 31 members and of an even stripe.
 
 Planted faults
 --------------
@@ -107,7 +215,11 @@ Planted faults
 deliberate test bugs: ``dv/mutants/run.sh`` plants each one in a copy of the
 tree and runs its test there, and a kill is a failing check, assertion or
 watchdog, never a build error or a wall-clock time-out. A survivor gets a
-new test or an equivalence proof (``dv/mutants/equiv.sh``). The rows of
-cl_ldpc and cl_dmem run in ``make ci``; the rows of the other units rebuild
-the top-level testbench for every row and are run with ``make mutants``
-outside CI, and the table records their results.
+new test or an equivalence proof (``dv/mutants/equiv.sh``). ``make ci`` runs
+every row that is neither waived nor proved equivalent. The rows that share
+a testbench are planted together in one copy of the tree, each behind a
+run-time selection (``+mutant=N``) that exists only in that copy, so the
+Z = 256 top-level and engine testbenches are built once for all of them.
+The unselected build must pass each catching test for a kill to count, and
+a row whose old text is no longer found in its file is reported for a
+re-check, which is neither a kill nor a pass.
