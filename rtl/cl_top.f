@@ -3,6 +3,7 @@ rtl/pkg/cl_code_pkg_z512.sv
 rtl/pkg/cl_pkg.sv
 rtl/pkg/cl_reg_pkg.sv
 rtl/pkg/cl_ldpc_pkg.sv
+rtl/pkg/cl_ram_tiling_pkg.sv
 rtl/pkg/cl_job_pkg.sv
 rtl/common/cl_arb_rr.sv
 rtl/common/cl_fifo.sv

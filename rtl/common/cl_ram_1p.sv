@@ -18,68 +18,7 @@ module cl_ram_1p #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacros = (DEPTH * WIDTH > MaxFlopBits);
-
-  // fakeram7 macros: words, bits, footprint in nm
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x;
-    int unsigned size_y;
-  } macro_t;
-
-  localparam int unsigned Kinds = 9;
-  localparam macro_t Macros[Kinds] = '{
-      '{64, 21, 5510, 11200},
-      '{64, 25, 13110, 6000},
-      '{64, 28, 14630, 6000},
-      '{64, 256, 33250, 46800},
-      '{128, 64, 16720, 21600},
-      '{256, 32, 8360, 42000},
-      '{256, 34, 8930, 42000},
-      '{256, 256, 33250, 84000},
-      '{2048, 39, 20330, 166600}
-  };
-
-  // The cost of a tiling is its footprint with a 2 um keep-out ring around
-  // every macro, so equal bit area in fewer macros wins.
-  localparam int unsigned KeepOutNm = 2000;
-
-  function automatic int unsigned tiles(int unsigned macro_depth, int unsigned macro_width);
-    return ((DEPTH + macro_depth - 1) / macro_depth) * ((WIDTH + macro_width - 1) / macro_width);
-  endfunction
-
-  function automatic longint cost(macro_t macro);
-    longint tile_count;
-    longint size_x;
-    longint size_y;
-    tile_count = longint'(tiles(macro.depth, macro.width));
-    size_x = longint'(macro.size_x) + longint'(2 * KeepOutNm);
-    size_y = longint'(macro.size_y) + longint'(2 * KeepOutNm);
-    return tile_count * size_x * size_y;
-  endfunction
-
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    longint      best_cost;
-    int unsigned best_tiles;
-    longint      kind_cost;
-    int unsigned kind_tiles;
-    best = 0;
-    best_cost = cost(Macros[0]);
-    best_tiles = tiles(Macros[0].depth, Macros[0].width);
-    for (int unsigned kind = 1; kind < Kinds; kind++) begin
-      kind_cost  = cost(Macros[kind]);
-      kind_tiles = tiles(Macros[kind].depth, Macros[kind].width);
-      if (kind_cost < best_cost || (kind_cost == best_cost && kind_tiles < best_tiles)) begin
-        best = kind;
-        best_cost = kind_cost;
-        best_tiles = kind_tiles;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -103,9 +42,11 @@ module cl_ram_1p #(
 `ifdef CL_ASAP7_MACROS
   if (UseMacros) begin : g_macro
 
-    localparam int unsigned Kind = pick_kind();
-    localparam int unsigned TileDepth = Macros[Kind].depth;
-    localparam int unsigned TileWidth = Macros[Kind].width;
+    localparam cl_ram_tiling_pkg::cl_ram_kind_e Kind = cl_ram_tiling_pkg::cl_ram_pick(
+        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+    );
+    localparam int unsigned TileDepth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].depth;
+    localparam int unsigned TileWidth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].width;
     localparam int unsigned TileAddrBits = $clog2(TileDepth);
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
@@ -137,7 +78,7 @@ module cl_ram_1p #(
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_64x21
+        if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
           fakeram7_64x21 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -146,7 +87,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 1) begin : g_64x25
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_64x25
           fakeram7_64x25 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -155,7 +96,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 2) begin : g_64x28
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_64x28
           fakeram7_64x28 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -164,7 +105,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 3) begin : g_64x256
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -173,7 +114,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 4) begin : g_128x64
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -182,7 +123,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 5) begin : g_256x32
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -191,7 +132,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 6) begin : g_256x34
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_256x34
           fakeram7_256x34 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -200,7 +141,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 7) begin : g_256x256
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),

@@ -20,62 +20,7 @@ module cl_ram_1r1w #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam bit UseMacros = (DEPTH * WIDTH > MaxFlopBits);
-
-  // fakeregfile macros: words, bits, footprint in nm
-  typedef struct packed {
-    int unsigned depth;
-    int unsigned width;
-    int unsigned size_x;
-    int unsigned size_y;
-  } macro_t;
-
-  localparam int unsigned Kinds = 3;
-  localparam macro_t Macros[Kinds] = '{
-      '{32, 46, 6080, 16800},
-      '{64, 64, 8360, 28000},
-      '{128, 64, 8360, 33600}
-  };
-
-  // The cost of a tiling is its footprint with a 2 um keep-out ring around
-  // every macro, so equal bit area in fewer macros wins.
-  localparam int unsigned KeepOutNm = 2000;
-
-  function automatic int unsigned tiles(int unsigned macro_depth, int unsigned macro_width);
-    return ((DEPTH + macro_depth - 1) / macro_depth) * ((WIDTH + macro_width - 1) / macro_width);
-  endfunction
-
-  function automatic longint cost(macro_t macro);
-    longint tile_count;
-    longint size_x;
-    longint size_y;
-    tile_count = longint'(tiles(macro.depth, macro.width));
-    size_x = longint'(macro.size_x) + longint'(2 * KeepOutNm);
-    size_y = longint'(macro.size_y) + longint'(2 * KeepOutNm);
-    return tile_count * size_x * size_y;
-  endfunction
-
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    longint      best_cost;
-    int unsigned best_tiles;
-    longint      kind_cost;
-    int unsigned kind_tiles;
-    best = 0;
-    best_cost = cost(Macros[0]);
-    best_tiles = tiles(Macros[0].depth, Macros[0].width);
-    for (int unsigned kind = 1; kind < Kinds; kind++) begin
-      kind_cost  = cost(Macros[kind]);
-      kind_tiles = tiles(Macros[kind].depth, Macros[kind].width);
-      if (kind_cost < best_cost || (kind_cost == best_cost && kind_tiles < best_tiles)) begin
-        best = kind;
-        best_cost = kind_cost;
-        best_tiles = kind_tiles;
-      end
-    end
-    return best;
-  endfunction
+  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -97,9 +42,11 @@ module cl_ram_1r1w #(
 `ifdef CL_ASAP7_MACROS
   if (UseMacros) begin : g_macro
 
-    localparam int unsigned Kind = pick_kind();
-    localparam int unsigned TileDepth = Macros[Kind].depth;
-    localparam int unsigned TileWidth = Macros[Kind].width;
+    localparam cl_ram_tiling_pkg::cl_ram_kind_e Kind = cl_ram_tiling_pkg::cl_ram_pick(
+        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+    );
+    localparam int unsigned TileDepth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].depth;
+    localparam int unsigned TileWidth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].width;
     localparam int unsigned TileAddrBits = $clog2(TileDepth);
     localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
     localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
@@ -139,7 +86,7 @@ module cl_ram_1r1w #(
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == 0) begin : g_32x46
+        if (Kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -151,7 +98,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else if (Kind == 1) begin : g_64x64
+        end else if (Kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
