@@ -50,63 +50,44 @@ module cl_axi_rd
   typedef logic [FreeBits-1:0] free_t;
 
   // Request side
-  logic        [   CL_RD_CLIENTS-1:0]                          queue_valid;
-  logic        [   CL_RD_CLIENTS-1:0]                          queue_ready;
-  logic        [   CL_RD_CLIENTS-1:0]                          queue_push_ready;
-  cl_axi_req_t [   CL_RD_CLIENTS-1:0]                          queue_req;
-  logic        [   CL_RD_CLIENTS-1:0]                          burst_valid;
-  logic        [   CL_RD_CLIENTS-1:0][   CL_AXI_ADDR_BITS-1:0] burst_addr;
-  logic        [   CL_RD_CLIENTS-1:0][                    3:0] burst_len;
-  logic        [   CL_RD_CLIENTS-1:0]                          burst_last;
-  free_t       [   CL_RD_CLIENTS-1:0]                          free;
-  logic        [   CL_RD_CLIENTS-1:0]                          record_space;
-  logic        [   CL_RD_CLIENTS-1:0]                          eligible;
+  logic  [   CL_RD_CLIENTS-1:0]                       burst_valid;
+  logic  [   CL_RD_CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] burst_addr;
+  logic  [   CL_RD_CLIENTS-1:0][                 3:0] burst_len;
+  logic  [   CL_RD_CLIENTS-1:0]                       burst_last;
+  free_t [   CL_RD_CLIENTS-1:0]                       free;
+  logic  [   CL_RD_CLIENTS-1:0]                       record_space;
+  logic  [   CL_RD_CLIENTS-1:0]                       eligible;
 
   // AR register
-  logic                                                        ar_valid_q;
-  logic        [  CL_AXI_ID_BITS-1:0]                          ar_id_q;
-  logic        [CL_AXI_ADDR_BITS-1:0]                          ar_addr_q;
-  logic        [                 3:0]                          ar_len_q;
-  logic                                                        ar_open;
-  logic        [   CL_RD_CLIENTS-1:0]                          grant;
-  logic        [      ClientBits-1:0]                          grant_index;
-  logic                                                        ar_load;
+  logic                                               ar_valid_q;
+  logic  [  CL_AXI_ID_BITS-1:0]                       ar_id_q;
+  logic  [CL_AXI_ADDR_BITS-1:0]                       ar_addr_q;
+  logic  [                 3:0]                       ar_len_q;
+  logic                                               ar_open;
+  logic  [   CL_RD_CLIENTS-1:0]                       grant;
+  logic  [      ClientBits-1:0]                       grant_index;
+  logic                                               ar_load;
 
   // R routing
-  logic                                                        r_take;
-  logic                                                        r_error;
-  logic        [   CL_RD_CLIENTS-1:0]                          beat_valid;
-  logic        [   CL_RD_CLIENTS-1:0]                          burst_error;
+  logic                                               r_take;
+  logic                                               r_error;
+  logic  [   CL_RD_CLIENTS-1:0]                       beat_valid;
+  logic  [   CL_RD_CLIENTS-1:0]                       burst_error;
 
-  // Queue counts and the EXOKAY bit are not used
-  logic        [   CL_RD_CLIENTS-1:0][$clog2(REQ_DEPTH+1)-1:0] unused_queue_count;
-  wire                                                         unused_resp;
-  assign unused_resp = m_axi_rresp_i[0] ^ (^unused_queue_count);
+  // The EXOKAY bit is not used
+  wire                                                unused_resp;
+  assign unused_resp = m_axi_rresp_i[0];
 
   for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client
-    cl_fifo #(
-      .T    (cl_axi_req_t),
-      .DEPTH(REQ_DEPTH)
-    ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rd_req_valid_i[c] && live_i),
-      .push_ready_o(queue_push_ready[c]),
-      .push_data_i (rd_req_i[c]),
-      .pop_valid_o (queue_valid[c]),
-      .pop_ready_i (queue_ready[c]),
-      .pop_data_o  (queue_req[c]),
-      .count_o     (unused_queue_count[c])
-    );
-
-    assign rd_req_ready_o[c] = queue_push_ready[c] && live_i;
-
-    cl_axi_split u_split (
+    cl_axi_front #(
+      .REQ_DEPTH(REQ_DEPTH)
+    ) u_front (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_valid_i  (queue_valid[c]),
-      .req_ready_o  (queue_ready[c]),
-      .req_i        (queue_req[c]),
+      .live_i       (live_i),
+      .req_valid_i  (rd_req_valid_i[c]),
+      .req_ready_o  (rd_req_ready_o[c]),
+      .req_i        (rd_req_i[c]),
       .burst_valid_o(burst_valid[c]),
       .burst_ready_i(grant[c]),
       .burst_addr_o (burst_addr[c]),

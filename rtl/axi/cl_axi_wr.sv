@@ -72,92 +72,73 @@ module cl_axi_wr
   } w_beat_t;
 
   // Request side
-  logic        [        CL_WR_CLIENTS-1:0]                           queue_valid;
-  logic        [        CL_WR_CLIENTS-1:0]                           queue_ready;
-  logic        [        CL_WR_CLIENTS-1:0]                           queue_push_ready;
-  cl_axi_req_t [        CL_WR_CLIENTS-1:0]                           queue_req;
-  logic        [        CL_WR_CLIENTS-1:0]                           burst_valid;
-  logic        [        CL_WR_CLIENTS-1:0][    CL_AXI_ADDR_BITS-1:0] burst_addr;
-  logic        [        CL_WR_CLIENTS-1:0][                     3:0] burst_len;
-  logic        [        CL_WR_CLIENTS-1:0]                           burst_last;
-  count_t      [        CL_WR_CLIENTS-1:0]                           unclaimed;
-  logic        [        CL_WR_CLIENTS-1:0]                           record_space;
-  logic        [        CL_WR_CLIENTS-1:0]                           eligible;
+  logic     [        CL_WR_CLIENTS-1:0]                           burst_valid;
+  logic     [        CL_WR_CLIENTS-1:0][    CL_AXI_ADDR_BITS-1:0] burst_addr;
+  logic     [        CL_WR_CLIENTS-1:0][                     3:0] burst_len;
+  logic     [        CL_WR_CLIENTS-1:0]                           burst_last;
+  count_t   [        CL_WR_CLIENTS-1:0]                           unclaimed;
+  logic     [        CL_WR_CLIENTS-1:0]                           record_space;
+  logic     [        CL_WR_CLIENTS-1:0]                           eligible;
 
   // AW register
-  logic                                                              aw_valid_q;
-  logic        [       CL_AXI_ID_BITS-1:0]                           aw_id_q;
-  logic        [     CL_AXI_ADDR_BITS-1:0]                           aw_addr_q;
-  logic        [                      3:0]                           aw_len_q;
-  logic                                                              aw_open;
-  logic        [        CL_WR_CLIENTS-1:0]                           grant;
-  client_t                                                           grant_index;
-  logic                                                              aw_load;
-  logic                                                              aw_take;
+  logic                                                           aw_valid_q;
+  logic     [       CL_AXI_ID_BITS-1:0]                           aw_id_q;
+  logic     [     CL_AXI_ADDR_BITS-1:0]                           aw_addr_q;
+  logic     [                      3:0]                           aw_len_q;
+  logic                                                           aw_open;
+  logic     [        CL_WR_CLIENTS-1:0]                           grant;
+  client_t                                                        grant_index;
+  logic                                                           aw_load;
+  logic                                                           aw_take;
 
   // W engine
-  logic                                                              order_push_ready;
-  logic                                                              order_valid;
-  w_burst_t                                                          order_push;
-  w_burst_t                                                          order_head;
-  logic                                                              w_in_flight_q;
-  logic                                                              w_last_q;
-  client_t                                                           w_client_q;
-  logic        [                      3:0]                           w_beat_q;
-  logic                                                              w_read;
-  logic                                                              w_burst_end;
-  logic        [        CL_WR_CLIENTS-1:0]                           buffer_read;
-  logic                                                              w_pop;
-  logic                                                              w_push_ready;
-  w_beat_t                                                           w_push;
-  w_beat_t                                                           w_head;
-  logic        [  $clog2(WOutDepth+1)-1:0]                           w_count;
-  cl_beat_t    [        CL_WR_CLIENTS-1:0]                           buffer_rdata;
+  logic                                                           order_push_ready;
+  logic                                                           order_valid;
+  w_burst_t                                                       order_push;
+  w_burst_t                                                       order_head;
+  logic                                                           w_in_flight_q;
+  logic                                                           w_last_q;
+  client_t                                                        w_client_q;
+  logic     [                      3:0]                           w_beat_q;
+  logic                                                           w_read;
+  logic                                                           w_burst_end;
+  logic     [        CL_WR_CLIENTS-1:0]                           buffer_read;
+  logic                                                           w_pop;
+  logic                                                           w_push_ready;
+  w_beat_t                                                        w_push;
+  w_beat_t                                                        w_head;
+  logic     [  $clog2(WOutDepth+1)-1:0]                           w_count;
+  cl_beat_t [        CL_WR_CLIENTS-1:0]                           buffer_rdata;
 
   // B handling
-  logic                                                              b_take;
-  logic                                                              b_error;
-  logic        [        CL_WR_CLIENTS-1:0]                           b_client;
-  logic        [        CL_WR_CLIENTS-1:0]                           record_valid;
-  logic        [        CL_WR_CLIENTS-1:0]                           record_last;
-  logic        [        CL_WR_CLIENTS-1:0]                           resp_push_ready;
-  logic        [        CL_WR_CLIENTS-1:0]                           resp_push;
-  logic        [        CL_WR_CLIENTS-1:0]                           error_seen_q;
+  logic                                                           b_take;
+  logic                                                           b_error;
+  logic     [        CL_WR_CLIENTS-1:0]                           b_client;
+  logic     [        CL_WR_CLIENTS-1:0]                           record_valid;
+  logic     [        CL_WR_CLIENTS-1:0]                           record_last;
+  logic     [        CL_WR_CLIENTS-1:0]                           resp_push_ready;
+  logic     [        CL_WR_CLIENTS-1:0]                           resp_push;
+  logic     [        CL_WR_CLIENTS-1:0]                           error_seen_q;
 
-  // Queue counts and the EXOKAY bit are not used
-  logic        [        CL_WR_CLIENTS-1:0][ $clog2(REQ_DEPTH+1)-1:0] unused_queue_count;
-  logic        [        CL_WR_CLIENTS-1:0][       $clog2(CAP+1)-1:0] unused_record_count;
-  logic        [        CL_WR_CLIENTS-1:0][$clog2(RESP_DEPTH+1)-1:0] unused_resp_count;
-  logic        [$clog2(OUTSTANDING+1)-1:0]                           unused_order_count;
-  wire                                                               unused_resp;
-  wire                                                               unused_ready;
-  assign unused_resp = m_axi_bresp_i[0] ^ (^unused_queue_count) ^ (^unused_record_count)
+  // FIFO counts and the EXOKAY bit are not used
+  logic     [        CL_WR_CLIENTS-1:0][       $clog2(CAP+1)-1:0] unused_record_count;
+  logic     [        CL_WR_CLIENTS-1:0][$clog2(RESP_DEPTH+1)-1:0] unused_resp_count;
+  logic     [$clog2(OUTSTANDING+1)-1:0]                           unused_order_count;
+  wire                                                            unused_resp;
+  wire                                                            unused_ready;
+  assign unused_resp = m_axi_bresp_i[0] ^ (^unused_record_count)
                        ^ (^unused_resp_count) ^ (^unused_order_count) ^ unused_ready;
 
   for (genvar c = 0; c < CL_WR_CLIENTS; c++) begin : g_client
-    cl_fifo #(
-      .T    (cl_axi_req_t),
-      .DEPTH(REQ_DEPTH)
-    ) u_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(wr_req_valid_i[c] && live_i),
-      .push_ready_o(queue_push_ready[c]),
-      .push_data_i (wr_req_i[c]),
-      .pop_valid_o (queue_valid[c]),
-      .pop_ready_i (queue_ready[c]),
-      .pop_data_o  (queue_req[c]),
-      .count_o     (unused_queue_count[c])
-    );
-
-    assign wr_req_ready_o[c] = queue_push_ready[c] && live_i;
-
-    cl_axi_split u_split (
+    cl_axi_front #(
+      .REQ_DEPTH(REQ_DEPTH)
+    ) u_front (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_valid_i  (queue_valid[c]),
-      .req_ready_o  (queue_ready[c]),
-      .req_i        (queue_req[c]),
+      .live_i       (live_i),
+      .req_valid_i  (wr_req_valid_i[c]),
+      .req_ready_o  (wr_req_ready_o[c]),
+      .req_i        (wr_req_i[c]),
       .burst_valid_o(burst_valid[c]),
       .burst_ready_i(grant[c]),
       .burst_addr_o (burst_addr[c]),
