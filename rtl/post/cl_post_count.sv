@@ -16,83 +16,45 @@ module cl_post_count
     output logic       [CountBits-1:0] count_o
 );
 
-  localparam int unsigned GroupBits = 8;
-  localparam int unsigned Groups = CL_Z / GroupBits;
-  localparam int unsigned GroupsPerPart = 8;
-  localparam int unsigned Parts = Groups / GroupsPerPart;
-  localparam int unsigned GroupCountBits = $clog2(GroupBits + 1);
-  localparam int unsigned PartCountBits = $clog2(GroupBits * GroupsPerPart + 1);
   localparam int unsigned ColumnCountBits = $clog2(CL_Z + 1);
+  localparam int unsigned Stages = 3;
 
-  logic [     CL_Z-1:0] flipped;
-  logic [          2:0] stage_valid_q;
-  logic [          2:0] stage_first_q;
-  logic [          2:0] stage_last_q;
-  logic [CountBits-1:0] count_q;
-  logic                 done_q;
+  logic [           CL_Z-1:0] flipped;
+  logic                       column_valid;
+  logic [ColumnCountBits-1:0] column_count;
+  logic [         Stages-1:0] stage_first_q;
+  logic [         Stages-1:0] stage_last_q;
+  logic [      CountBits-1:0] count_q;
+  logic                       done_q;
 
   assign flipped = beat_hard_i ^ beat_channel_i;
 
-  // Stage 1: byte counts
-  logic [Groups-1:0][GroupCountBits-1:0] group_count_d;
-  logic [Groups-1:0][GroupCountBits-1:0] group_count_q;
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      group_count_d[g] = '0;
-      for (int unsigned b = 0; b < GroupBits; b++) begin
-        group_count_d[g] += GroupCountBits'(flipped[g*GroupBits+b]);
-      end
-    end
-  end
-
-  // Stage 2: part sums
-  logic [Parts-1:0][PartCountBits-1:0] part_count_d;
-  logic [Parts-1:0][PartCountBits-1:0] part_count_q;
-
-  always_comb begin
-    for (int unsigned p = 0; p < Parts; p++) begin
-      part_count_d[p] = '0;
-      for (int unsigned g = 0; g < GroupsPerPart; g++) begin
-        part_count_d[p] += PartCountBits'(group_count_q[p*GroupsPerPart+g]);
-      end
-    end
-  end
-
-  // Stage 3: column sum
-  logic [ColumnCountBits-1:0] column_count_d;
-  logic [ColumnCountBits-1:0] column_count_q;
-
-  always_comb begin
-    column_count_d = '0;
-    for (int unsigned p = 0; p < Parts; p++) begin
-      column_count_d += ColumnCountBits'(part_count_q[p]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_valid_i) group_count_q <= group_count_d;
-    if (stage_valid_q[0]) part_count_q <= part_count_d;
-    if (stage_valid_q[1]) column_count_q <= column_count_d;
-  end
+  // Stages 1 to 3: flipped bits of the column
+  cl_popcount #(
+      .Width(CL_Z)
+  ) u_popcount (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(beat_valid_i),
+      .bits_i (flipped),
+      .valid_o(column_valid),
+      .count_o(column_count)
+  );
 
   // Stage 4: codeword total
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
       stage_first_q <= '0;
       stage_last_q <= '0;
       count_q <= '0;
       done_q <= 1'b0;
     end else begin
-      stage_valid_q <= {stage_valid_q[1:0], beat_valid_i};
-      stage_first_q <= {stage_first_q[1:0], beat_column_i == '0};
-      stage_last_q  <= {stage_last_q[1:0], beat_column_i == cl_column_t'(CL_COLUMNS - 1)};
-      if (stage_valid_q[2]) begin
-        count_q <= (stage_first_q[2] ? '0 : count_q) + CountBits'(column_count_q);
+      stage_first_q <= {stage_first_q[Stages-2:0], beat_column_i == '0};
+      stage_last_q  <= {stage_last_q[Stages-2:0], beat_column_i == cl_column_t'(CL_COLUMNS - 1)};
+      if (column_valid) begin
+        count_q <= (stage_first_q[Stages-1] ? '0 : count_q) + CountBits'(column_count);
       end
-      done_q <= stage_valid_q[2] && stage_last_q[2];
+      done_q <= column_valid && stage_last_q[Stages-1];
     end
   end
 
@@ -101,6 +63,5 @@ module cl_post_count
 
   `CL_ASSERT_KNOWN(cl_post_count_valid_known, beat_valid_i)
   `CL_ASSERT_INIT(cl_post_count_fits, CL_N < (1 << CountBits))
-  `CL_ASSERT_INIT(cl_post_count_parts, Parts * GroupsPerPart * GroupBits == CL_Z)
 
 endmodule
