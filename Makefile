@@ -85,13 +85,16 @@ code-check: setup
 
 test: code-check model-test tb-engine tb-top
 
-# Mutant rows that run in CI: the units whose own testbench is the engine
-# testbench. The rows of the other units rebuild the top-level testbench for
-# each row and run outside CI (make mutants MUTANT_UNITS=...).
-MUTANT_UNITS_CI := ldpc dmem
+# Mutant rows that run in CI, by unit, once the unit's own tests pass. The
+# rows of one testbench build share one planted copy, so CI builds the Z = 256
+# top-level and engine testbenches once each for all of them.
+MUTANT_UNITS_CI := axi common descr dmem ldpc post regs sched sense soft top
+MUTANT_JOBS_CI := 2
+MUTANT_TIMEOUT_CI := 600
 
 ci: lint elab test
-	$(MAKE) mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)"
+	$(MAKE) mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_JOBS=$(MUTANT_JOBS_CI) \
+	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT_CI)
 
 clean:
 	rm -rf $(BUILD)

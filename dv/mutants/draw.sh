@@ -23,10 +23,10 @@ done
 
 # Catching test of each unit, as make target and arguments
 tests=(
-  "cl_dmem=tb-engine-run TB_ENGINE_TEST=random TB_ENGINE_SEED=1"
-  "cl_ldpc=tb-engine-run TB_ENGINE_TEST=random TB_ENGINE_SEED=1"
-  "cl_regs=tb-top-run TEST=regs SEED=1"
-  "*=tb-top-run TEST=random SEED=1"
+  "cl_dmem=tb-engine-run TB_ENGINE_Z=256 TB_ENGINE_TEST=random TB_ENGINE_SEED=1"
+  "cl_ldpc=tb-engine-run TB_ENGINE_Z=256 TB_ENGINE_TEST=random TB_ENGINE_SEED=1"
+  "cl_regs=tb-top-run TB_TOP_Z=256 TEST=regs SEED=1"
+  "*=tb-top-run TB_TOP_Z=256 TEST=random SEED=1"
 )
 
 work=$(mktemp -d)
@@ -57,10 +57,14 @@ if [ ! -e "$table" ]; then
 #
 # Every row is a deliberate test bug. dv/mutants/run.sh plants it in a copy of
 # the tree under the build folder to measure the testbenches, and it is never
-# applied to the product RTL. A row leaves the table only when it does not
+# applied to the product RTL. The rows of one testbench build share a copy,
+# each behind a selection (plusarg +mutant=N) that exists only in that copy,
+# so one build serves them all. A row leaves the table only when it does not
 # build or its line is gone, and it is then kept as a "# left" comment so that
 # no later draw picks its line again. A later draw only appends rows.
 #
+# test: the catching test, the quickest CI test found to kill the row when
+# the rows moved into make ci (a hung design is caught by the cycle watchdog)
 # status: not run, killed, survived, waived: <reason>, equivalent: <proof>
 id	unit	file	line	class	operator	old	new	test	status
 EOF

@@ -443,6 +443,216 @@ def command_record(args):
     return 0
 
 
+# Guarded planting. Several rows go into one copy of the tree, each behind a
+# run-time selection (plusarg +mutant=N, read into cl_mutant_pkg::selected)
+# that exists only in that copy, so one build serves every row of a group. The
+# guard wraps the smallest delimited expression around the fault site, so the
+# selected branch parses exactly as the row's own line would.
+SELECT_PACKAGE = """package cl_mutant_pkg;
+
+  function automatic int unsigned read_selection();
+    int unsigned value;
+    if (!$value$plusargs("mutant=%d", value)) value = 0;
+    return value;
+  endfunction
+
+  int unsigned selected = read_selection();
+
+endpackage
+"""
+
+STOP_WORDS = {"begin", "end", "else", "if", "case", "casez", "casex", "unique", "unique0",
+              "priority", "assign", "return", "always", "always_comb", "always_ff",
+              "always_latch", "default", "inside", "iff"}
+ASSIGNMENTS = {"=", "<=", "+=", "-=", "*=", "&=", "|=", "^=", "<<=", ">>=", "<<<=", ">>>="}
+
+
+def row_number(row_id):
+    return int(row_id.lstrip("M"))
+
+
+def file_tokens(code_lines):
+    """Tokens of a file as (text, line index, start column, end column, depth),
+    and the indices of the tokens that are assignments."""
+    toks = []
+    depth = 0
+    for number, code in enumerate(code_lines):
+        for text, col in tokens(code):
+            if text in ")]}":
+                depth -= 1
+            toks.append((text, number, col, col + len(text), depth))
+            if text in "([{":
+                depth += 1
+    # The first = or <= at depth 0 after a statement boundary is the assignment
+    assigned = set()
+    open_statement = True
+    openers = []
+    for k, (text, _, _, _, level) in enumerate(toks):
+        if text == "(":
+            openers.append(toks[k - 1][0] if k else "")
+            continue
+        if text == ")":
+            opener = openers.pop() if openers else ""
+            if level == 0 and opener in ("if", "@", "case", "casez", "casex", "while"):
+                open_statement = True
+            continue
+        if level == 0 and text in (";", ":", "begin", "end", "else"):
+            open_statement = True
+        elif level == 0 and text in ASSIGNMENTS and open_statement:
+            assigned.add(k)
+            open_statement = False
+    return toks, assigned
+
+
+def expression_end(toks, assigned, start, step):
+    """Last token index, walking from start in direction step (1 or -1), of
+    the expression at the start's bracket depth."""
+    opening, closing = ("([{", ")]}") if step > 0 else (")]}", "([{")
+    depth = 0
+    end = start
+    k = start + step
+    while 0 <= k < len(toks):
+        text = toks[k][0]
+        if text in opening:
+            depth += 1
+        elif text in closing:
+            if depth == 0:
+                break
+            depth -= 1
+        elif depth == 0 and (text in (",", ";", "?", ":") or text in STOP_WORDS
+                             or k in assigned):
+            break
+        end = k
+        k += step
+    return end
+
+
+def region(toks, assigned, first, last):
+    """Token range [a, b] of the smallest delimited expression holding tokens
+    first..last."""
+    return expression_end(toks, assigned, first, -1), expression_end(toks, assigned, last, 1)
+
+
+def site_of(old, new):
+    """Old token range and its replacement text for a row's one-site change."""
+    old_toks = tokens(old)
+    new_toks = tokens(new)
+    head = 0
+    while (head < min(len(old_toks), len(new_toks))
+           and old_toks[head][0] == new_toks[head][0]):
+        head += 1
+    tail = 0
+    while (tail < min(len(old_toks), len(new_toks)) - head
+           and old_toks[-1 - tail][0] == new_toks[-1 - tail][0]):
+        tail += 1
+    old_range = old_toks[head:len(old_toks) - tail]
+    new_range = new_toks[head:len(new_toks) - tail]
+    if not old_range:
+        return None
+    start = old_range[0][1]
+    end = old_range[-1][1] + len(old_range[-1][0])
+    if new_range:
+        replacement = new[new_range[0][1]:new_range[-1][1] + len(new_range[-1][0])]
+    else:
+        replacement = ""
+    return start, end, replacement
+
+
+def plant_file(path, rows, report):
+    """Guard every row of one file; rows are table rows."""
+    raw = path.read_text().split("\n")
+    code = strip_comments(raw)
+    toks, assigned = file_tokens(code)
+    starts = [0]
+    for text in code:
+        starts.append(starts[-1] + len(text) + 1)
+    joined = "\n".join(code)
+
+    # Site and region of each row, as offsets into the joined code text
+    entries = []
+    for row in rows:
+        row_id, file, line, old, new = row[0], row[2], int(row[3]), row[6], row[7]
+        at = line if 0 < line <= len(raw) and raw[line - 1].strip() == old else None
+        if at is None:
+            matches = [k + 1 for k, text in enumerate(raw) if text.strip() == old]
+            if len(matches) != 1:
+                report.append((row_id, "line gone", f"{file}:{line} no longer reads '{old}'"))
+                continue
+            at = matches[0]
+        site = site_of(old, new)
+        indent = len(raw[at - 1]) - len(raw[at - 1].lstrip())
+        inside = [] if site is None else [
+            k for k, t in enumerate(toks)
+            if t[1] == at - 1 and t[2] >= site[0] + indent and t[3] <= site[1] + indent]
+        if (not inside or toks[inside[0]][2] != site[0] + indent
+                or toks[inside[-1]][3] != site[1] + indent):
+            report.append((row_id, "not planted", "the change is not a whole-token site"))
+            continue
+        a, b = region(toks, assigned, inside[0], inside[-1])
+        entries.append({
+            "id": row_id,
+            "line": at,
+            "site": (starts[at - 1] + site[0] + indent, starts[at - 1] + site[1] + indent),
+            "new": site[2],
+            "region": (starts[toks[a][1]] + toks[a][2], starts[toks[b][1]] + toks[b][3]),
+            "corners": ((toks[a][1], toks[a][2]), (toks[b][1], toks[b][3])),
+        })
+
+    # Regions nest or are disjoint; each is rendered with its inner ones
+    regions = sorted({e["region"] for e in entries})
+
+    def contains(outer, inner):
+        return outer != inner and outer[0] <= inner[0] and inner[1] <= outer[1]
+
+    def render(span):
+        inner = [r for r in regions if contains(span, r)]
+        children = [r for r in inner if not any(contains(m, r) for m in inner)]
+        original = joined[span[0]:span[1]]
+        for child in sorted(children, reverse=True):
+            lo, hi = child[0] - span[0], child[1] - span[0]
+            original = original[:lo] + render(child) + original[hi:]
+        choice = "(" + original + ")"
+        for e in sorted((e for e in entries if e["region"] == span),
+                        key=lambda e: e["id"], reverse=True):
+            mutant = joined[span[0]:e["site"][0]] + e["new"] + joined[e["site"][1]:span[1]]
+            choice = (f"((cl_mutant_pkg::selected == {row_number(e['id'])}) ? ({mutant}) : "
+                      f"{choice})")
+        return choice
+
+    outer = [r for r in regions if not any(contains(m, r) for m in regions)]
+    corners = {e["region"]: e["corners"] for e in entries}
+    for span in sorted(outer, reverse=True):
+        (l0, c0), (l1, c1) = corners[span]
+        raw[l0:l1 + 1] = [raw[l0][:c0] + render(span) + raw[l1][c1:]]
+    path.write_text("\n".join(raw))
+    for e in entries:
+        report.append((e["id"], "planted", str(e["line"])))
+
+
+def command_plant(args):
+    tree = Path(args.tree)
+    rows, _ = read_table(Path(args.table))
+    chosen = [row for row in rows if row[0] in args.ids]
+    missing = set(args.ids) - {row[0] for row in chosen}
+    report = []
+    for row_id in sorted(missing):
+        report.append((row_id, "not planted", "no such row"))
+    by_file = {}
+    for row in chosen:
+        by_file.setdefault(row[2], []).append(row)
+    for file, file_rows in sorted(by_file.items()):
+        path = tree / file
+        if not path.exists():
+            for row in file_rows:
+                report.append((row[0], "line gone", f"{file} no longer exists"))
+            continue
+        plant_file(path, file_rows, report)
+    (tree / "rtl/common/cl_mutant_pkg.sv").write_text(SELECT_PACKAGE)
+    for row_id, status, detail in sorted(report):
+        print(f"{row_id}\t{status}\t{detail}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -461,6 +671,10 @@ def main():
     p = sub.add_parser("apply")
     for name in ("tree", "file", "line", "old", "new"):
         p.add_argument(name)
+    p = sub.add_parser("plant")
+    p.add_argument("tree")
+    p.add_argument("table")
+    p.add_argument("ids", nargs="+")
     p = sub.add_parser("record")
     p.add_argument("table")
     p.add_argument("id")

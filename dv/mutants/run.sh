@@ -9,11 +9,12 @@ build=$(realpath -m "${BUILD:-build}")/mutants
 limit=${MUTANT_TIMEOUT:-1800}
 jobs=1
 record=0
+separate=0
 mode=ids
 ids=()
 
 usage() {
-  echo "usage: run.sh [--table FILE] [--jobs N] [--timeout SECONDS] [--record]" \
+  echo "usage: run.sh [--table FILE] [--jobs N] [--timeout SECONDS] [--record] [--separate]" \
        "(ID... | --unit UNIT | --ready)" >&2
   exit 2
 }
@@ -24,9 +25,11 @@ while [ $# -gt 0 ]; do
     --jobs) jobs=$2; shift 2 ;;
     --timeout) limit=$2; shift 2 ;;
     --record) record=1; shift ;;
+    --separate) separate=1; shift ;;
     --unit) mode=unit; unit=$2; shift 2 ;;
     --ready) mode=ready; shift ;;
     --one) mode=one; ids=("$2"); shift 2 ;;
+    --group-run) mode=group_run; group=$2; ids=("$3"); shift 3 ;;
     -*) usage ;;
     *) ids+=("$1"); shift ;;
   esac
@@ -43,7 +46,9 @@ field() {
   rows | awk -F'\t' -v id="$1" -v n="$2" '$1 == id {print $n}'
 }
 
-# Copy of the repository; the build folder is left out when it sits inside
+# Copy of the repository; the build folder is left out when it sits inside.
+# The testbench makefiles ask Verilator for every core, so the copy asks for
+# the runner's job count instead.
 copy_tree() {
   local excludes=(--exclude=/.git --exclude=/build)
   case $build/ in
@@ -51,28 +56,56 @@ copy_tree() {
   esac
   mkdir -p "$1"
   rsync -a --delete "${excludes[@]}" "$root/" "$1/"
+  sed -i -E "s/--build-jobs [0-9]+/--build-jobs $jobs/" "$1"/dv/tb/*/*.mk
 }
 
-# Build, then run one test in a tree: pass, fail, build, tool, timeout or
-# crash. The -build target runs on its own so that a build error is told apart
-# from a failing test. A build counts as failed by the source only when
-# Verilator reports on it, so a compiler killed for memory is a tool failure.
-run_test() {
+# Arguments of a test that only change the run; the others select the build
+run_only='^(TEST|SEED|INIT_SEED|TB_ENGINE_TEST|TB_ENGINE_SEED|TB_TOP_ARGS|TB_ENGINE_ARGS)='
+
+build_key() {
+  local test=$1 target arg
+  target=${test%% *}
+  printf '%s' "${target%-run}-build"
+  for arg in ${test#"$target"}; do
+    [[ "$arg" =~ $run_only ]] || printf ' %s' "$arg"
+  done
+  echo
+}
+
+# Build a test's testbench in a tree: ok, build or tool. A build counts as
+# failed by the source only when Verilator reports on it, so a compiler killed
+# for memory is a tool failure.
+build_test() {
   local tree=$1 out=$2 log=$3 test=$4
-  local target=${test%% *}
-  local args
-  read -r -a args <<< "${test#"$target"}"
-  args+=(-C "$tree" BUILD="$out" RTL_ROOT="$tree/rtl")
-  if ! make "${target%-run}-build" "${args[@]}" > "$log.build" 2>&1; then
-    if grep -E '^%(Error|Warning)' "$log.build" | grep -Evq "exited with|Command Failed"; then
-      echo build
-    else
-      echo tool
-    fi
-    return
+  local key args
+  key=$(build_key "$test")
+  read -r -a args <<< "$key"
+  if make -C "$tree" "${args[@]}" BUILD="$out" > "$log" 2>&1; then
+    echo ok
+  elif grep -E '^%(Error|Warning)' "$log" | grep -Evq "exited with|Command Failed"; then
+    echo build
+  else
+    echo tool
   fi
+}
+
+# Run a built test with extra plusargs: pass, fail, timeout or crash. The
+# build target is taken as made (make -o), so a run never rebuilds.
+run_built() {
+  local tree=$1 out=$2 log=$3 test=$4 plusargs=${5:-}
+  local target=${test%% *} args=() arg top=0 engine=0
+  for arg in ${test#"$target"}; do
+    case $arg in
+      TB_TOP_ARGS=*) arg="$arg $plusargs"; top=1 ;;
+      TB_ENGINE_ARGS=*) arg="$arg $plusargs"; engine=1 ;;
+    esac
+    args+=("$arg")
+  done
+  [ "$top" = 1 ] || args+=("TB_TOP_ARGS=$plusargs")
+  [ "$engine" = 1 ] || args+=("TB_ENGINE_ARGS=$plusargs")
   local status=0
-  timeout --kill-after=30 "$limit" make "$target" "${args[@]}" > "$log" 2>&1 || status=$?
+  timeout --kill-after=30 "$limit" make -C "$tree" -o "${target%-run}-build" "$target" \
+    "${args[@]}" BUILD="$out" > "$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ]; then
     echo pass
   elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -84,8 +117,21 @@ run_test() {
   fi
 }
 
-# Unchanged copy: every test of the selection, skipped when this tree has
-# already passed it. A kill counts only when its test passes here.
+# Result of a mutant run as the table words it, with a detail for the report
+classify() {
+  case $1 in
+    pass) echo survived ;;
+    fail) echo killed ;;
+    build) echo "build error" ;;
+    timeout) echo timeout ;;
+    tool) echo "run error	build stopped outside Verilator, " ;;
+    crash) echo "run error	test ended without a failure message, " ;;
+  esac
+}
+
+# Unchanged copy for the separate runs: every test of the selection, skipped
+# when this tree has already passed it. A kill counts only when its test
+# passes here.
 run_baseline() {
   local base=$build/base hash test name result
   hash=$(cd "$base/tree" && find . -type f ! -path './dv/mutants/*' -print0 | sort -z \
@@ -97,7 +143,8 @@ run_baseline() {
     if [ "$(cat "$base/$name.pass" 2> /dev/null)" = "$hash" ]; then
       result=pass
     else
-      result=$(run_test "$base/tree" "$base/build" "$base/$name.log" "$test")
+      result=$(build_test "$base/tree" "$base/build" "$base/$name.build.log" "$test")
+      [ "$result" != ok ] || result=$(run_built "$base/tree" "$base/build" "$base/$name.log" "$test")
       [ "$result" != pass ] || echo "$hash" > "$base/$name.pass"
     fi
     printf '%s\t%s\n' "$test" "$result" >> "$base/results"
@@ -105,8 +152,8 @@ run_baseline() {
   done < "$base/tests"
 }
 
-# One mutant in $build/<id>: copy without build/ and .git, plant after an
-# exact check of the old text, build, run, classify
+# One mutant alone in $build/<id>: copy without build/ and .git, plant after
+# an exact check of the old text, build, run, classify
 run_one() {
   local id=$1 unit file line class operator old new test status
   IFS=$'\t' read -r id unit file line class operator old new test status \
@@ -116,21 +163,17 @@ run_one() {
   mkdir -p "$dir"
   copy_tree "$dir/tree"
 
-  local result detail="" moved start=$SECONDS
+  local result detail="" moved start=$SECONDS outcome
   if ! python3 "$here/mutate.py" apply "$dir/tree" "$file" "$line" "$old" "$new" \
        > "$dir/apply.log" 2>&1; then
     result="line gone"
+    detail="old text not found in $file"
   else
     moved=$(sed -n 's/.* is now line \([0-9]*\)$/\1/p' "$dir/apply.log")
-    case $(run_test "$dir/tree" "$dir/build" "$dir/run.log" "$test") in
-      pass) result=survived ;;
-      fail) result=killed ;;
-      build) result="build error" ;;
-      timeout) result=timeout ;;
-      tool) result="run error"; detail="build stopped outside Verilator, " ;;
-      crash) result="run error"; detail="test ended without a failure message, " ;;
-    esac
-    detail="${moved:+line moved to $moved, }$detail$((SECONDS - start)) s"
+    outcome=$(build_test "$dir/tree" "$dir/build" "$dir/build.log" "$test")
+    [ "$outcome" != ok ] || outcome=$(run_built "$dir/tree" "$dir/build" "$dir/run.log" "$test")
+    IFS=$'\t' read -r result detail <<< "$(classify "$outcome")"
+    detail="${moved:+line moved to $moved, }${detail:-}$((SECONDS - start)) s"
     rm -rf "$dir/build"
   fi
   printf '%s\t%s\n' "$result" "$detail" > "$dir/result"
@@ -138,14 +181,98 @@ run_one() {
     "${detail:+, $detail}"
 }
 
-if [ "$mode" = one ]; then
-  if [ "${ids[0]}" = base ]; then
-    run_baseline
-  else
-    run_one "${ids[0]}"
-  fi
-  exit 0
-fi
+# One mutant of a planted group: its own output folder borrows the group's
+# Verilator build and runs the row's test with +mutant=<number>
+run_grouped() {
+  local id=$1 unit file line class operator old new test status
+  IFS=$'\t' read -r id unit file line class operator old new test status \
+    < <(rows | awk -F'\t' -v id="$1" '$1 == id')
+  local dir=$build/$id obj start=$SECONDS result detail planted
+  rm -rf "$dir"
+  mkdir -p "$dir/build"
+  while IFS= read -r obj; do
+    mkdir -p "$dir/build/$(dirname "$obj")"
+    ln -s "$group/build/$obj" "$dir/build/$obj"
+  done < <(cd "$group/build" && find . -type d -name obj -prune -printf '%P\n')
+  IFS=$'\t' read -r result detail <<< \
+    "$(classify "$(run_built "$group/tree" "$dir/build" "$dir/run.log" "$test" \
+                  "+mutant=$((10#${id#M}))")")"
+  planted=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' "$group/plant")
+  [ "$planted" = "$line" ] || detail="line moved to $planted, ${detail:-}"
+  detail="${detail:-}$((SECONDS - start)) s"
+  printf '%s\t%s\n' "$result" "$detail" > "$dir/result"
+  printf '%-4s %-9s %s:%s %s (%s, %s)\n' "$id" "$unit" "$file" "$line" "$result" "$test" "$detail"
+}
+
+# Every row of one build in one copy of the tree, each behind its own
+# selection. The copy is built once; the unselected build (+mutant=0) must
+# pass each of the group's tests for a kill to count. A group that does not
+# build falls back to one copy per row, where a build error is the row's own.
+run_group() {
+  local dir=$1 key id test name result
+  shift
+  copy_tree "$dir/tree"
+  python3 "$here/mutate.py" plant "$dir/tree" "$table" "$@" > "$dir/plant"
+  sed -i 's|^rtl/pkg/cl_pkg.sv$|rtl/common/cl_mutant_pkg.sv\n&|' "$dir/tree"/rtl/cl_top*.f
+  sed -i 's|^\(TB_ENGINE_RTL := \\\)$|\1\n  rtl/common/cl_mutant_pkg.sv \\|; s|wildcard rtl/common/\*.sv|filter-out %/cl_mutant_pkg.sv,$(wildcard rtl/common/*.sv)|' \
+    "$dir/tree/dv/tb/engine/tb_engine.mk"
+
+  local planted=() fallback=()
+  while IFS=$'\t' read -r id result detail; do
+    case $result in
+      planted) planted+=("$id") ;;
+      "line gone")
+        mkdir -p "$build/$id"
+        printf 'line gone\t%s\n' "$detail" > "$build/$id/result"
+        echo "$id: old text not found ($detail); not a kill and not a pass, re-check the row" ;;
+      *) fallback+=("$id") ;;
+    esac
+  done < "$dir/plant"
+  : > "$dir/fallback"
+  [ ${#fallback[@]} -eq 0 ] || printf '%s\n' "${fallback[@]}" > "$dir/fallback"
+  [ ${#planted[@]} -gt 0 ] || return 0
+
+  key=$(head -n 1 "$dir/key")
+  echo "group: $key: ${planted[*]}"
+  result=$(build_test "$dir/tree" "$dir/build" "$dir/build.log" "$(field "${planted[0]}" 9)")
+  case $result in
+    build)
+      echo "group: $key does not build with its guards, rows run one by one"
+      printf '%s\n' "${planted[@]}" >> "$dir/fallback"
+      return 0 ;;
+    tool)
+      for id in "${planted[@]}"; do
+        mkdir -p "$build/$id"
+        printf 'run error\tgroup build stopped outside Verilator\n' > "$build/$id/result"
+      done
+      return 0 ;;
+  esac
+
+  : > "$dir/base.results"
+  for id in "${planted[@]}"; do field "$id" 9; done | sort -u | while IFS= read -r test; do
+    name=$(echo "$test" | tr -c 'A-Za-z0-9_=\n' '_')
+    result=$(run_built "$dir/tree" "$dir/build" "$dir/base_$name.log" "$test" "+mutant=0")
+    printf '%s\t%s\n' "$test" "$result" >> "$dir/base.results"
+    echo "baseline: $test: $result"
+  done
+  for id in "${planted[@]}"; do
+    mkdir -p "$build/$id"
+    test=$(field "$id" 9)
+    awk -F'\t' -v test="$test" '$1 == test {print $2}' "$dir/base.results" > "$build/$id.base"
+  done
+  printf '%s\n' "${planted[@]}" | \
+    xargs -P "$jobs" -I{} env BUILD="$(dirname "$build")" MUTANT_TIMEOUT="$limit" \
+      "$here/run.sh" --table "$table" --jobs "$jobs" --group-run "$dir" {} || true
+}
+
+case $mode in
+  one)
+    if [ "${ids[0]}" = base ]; then run_baseline; else run_one "${ids[0]}"; fi
+    exit 0 ;;
+  group_run)
+    run_grouped "${ids[0]}"
+    exit 0 ;;
+esac
 
 # Row selection; waived and equivalent rows are not run
 case $mode in
@@ -174,23 +301,45 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
   esac
 done < <(rows)
 table_waivers=$(rows | awk -F'\t' '$10 ~ /^waived/' | wc -l)
+start=$SECONDS
+for id in "${selected[@]}"; do rm -rf "$build/$id" "$build/$id.base"; done
 
-# Baseline and mutants share the job pool, baseline first
-if [ ${#selected[@]} -gt 0 ]; then
+# Planted groups, one per testbench build, one after the other so that each
+# build has the job pool to itself
+separate_ids=()
+if [ ${#selected[@]} -gt 0 ] && [ "$separate" = 0 ]; then
+  rm -rf "$build"/group_*
+  for id in "${selected[@]}"; do
+    key=$(build_key "$(field "$id" 9)")
+    dir=$build/group_$(echo "$key" | tr -c 'A-Za-z0-9\n' '_')
+    mkdir -p "$dir"
+    echo "$key" > "$dir/key"
+    echo "$id" >> "$dir/ids"
+  done
+  for dir in "$build"/group_*; do
+    mapfile -t group_ids < "$dir/ids"
+    run_group "$dir" "${group_ids[@]}"
+    mapfile -t -O ${#separate_ids[@]} separate_ids < "$dir/fallback"
+  done
+elif [ ${#selected[@]} -gt 0 ]; then
+  separate_ids=("${selected[@]}")
+fi
+
+# Rows planted alone; baseline and mutants share the job pool, baseline first
+if [ ${#separate_ids[@]} -gt 0 ]; then
   copy_tree "$build/base/tree"
-  for id in "${selected[@]}"; do field "$id" 9; done | sort -u > "$build/base/tests"
-  printf '%s\n' base "${selected[@]}" | \
+  for id in "${separate_ids[@]}"; do field "$id" 9; done | sort -u > "$build/base/tests"
+  printf '%s\n' base "${separate_ids[@]}" | \
     xargs -P "$jobs" -I{} env BUILD="$(dirname "$build")" MUTANT_TIMEOUT="$limit" \
-      "$here/run.sh" --table "$table" --one {} || true
+      "$here/run.sh" --table "$table" --jobs "$jobs" --one {} || true
+  while IFS=$'\t' read -r test result; do
+    for id in "${separate_ids[@]}"; do
+      [ "$(field "$id" 9)" != "$test" ] || echo "$result" > "$build/$id.base"
+    done
+  done < "$build/base/results"
 fi
 
 # Summary
-declare -A baseline
-if [ ${#selected[@]} -gt 0 ]; then
-  while IFS=$'\t' read -r test result; do
-    baseline[$test]=$result
-  done < "$build/base/results"
-fi
 declare -A count=([killed]=0 [survived]=0 [timeout]=0 [build_error]=0 [line_gone]=0
                   [run_error]=0 [no_baseline]=0)
 for id in "${selected[@]}"; do
@@ -199,13 +348,15 @@ for id in "${selected[@]}"; do
   [ -f "$build/$id/result" ] && IFS=$'\t' read -r result detail < "$build/$id/result"
   result=${result// /_}
   test=$(field "$id" 9)
-  if [ "$result" != line_gone ] && [ "${baseline[$test]:-}" != pass ]; then
-    echo "$id: ${result//_/ }, but $test does not pass on the unchanged tree"
+  if [ "$result" != line_gone ] && [ "$(cat "$build/$id.base" 2> /dev/null)" != pass ]; then
+    echo "$id: ${result//_/ }, but $test has no passing run on the unchanged tree"
     result=no_baseline
   fi
   count[$result]=$((count[$result] + 1))
   case $result in
-    build_error|line_gone) echo "$id: ${result/_/ }, so the row leaves the table" ;;
+    build_error) echo "$id: build error, so the row leaves the table" ;;
+    line_gone) echo "$id: old text not found in $(field "$id" 3), so the row must be re-checked" \
+                    "(neither a kill nor a pass)" ;;
   esac
   if [ "$record" = 1 ]; then
     line=$(echo "$detail" | sed -n 's/^line moved to \([0-9]*\),.*/\1/p')
@@ -219,7 +370,7 @@ done
 echo "${count[killed]} killed, ${count[survived]} survived, $waived waived," \
      "${count[timeout]} timed out, ${count[build_error]} build errors," \
      "${count[line_gone]} lines gone, ${count[run_error]} run errors," \
-     "${count[no_baseline]} without baseline"
+     "${count[no_baseline]} without baseline, $((SECONDS - start)) s"
 
 failed=$((count[survived] + count[timeout] + count[build_error] + count[line_gone]
           + count[run_error] + count[no_baseline]))
