@@ -2,6 +2,11 @@
 # Plant mutant rows in copies of the tree and run their catching tests
 set -euo pipefail
 
+# Each test names its own build and run variables. Variables given to a make
+# that calls this script would reach the testbench builds of the copies, so
+# they are dropped.
+unset MAKEFLAGS MAKEOVERRIDES MFLAGS
+
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
