@@ -61,11 +61,16 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 ## Planted faults
 
 `dv/mutants/mutants.tsv` holds 30 deliberate one-line test bugs, drawn once
-with `dv/mutants/draw.sh` and planted only in copies of the tree. Of the 27
-rows run so far (`make mutants`), 24 were killed by their test, one (M12) was
-proved equivalent with eqy, and two survivors (M06, M23) are waived with their
-reasons in the table. Rows M24, M26 and M30 had not finished their first run
-when this table was last written; their status reads "not run".
+with `dv/mutants/draw.sh` and planted only in copies of the tree. `make ci`
+runs the 27 rows that are neither waived nor proved equivalent. The rows that
+share a testbench are planted together in one copy, each behind a run-time
+selection (`+mutant=N`) that exists only in that copy, so the Z = 256
+top-level and engine testbenches are built once for all of them. In the last
+run all 27 were killed by their test, seven of them (M01, M15, M19, M22, M24,
+M26, M30) by the testbench's cycle watchdog. One row (M12) was proved
+equivalent with eqy, and two survivors (M06, M23) are waived with their
+reasons in the table. The mutant part of `make ci` (`make mutants` with
+`MUTANT_JOBS=2`) took 1,004 s on the shared 8-core development machine.
 
 ## Features that work today
 
@@ -123,8 +128,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | abort and watchdog not built | later work, with their tests (design review R1, R2, R4) |
 | 700-cycle soft read latency not measured | needs the soft path |
 | coverage and formal targets not written | later work, once every unit runs at the top level |
-| most mutant rows run outside CI | only the rows of cl_ldpc and cl_dmem run in `make ci`; the other 24 rows rebuild the top-level testbench for every row (several minutes each), so they are run with `make mutants MUTANT_UNITS=...` and their results are recorded in `dv/mutants/mutants.tsv` |
 | synthesis, timing and layout not run | `make synth` and `make pnr` are not written yet; the 384 MHz pipelining is by design estimate only |
 | min memory tiling | the 6 x 9,728-bit row memory of each engine maps onto 348 small fakeram7 macros; a narrower, deeper organization is to be chosen before layout |
-| CI time | `make ci` took 15 minutes on 8 cores, over the 10-minute aim for 2 cores (Verilator builds of the Z = 512 testbenches, the Yosys elaboration and the mutant rebuilds take most of it) |
+| CI time | pinned to two cores of the shared 8-core machine while other jobs ran (`make -j2 ci` with two Verilator build jobs), `make ci` took 38 minutes up to the end of `make test`, and the mutant part alone took 1,004 s (`make mutants` with `MUTANT_JOBS=2`), so the whole run is over the 30-minute limit for 2 cores. The Z = 512 testbench builds, the Yosys elaboration, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog (80 to 215 s each) take most of it |
 | engine test corner | the engine testbench never reached an iteration in which every row passes while an APP value still changes sign; its early-stop test uses the sign(Q) versus old APP case instead |
