@@ -3,6 +3,7 @@ rtl/pkg/cl_code_pkg_z256.sv
 rtl/pkg/cl_pkg.sv
 rtl/pkg/cl_reg_pkg.sv
 rtl/pkg/cl_ldpc_pkg.sv
+rtl/pkg/cl_ram_tiling_pkg.sv
 rtl/pkg/cl_job_pkg.sv
 rtl/common/cl_arb_rr.sv
 rtl/common/cl_fifo.sv
@@ -17,6 +18,7 @@ rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
 rtl/axi/cl_axi.sv
 rtl/axi/cl_axi_credit.sv
+rtl/axi/cl_axi_front.sv
 rtl/axi/cl_axi_rd.sv
 rtl/axi/cl_axi_rd_buffer.sv
 rtl/axi/cl_axi_split.sv
