@@ -69,7 +69,7 @@ package cl_model_dpi_pkg;
   localparam int unsigned CL_MODEL_SENSE_INFO_WORDS = 7;
 
   // Steps built in this RTL version (HARD, RETRY) and all steps
-  localparam int unsigned CL_MODEL_STEPS_RTL = 32'h03;
+  localparam int unsigned CL_MODEL_STEPS_RTL = 32'h1F;
   localparam int unsigned CL_MODEL_STEPS_ALL = 32'h3F;
 
   // Register images: the retry table is page type, entry, level
