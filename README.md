@@ -69,8 +69,8 @@ top-level and engine testbenches are built once for all of them. In the last
 run all 27 were killed by their test, seven of them (M01, M15, M19, M22, M24,
 M26, M30) by the testbench's cycle watchdog. One row (M12) was proved
 equivalent with eqy, and two survivors (M06, M23) are waived with their
-reasons in the table. The mutant part of `make ci` (`make mutants` with
-`MUTANT_JOBS=2`) took 1,004 s on the shared 8-core development machine.
+reasons in the table. The mutant part of `make ci` took 797 s with two jobs
+(`make ci` pinned to two cores of the shared 8-core development machine).
 
 ## Features that work today
 
@@ -130,5 +130,5 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | coverage and formal targets not written | later work, once every unit runs at the top level |
 | synthesis, timing and layout not run | `make synth` and `make pnr` are not written yet; the 384 MHz pipelining is by design estimate only |
 | min memory tiling | the 6 x 9,728-bit row memory of each engine maps onto 348 small fakeram7 macros; a narrower, deeper organization is to be chosen before layout |
-| CI time | pinned to two cores of the shared 8-core machine while other jobs ran (`make -j2 ci` with two Verilator build jobs), `make ci` took 38 minutes up to the end of `make test`, and the mutant part alone took 1,004 s (`make mutants` with `MUTANT_JOBS=2`), so the whole run is over the 30-minute limit for 2 cores. The Z = 512 testbench builds, the Yosys elaboration, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog (80 to 215 s each) take most of it |
+| CI time | pinned to two cores of the shared 8-core machine while other jobs ran (`make -j2 ci` with two Verilator build jobs), `make ci` passed in 3,055 s (51 minutes), over the 30-minute limit for 2 cores. Its mutant part took 797 s of that (1,004 s in a separate `make mutants` run with `MUTANT_JOBS=2`). The Z = 512 testbench builds, the Yosys elaboration, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog (80 to 215 s each) take most of it |
 | engine test corner | the engine testbench never reached an iteration in which every row passes while an APP value still changes sign; its early-stop test uses the sign(Q) versus old APP case instead |
