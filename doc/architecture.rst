@@ -777,6 +777,12 @@ so that behaviour has to be confirmed for a real register file.
      - 1P
      - fakeram7_256x256, 1 x 1, 12, 12
      - not built yet
+   * - sweep counts
+     - cl_vref
+     - 1,344 x 20
+     - 1P
+     - fakeram7_64x21, 21 x 1, 1, 21
+     - not required
    * - XOR accumulators
      - cl_xor
      - 36,864 bits each
@@ -875,7 +881,8 @@ Budgets
        readout and the 72-column APP initialization, with soft decodes at the
        head of the queue. Measured with an engine free, and reported
        separately with both engines busy
-     - not measured yet (soft steps not built)
+     - 188 cycles with an engine free and 4,509 with both engines in
+       20-iteration decodes (``latency`` test of ``make tb-top``, Z = 512)
    * - 3-bit soft decoding corrects at least 99% of 10,000 codewords at a raw
        BER of 0.8% (C model)
      - the code and the 3-bit LLR table

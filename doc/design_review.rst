@@ -55,7 +55,7 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - high
      - A slot records its owner and a valid bit per sense. SOFT3 reuses the
        slot only with valid h and w1 planes and otherwise senses all five
-       into a fresh slot (not built yet).
+       into a fresh slot.
      - Model test ``ladder`` checks that SOFT3 senses all five after a SOFT2
        sense failure. ``soft_errors`` (top) fails each SOFT2 sense in
        mid-stream with SOFT3 after it and checks the five fresh senses, and

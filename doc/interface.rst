@@ -450,7 +450,7 @@ valley sweep position p of the page's l-th level, 32 + m XOR member m.
      - as SOFT2, and -2 and +2 soft steps
 
 Every offset saturates to -128 and 127. The sweep senses of a job are all
-requested at once, and so are the senses of a soft step.
+requested at once in role order, and so are the senses of a soft step.
 
 Every request gets exactly one response on the sense data stream. The beats
 of one response are contiguous, and responses to different requests may

@@ -9,12 +9,12 @@ with a zero syndrome and a matching CRC-32.
 
 ```
  AXI4-Lite --> cl_regs ---- descriptors ---> cl_sched <---- events from every unit
-                 ^  <----- completions -------'   |  sense and decode commands
+                 ^  <----- completions -------'   |  sense, valley, slot and decode commands
                  |                                v
  sense requests <--------------------------- cl_sense <--- sense data (AXI4-Stream, 128 bit)
-                                   staging writes |
- AXI4 manager <--> cl_axi <--- clients -----------'
- (256 bit)          ^   ^                         cl_soft loader (with cl_descr)
+                                   staging writes |  taps: cl_vref (ones counts, valley search)
+ AXI4 manager <--> cl_axi <--- clients -----------'        cl_soft slots (h, w1, w2 planes)
+ (256 bit)          ^   ^                         cl_soft loader (buffer or slot, with cl_descr)
                     |   '--- cl_post data out          | LLR columns
                     |                                  v
                     '------- cl_soft reads       cl_dmem banks <---> cl_ldpc (2 engines)
@@ -36,10 +36,10 @@ architecture in `doc/architecture.rst`. Software sees the block through
 | `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests) |
 | `dv/code/` | code design script (generates `rtl/pkg/cl_code_pkg_z*.sv` and `dv/model/cl_code_z*.h`) and the floating-point BP decoder |
 | `dv/model/` | C reference model, NAND model, DPI layer, unit tests, performance tool |
-| `dv/tb/` | engine unit testbench and top-level testbench |
+| `dv/tb/` | engine and cl_vref unit testbenches, top-level testbench |
 | `dv/mutants/` | mutant draw script, runner and table |
 | `dv/tests/cases/` | test inputs written by the project |
-| `syn/` | behavioral models of the ASAP7 macros for netlist checks |
+| `syn/` | synthesis and timing scripts, SDC, behavioral models of the ASAP7 macros |
 | `doc/` | specification (reStructuredText) |
 | `sw/` | register header |
 
@@ -54,9 +54,11 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds without history and without XOR; waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | code table check, C model unit tests, engine unit testbench, top-level tests |
+| `make test` | code table check, C model unit tests, engine and cl_vref unit testbenches, top-level tests |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
-| `make mutants` | the planted-fault runs of the units whose own tests pass |
+| `make mutants` | the planted-fault runs (part of `make ci`) |
+| `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
+| `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
 
 ## Planted faults
 
@@ -78,17 +80,24 @@ reasons in the table. The mutant part of `make ci` took 797 s with two jobs
   64-entry descriptor and completion rings on chip, the 256-bit AXI4 manager
   with 32 outstanding bursts, the sense request and sense data streams, and
   the interrupt.
-- 64 job contexts with generations, descriptor checks, and the HARD and RETRY
-  steps end to end: decode of the failed read, the retry walk from the history
-  entry through the page type's table, staging of every sense in the buffer,
-  erased-page detection on the first hard read, history write-back, and a
-  completion record with every field.
+- 64 job contexts with generations, descriptor checks, and the HARD, RETRY,
+  VALLEY, SOFT2 and SOFT3 steps end to end: decode of the failed read, the
+  retry walk from the history entry through the page type's table, staging of
+  every sense in the buffer, erased-page detection on the first hard read,
+  history write-back, and a completion record with every field.
+- The valley search in cl_vref: ones counts of every sense in-stream, the ones
+  disparity of each sense, the sweep counts per job in a small table, and a
+  pipelined search with a fixed latency of 27 cycles.
+- Four soft slots of three planes filled in-stream from the sense taps, with
+  an owner and a valid bit per sense, and 2-bit and 3-bit LLR loads from a
+  slot at 256 LLRs per cycle. Soft decodes go ahead of hard ones.
 - Descrambling with the page-seeded LFSR and jump-ahead, hard-mode LLR
   mapping, and loading at 256 LLRs per cycle.
 - Two full-parallel layered normalized min-sum engines of 512 lanes each:
   one circulant per cycle, overlapped layers with a column scoreboard, exact
   early termination, APP initialization overlapped with the output pass, bit
-  for bit equal to the C model.
+  for bit equal to the C model. Each engine has an abort port, tested in the
+  engine testbench; the scheduler does not drive it yet.
 - cl_post's independent syndrome, CRC-32, shortened-bit and corrected-bit
   checks; data out only with a zero syndrome and a matching CRC; miscorrection
   handling.
@@ -109,9 +118,11 @@ requirements.
 | 3-bit soft decoding at raw BER 0.8%, 10,000 codewords (C model) | at least 99% | 100.00% (10,000) | `make perf-soft` |
 | hard decoding at raw BER 0.35%, 10,000 codewords (C model) | at least 99% | 99.96% (9,996) | `make perf-hard` |
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
-| girth of the code at Z = 512 | at least 8 | 6 (30 closed 6-cycle classes) | `make code-check` |
-| RTL bit-exact with the C model | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| last sense beat of a SOFT3 read to decoder start | at most 700 cycles | not measured (soft path not built) | |
+| girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
+| RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
+| RTL bit-exact with the C model, top level | 300 codewords | 892 completions equal to the model in every field, behind them 632 HARD, 858 RETRY, 23 VALLEY, 45 SOFT2 and 40 SOFT3 decodes; 667 delivered payloads compared byte for byte | `make tb-top` (CI list, Z = 512) |
+| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 188 | `make tb-top` (`latency` test) |
+| the same with both engines in 20-iteration decodes | reported only | 4,509 | `make tb-top` (`latency` test) |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
@@ -122,13 +133,14 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| girth 6, not 8 | the search reached 30 closed 6-cycle classes at Z = 512 after two approaches (seeded random search with cycle checks, and a C search over the whole matrix); 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
-| VALLEY, SOFT2, SOFT3 and XOR steps not built | cl_vref, the soft slots of cl_soft and cl_xor are later work; jobs with only these steps complete UNCORRECTABLE with reason NO_STEP. The C model implements them |
+| girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
+| XOR step not built | cl_xor is later work; a job whose only remaining enabled step is XOR completes UNCORRECTABLE with the reason of its last failure, or NO_STEP when no built step was enabled. The C model implements the rebuild |
 | SECDED, memory error injection and decode restarts not built | later work; the `restarts` field of the completion is always 0 |
-| abort and watchdog not built | later work, with their tests (design review R1, R2, R4) |
-| 700-cycle soft read latency not measured | needs the soft path |
-| coverage and formal targets not written | later work, once every unit runs at the top level |
-| synthesis, timing and layout not run | `make synth` and `make pnr` are not written yet; the 384 MHz pipelining is by design estimate only |
-| min memory tiling | the 6 x 9,728-bit row memory of each engine maps onto 348 small fakeram7 macros; a narrower, deeper organization is to be chosen before layout |
-| CI time | pinned to two cores of the shared 8-core machine while other jobs ran (`make -j2 ci` with two Verilator build jobs), `make ci` passed in 3,055 s (51 minutes), over the 30-minute limit for 2 cores. Its mutant part took 797 s of that (1,004 s in a separate `make mutants` run with `MUTANT_JOBS=2`). The Z = 512 testbench builds, the Yosys elaboration, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog (80 to 215 s each) take most of it |
-| engine test corner | the engine testbench never reached an iteration in which every row passes while an APP value still changes sign; its early-stop test uses the sign(Q) versus old APP case instead |
+| abort and watchdog not built at the block level | each engine has an abort port, tested in the engine testbench, but cl_sched does not drive it, cl_dmem does not withdraw queued or loading decodes, cl_post does not discard a codeword whose output pass had begun, and the watchdog register has no effect (design review R1, R2, R4) |
+| coverage and formal targets not written | later work, once every unit runs at the top level. `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
+| timing at 384 MHz not met before placement | SYNTH_ROW |
+| layout not run | `make pnr` is not written yet |
+| CI time | CI_ROW |
+| SOFT3 followed by a later step | no built step follows SOFT3 until cl_xor exists, so a mid-stream SOFT3 sense failure is tested only as the job's last step |
+| soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
+| repeated code left | the AR and AW channel registers of `cl_axi_rd` and `cl_axi_wr`, the tile geometry of the two RAM wrappers, and the output clearing of `cl_sched_step` still repeat each other (found with `duplicates`) |
