@@ -912,4 +912,6 @@ Budgets
    * - 384 MHz on ASAP7
      - the shifter in two stages after the SRAM read, Q, min finder and
        APP update each in their own stage, CRC and syndrome pipelined
-     - not measured yet (no synthesis run)
+     - not met before placement: worst slack -983.9 ps on 140 endpoints,
+       every one behind an unbuffered control net of fanout 68 to 74 in the
+       engine, none on logic depth alone (``make synth``, second run)

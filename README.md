@@ -123,6 +123,8 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | 892 completions equal to the model in every field, behind them 632 HARD, 858 RETRY, 23 VALLEY, 45 SOFT2 and 40 SOFT3 decodes; 667 delivered payloads compared byte for byte | `make tb-top` (CI list, Z = 512) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 188 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,509 | `make tb-top` (`latency` test) |
+| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -983.9 ps, 140 failing endpoints | `make synth` |
+| cells and macros at Z = 512 | | 1,577,478 cells (212,918 um2) and 516 macros (168,021 um2) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
@@ -138,7 +140,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | SECDED, memory error injection and decode restarts not built | later work; the `restarts` field of the completion is always 0 |
 | abort and watchdog not built at the block level | each engine has an abort port, tested in the engine testbench, but cl_sched does not drive it, cl_dmem does not withdraw queued or loading decodes, cl_post does not discard a codeword whose output pass had begun, and the watchdog register has no effect (design review R1, R2, R4) |
 | coverage and formal targets not written | later work, once every unit runs at the top level. `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
-| timing at 384 MHz not met before placement | SYNTH_ROW |
+| timing at 384 MHz not met before placement | `make synth` was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
 | layout not run | `make pnr` is not written yet |
 | CI time | CI_ROW |
 | SOFT3 followed by a later step | no built step follows SOFT3 until cl_xor exists, so a mid-stream SOFT3 sense failure is tested only as the job's last step |
