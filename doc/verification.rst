@@ -115,6 +115,20 @@ Tests
      - last beat of a SOFT3 read to decoder start at full AXI bandwidth,
        six reads with an engine free (fails above 700 cycles) and one with
        both engines busy with 20-iteration decodes (printed)
+   * - top ``retry_exhausted``
+     - retry walks that run past a three-entry table to a limit of five
+       reads with no entry correcting the shift, with HARD and RETRY only,
+       with the XOR bit set and a valid stripe list, and with RETRY and XOR
+       alone, each started from a history entry written by software; the
+       first sense must carry the offsets of that entry (entry 0 without the
+       history table), and a zero-member stripe list is refused only when
+       XOR is built
+   * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
+       without XOR and without the history table (``make tb-top-options``,
+       Z = 256)
+     - the same checks with the model told which options are built, so a
+       walk starts at entry 0 without history and the XOR bit is ignored
+       without XOR
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND

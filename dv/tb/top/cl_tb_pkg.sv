@@ -506,6 +506,7 @@ package cl_tb_pkg;
     int                     ctx_index;
     int                     generation;
     int                     senses_seen;
+    byte                    first_offsets    [             CL_LEVELS];
     int                     out_beats;
     longint unsigned        submit_cycle;
     longint unsigned        done_cycle;

@@ -114,12 +114,12 @@
     wait_done("hard_retry first walk");
     check_history(group_a, page_type, "HISTORY after the first walk");
 
-    // A later job of the same group starts at the stored entry
+    // A later job of the same group starts at the stored entry, or at entry 0 without history
     new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b1, page_type, group_a);
     launch(job);
     require(job, CL_STATUS_DELIVERED, CL_STEP_RETRY, "hard_retry second walk");
-    if (job.result[RES_RETRY_READS] != 1) $fatal(1, "setup of hard_retry: second walk takes %0d reads",
-                                                 job.result[RES_RETRY_READS]);
+    if (job.result[RES_RETRY_READS] != (CL_HISTORY_EN ? 1 : good_entry + 1))
+      $fatal(1, "setup of hard_retry: second walk takes %0d reads", job.result[RES_RETRY_READS]);
     wait_done("hard_retry second walk");
 
     // RETRY alone from the same group
@@ -1320,6 +1320,83 @@
     check_counters(1'b1);
   endtask
 
+  // Retry walks that run out of entries, with XOR enabled or not, from a stored history entry
+  task automatic test_retry_exhausted();
+    localparam int Length = 3;
+    localparam int Limit = 5;
+    localparam int HistoryEntry = 2;
+    tb_job job;
+    int page_type;
+    int group;
+    int walk_start;
+    int masks[4];
+    byte vector[CL_LEVELS];
+    cycle_budget = 3_000_000;
+    reset_dut();
+    configure(8);
+    start_reader();
+    tune_retry_vectors();
+    page_type = rng.range(0, CL_PAGE_TYPES - 1);
+    set_retry_length(Length, Length, Length);
+    set_retry_limit(Limit);
+
+    // Every entry moves the levels away from the good vector, each by its own amount
+    /* verilator unroll_disable */
+    for (int e = 0; e < Length; e++) begin
+      scaled_vector(page_type, -(e + 1), 2, vector);
+      set_retry_entry(page_type, e, vector);
+    end
+    walk_start = CL_HISTORY_EN ? HistoryEntry : 0;
+    if (retry_shadow[page_type][0+:CL_LEVELS] == retry_shadow[page_type][HistoryEntry*CL_LEVELS+:CL_LEVELS])
+      $fatal(1, "setup of retry_exhausted: entries 0 and %0d are the same vector", HistoryEntry);
+
+    // The last job carries a stripe list that is refused when XOR is built
+    masks[0] = MaskHard | MaskRetry;
+    masks[1] = MaskHard | MaskRetry | MaskXor;
+    masks[2] = MaskRetry | MaskXor;
+    masks[3] = MaskHard | MaskRetry | MaskXor;
+    /* verilator unroll_disable */
+    foreach (masks[m]) begin
+      bit bad_list;
+      int status;
+      bad_list = m == 3;
+      status = (bad_list && CL_XOR_EN) ? CL_STATUS_BAD_DESCRIPTOR : CL_STATUS_UNCORRECTABLE;
+      group = free_group(page_type);
+      set_history(group, page_type, HistoryEntry);
+      check_history(group, page_type, "HISTORY written before an exhausted walk");
+      /* verilator unroll_disable */
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        new_job(job, masks[m], CW_NORMAL, 1'b1, page_type, group);
+        if ((masks[m] & MaskXor) != 0) begin
+          job.words[5] = bad_list ? 32'h0009_0004 : 32'h0009_0000;
+          job.words[6] = bad_list ? 32'd0 : 32'd3;
+        end
+        expect_job(job);
+        if (job.result[RES_STATUS] == status) break;
+      end
+      launch(job);
+      if (status == CL_STATUS_BAD_DESCRIPTOR) begin
+        require(job, status, CL_STEP_NONE, "retry_exhausted with a bad stripe list");
+        wait_done("retry_exhausted with a bad stripe list");
+        continue;
+      end
+      require(job, status, CL_STEP_RETRY, "retry_exhausted");
+      if (job.result[RES_REASON] != int'(CL_REASON_ITER_LIMIT) || job.result[RES_RETRY_READS] != Limit)
+        $fatal(1, "setup of retry_exhausted: model gives reason %0d after %0d retry reads",
+               job.result[RES_REASON], job.result[RES_RETRY_READS]);
+      wait_done("retry_exhausted");
+
+      // The first sense is the first walk position
+      for (int l = 0; l < CL_LEVELS; l++)
+        void'(tb_check_eq(int'(job.first_offsets[l]), int'(retry_shadow[page_type][walk_start*CL_LEVELS+l]),
+                          $sformatf("%s first retry sense level %0d offset", job.describe(), l)));
+      check_history(group, page_type, "HISTORY after an exhausted walk");
+    end
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -1337,6 +1414,7 @@
       "soft_slots": test_soft_slots();
       "soft_wrong": test_soft_wrong();
       "latency": test_latency();
+      "retry_exhausted": test_retry_exhausted();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

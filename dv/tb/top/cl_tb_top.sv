@@ -413,6 +413,7 @@ module cl_tb_top;
     job = jobs[live_by_addr[key]];
     n   = job.senses_seen;
     job.senses_seen++;
+    if (n == 0) foreach (job.first_offsets[l]) job.first_offsets[l] = request.req.offsets[l];
     if (job.ctx_index < 0) begin
       job.ctx_index  = int'(request.req.tag.job);
       job.generation = int'(request.req.tag.gen);

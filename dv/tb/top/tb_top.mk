@@ -3,7 +3,13 @@ BUILD ?= build
 Z ?= 512
 
 TB_TOP_DIR := dv/tb/top
-TB_TOP_OUT := $(BUILD)/tb_top
+# Build without XOR or without the history table, each in its own folder
+TB_TOP_BUILD ?= default
+TB_TOP_DEFINES_default :=
+TB_TOP_DEFINES_no_xor := +define+CL_NO_XOR
+TB_TOP_DEFINES_no_history := +define+CL_NO_HISTORY
+TB_TOP_DEFINES := $(TB_TOP_DEFINES_$(TB_TOP_BUILD))
+TB_TOP_OUT := $(BUILD)/tb_top$(if $(filter-out default,$(TB_TOP_BUILD)),_$(TB_TOP_BUILD))
 TB_TOP_Z ?= $(Z)
 TB_TOP_RTL_F ?= $(if $(filter 256,$(TB_TOP_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 TB_TOP_BIN := $(TB_TOP_OUT)/obj/cl_tb_top
@@ -23,7 +29,7 @@ TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_dp
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
 TB_TOP_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
+  --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) $(TB_TOP_DEFINES) \
   -CFLAGS "-O2 -DCL_Z=$(TB_TOP_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm"
 
 # CI list, test:seed; +jobs scales the job count of the larger tests
@@ -36,7 +42,18 @@ TEST ?= smoke
 SEED ?= 1
 INIT_SEED ?= $(SEED)
 
-.PHONY: tb-top tb-top-build tb-top-run
+# Reduced builds at Z = 256, a short list each
+TB_TOP_OPTION_BUILDS := no_xor no_history
+TB_TOP_OPTION_TESTS := smoke:1 hard_retry:1 retry_exhausted:1
+
+.PHONY: tb-top tb-top-build tb-top-run tb-top-options
+
+tb-top-options:
+	@for build in $(TB_TOP_OPTION_BUILDS); do \
+	  echo "tb-top build $$build"; \
+	  $(MAKE) --no-print-directory tb-top TB_TOP_BUILD=$$build TB_TOP_Z=256 \
+	    TB_TOP_TESTS="$(TB_TOP_OPTION_TESTS)"; \
+	done
 
 tb-top-build: $(TB_TOP_BIN)
 
