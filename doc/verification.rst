@@ -182,7 +182,8 @@ per delivering step. ``make tb-top`` adds these up over the CI list.
 ``make tb-top-options`` builds the testbench without XOR and without the
 history table at Z = 256, each in its own folder (``TB_TOP_BUILD=no_xor``
 or ``no_history``), and runs ``smoke``, ``hard_retry`` and
-``retry_exhausted`` on each. The three runs of one build take about 40 s.
+``retry_exhausted`` on each. The three runs of the build without XOR took
+37 s.
 The build is the long part: 17 minutes for the build without XOR with two
 build jobs, on the shared machine while another full CI run was compiling.
 
