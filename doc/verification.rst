@@ -183,9 +183,8 @@ per delivering step. ``make tb-top`` adds these up over the CI list.
 history table at Z = 256, each in its own folder (``TB_TOP_BUILD=no_xor``
 or ``no_history``), and runs ``smoke``, ``hard_retry`` and
 ``retry_exhausted`` on each. The three runs of the build without XOR took
-37 s.
-The build is the long part: 17 minutes for the build without XOR with two
-build jobs, on the shared machine while another full CI run was compiling.
+37 s. Most of the time goes into the build, which took 17 minutes with two
+build jobs on the shared machine while another full CI run was compiling.
 
 Measured figures
 ----------------
