@@ -85,7 +85,7 @@ code-check: setup
 	$(PYTHON) dv/code/cl_code_design.py --z 256 --out-sv rtl/pkg/cl_code_pkg_z256.sv \
 	  --out-c dv/model/cl_code_z256.h --cases dv/tests/cases/codewords_z256.hex --check
 
-test: code-check model-test tb-engine tb-vref tb-top tb-top-options
+test: code-check model-test tb-engine tb-vref tb-top
 
 # Mutant rows that run in CI, by unit, once the unit's own tests pass. The
 # rows of one testbench build share one planted copy, so CI builds the Z = 256

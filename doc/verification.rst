@@ -183,8 +183,11 @@ per delivering step. ``make tb-top`` adds these up over the CI list.
 history table at Z = 256, each in its own folder (``TB_TOP_BUILD=no_xor``
 or ``no_history``), and runs ``smoke``, ``hard_retry`` and
 ``retry_exhausted`` on each. The three runs of the build without XOR took
-37 s. Most of the time goes into the build, which took 17 minutes with two
-build jobs on the shared machine while another full CI run was compiling.
+37 s and those of the build without history 36 s, and both lists passed.
+Most of the time goes into the builds, which took 17 and 25 minutes on the
+shared machine while another full CI run was compiling. Because two more
+testbench builds would push ``make ci`` well past its time budget on two
+cores, ``make tb-top-options`` runs outside ``make ci`` for now.
 
 Measured figures
 ----------------

@@ -54,7 +54,8 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds without history and without XOR; waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | code table check, C model unit tests, engine and cl_vref unit testbenches, top-level tests |
+| `make test` | code table check, C model unit tests, engine and cl_vref unit testbenches, top-level tests of the default build at Z = 512 |
+| `make tb-top-options` | short top-level runs of the builds without XOR and without history at Z = 256 (outside CI) |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
@@ -67,12 +68,18 @@ with `dv/mutants/draw.sh` and planted only in copies of the tree. `make ci`
 runs the 27 rows that are neither waived nor proved equivalent. The rows that
 share a testbench are planted together in one copy, each behind a run-time
 selection (`+mutant=N`) that exists only in that copy, so the Z = 256
-top-level and engine testbenches are built once for all of them. In the last
-run all 27 were killed by their test, seven of them (M01, M15, M19, M22, M24,
-M26, M30) by the testbench's cycle watchdog. One row (M12) was proved
-equivalent with eqy, and two survivors (M06, M23) are waived with their
-reasons in the table. The mutant part of `make ci` took 797 s with two jobs
-(`make ci` pinned to two cores of the shared 8-core development machine).
+top-level and engine testbenches are built once for all of them. On the
+landed design, 22 rows were killed in a full `make ci` run. M13 and M25 to
+M27 had moved when their files changed and were re-pointed at the same fault
+sites, and M28 survived its old test (`erased`) because the loader now
+overwrites its load-done bank only when two loads overlap; it now names
+`soft`, which kills it. Separate runs of those five rows killed every one
+of them (`dv/mutants/run.sh` for M13 and M25 to M27, and the planted copy of
+the full run with M28 selected under `soft`). Seven rows
+(M01, M15, M19, M22, M24, M26, M30) are caught only by the testbench's cycle
+watchdog. One row (M12) was proved equivalent with eqy, and two survivors
+(M06, M23) are waived with their reasons in the table. The mutant part of
+the full `make ci` run took 1,554 s with two jobs on the shared machine.
 
 ## Features that work today
 
@@ -142,7 +149,8 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | coverage and formal targets not written | later work, once every unit runs at the top level. `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | `make synth` was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
 | layout not run | `make pnr` is not written yet |
-| CI time | CI_ROW |
+| CI time | over the 30-minute aim. `make -j8 ci` took 52 minutes (96 minutes of CPU) on the 8-core development machine while a synthesis run and other builds shared it, and an earlier `make -j2 ci` pinned to two cores took 51 minutes. The Z = 512 testbench builds, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog take most of it |
+| reduced builds outside CI | `make tb-top-options` passes for both reduced builds, but each needs its own testbench build (17 and 25 minutes on the loaded development machine), so it is not part of `make ci` yet |
 | SOFT3 followed by a later step | no built step follows SOFT3 until cl_xor exists, so a mid-stream SOFT3 sense failure is tested only as the job's last step |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | repeated code left | the AR and AW channel registers of `cl_axi_rd` and `cl_axi_wr`, the tile geometry of the two RAM wrappers, and the output clearing of `cl_sched_step` still repeat each other (found with `duplicates`) |
