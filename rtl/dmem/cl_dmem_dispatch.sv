@@ -214,13 +214,20 @@ module cl_dmem_dispatch
   assign done_accept = load_done_valid_i && load_done_ready_o;
   assign done_erased = erased_check_q[done_bank]
                     && (32'(load_done_i.zero_count) < 32'(cfg_i.erased_threshold));
-  assign done_failed = load_done_i.error || done_erased;
+  assign done_failed = load_done_i.error || load_done_i.mem_error || done_erased;
   assign done_ok_set = (done_accept && !done_failed) ? bank_set_t'(1) << done_bank : '0;
   assign done_fail_set = (done_accept && done_failed) ? bank_set_t'(1) << done_bank : '0;
 
   always_comb begin
     evt_push_data.owner = ctx_q[done_bank].owner;
-    evt_push_data.kind = load_done_i.error ? CL_DMEM_EVT_LOAD_ERROR : CL_DMEM_EVT_ERASED;
+    if (load_done_i.error) begin
+      evt_push_data.kind = CL_DMEM_EVT_LOAD_ERROR;
+    end else if (load_done_i.mem_error) begin
+      evt_push_data.kind = CL_DMEM_EVT_MEMORY;
+    end else begin
+      evt_push_data.kind = CL_DMEM_EVT_ERASED;
+    end
+    evt_push_data.mem = CL_MEM_SOFT;
     evt_push_data.zero_count = load_done_i.zero_count;
 
     log_push_data.code = load_done_i.error ? CL_LOG_AXI_READ : CL_LOG_ERASED;
@@ -251,7 +258,7 @@ module cl_dmem_dispatch
   ) u_log_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(done_accept && done_failed),
+    .push_valid_i(done_accept && done_failed && !load_done_i.mem_error),
     .push_ready_o(log_push_ready),
     .push_data_i (log_push_data),
     .pop_valid_o (log_valid_o),

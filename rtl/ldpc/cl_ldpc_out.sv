@@ -257,6 +257,8 @@ module cl_ldpc_out
             bank: {ENGINE, dec_info_q.bank},
             iterations: iterations_q,
             converged: converged_q,
+            mem_error: 1'b0,
+            mem: CL_MEM_APP,
             zero_count: dec_info_q.zero_count
         };
       end else if (beat_pop && out_beat_o.last) begin

@@ -375,11 +375,14 @@ package cl_pkg;
     CL_SRC_SLOT   = 1'd1
   } cl_src_e;
 
+  // A decode with xor_member set is a stripe member: cl_post sends a member
+  // with a zero syndrome to the job's XOR accumulator instead of data out
   typedef struct packed {
     cl_jobref_t owner;
     cl_step_e   step;
     logic [31:0] out_addr;
     logic       deliver;
+    logic       xor_member;
   } cl_dec_ctx_t;
 
   typedef struct packed {
@@ -400,6 +403,57 @@ package cl_pkg;
   localparam int unsigned CL_BANK_BITS = 2;  // {engine, bank}
 
   typedef logic [CL_BANK_BITS-1:0] cl_bank_t;
+
+  // Memories behind SECDED, 64 data bits and 8 check bits per code word
+  localparam int unsigned CL_ECC_DATA_BITS = 64;
+  localparam int unsigned CL_ECC_CHECK_BITS = 8;
+  localparam int unsigned CL_ECC_CODE_BITS = CL_ECC_DATA_BITS + CL_ECC_CHECK_BITS;
+
+  typedef enum logic [2:0] {
+    CL_MEM_LLR  = 3'd0,
+    CL_MEM_APP  = 3'd1,
+    CL_MEM_Q    = 3'd2,
+    CL_MEM_SIGN = 3'd3,
+    CL_MEM_ROW  = 3'd4,
+    CL_MEM_SOFT = 3'd5,
+    CL_MEM_OUT  = 3'd6,
+    CL_MEM_XOR  = 3'd7
+  } cl_mem_e;
+
+  localparam int unsigned CL_MEMS = 8;
+
+  // Read events per memory and engine, one cycle each; memories outside the
+  // engines use engine 0
+  typedef logic [CL_MEMS-1:0][CL_ENGINES-1:0] cl_mem_events_t;
+
+  // Error injection from ERR_INJECT, held until the owner of the memory
+  // flips data bit 0 (and bit 1 when double_bit) of the first code word of
+  // one write. With at_iter clear that is the next write; with at_iter set it
+  // is the first write in iteration iter of a decode on that engine.
+  typedef struct packed {
+    logic     armed;
+    cl_mem_e  mem;
+    logic     engine;
+    logic     double_bit;
+    logic     at_iter;
+    cl_iter_t iter;
+  } cl_inject_t;
+
+  // Abort of one job, a one-cycle request to every unit that can hold a part
+  // of the job; each answers with exactly one one-cycle acknowledge once
+  // nothing of the job is left in it and its AXI bursts for the job ended
+  localparam int unsigned CL_ABORT_UNITS = 4;
+  localparam int unsigned CL_ABORT_SENSE = 0;
+  localparam int unsigned CL_ABORT_DMEM = 1;
+  localparam int unsigned CL_ABORT_POST = 2;
+  localparam int unsigned CL_ABORT_XOR = 3;
+
+  typedef struct packed {
+    logic       valid;
+    cl_jobref_t owner;
+  } cl_abort_t;
+
+  typedef logic [CL_ABORT_UNITS-1:0] cl_abort_ack_t;
 
   typedef struct packed {
     cl_bank_t      bank;
@@ -429,9 +483,12 @@ package cl_pkg;
 
   localparam int unsigned CL_LLR_READ_LATENCY = 2;
 
+  // error is an AXI read error on the source, mem_error a double-bit error
+  // in the soft slot read for the load
   typedef struct packed {
     cl_bank_t                      bank;
     logic                          error;
+    logic                          mem_error;
     logic [CL_ZERO_COUNT_BITS-1:0] zero_count;
   } cl_load_done_t;
 
@@ -444,15 +501,20 @@ package cl_pkg;
   typedef struct packed {
     cl_jobref_t                    owner;
     cl_dmem_evt_e                  kind;
+    cl_mem_e                       mem;
     logic [CL_ZERO_COUNT_BITS-1:0] zero_count;
   } cl_dmem_evt_t;
 
   // Engine output to cl_post: one column of hard decisions per beat
+  // A decode stopped by a double-bit error has mem_error set, names the
+  // memory and is followed by a single beat with last set
   typedef struct packed {
     cl_dec_ctx_t                   ctx;
     cl_bank_t                      bank;
     cl_iter_t                      iterations;
     logic                          converged;
+    logic                          mem_error;
+    cl_mem_e                       mem;
     logic [CL_ZERO_COUNT_BITS-1:0] zero_count;
   } cl_dec_head_t;
 
@@ -463,21 +525,76 @@ package cl_pkg;
     logic [CL_Z-1:0]  channel;
   } cl_dec_beat_t;
 
-  typedef enum logic [1:0] {
-    CL_POST_DELIVERED      = 2'd0,
-    CL_POST_DELIVERY_ERROR = 2'd1,
-    CL_POST_ITER_LIMIT     = 2'd2,
-    CL_POST_MISCORRECTION  = 2'd3
+  // ACCUMULATED: a stripe member with a zero syndrome went into its XOR
+  // accumulator. MEMORY: a double-bit error stopped the decode or its
+  // readout, and no data of it left the block as good.
+  typedef enum logic [2:0] {
+    CL_POST_DELIVERED      = 3'd0,
+    CL_POST_DELIVERY_ERROR = 3'd1,
+    CL_POST_ITER_LIMIT     = 3'd2,
+    CL_POST_MISCORRECTION  = 3'd3,
+    CL_POST_MEMORY         = 3'd4,
+    CL_POST_ACCUMULATED    = 3'd5
   } cl_post_outcome_e;
 
   typedef struct packed {
     cl_jobref_t                    owner;
     cl_post_outcome_e              outcome;
+    cl_mem_e                       mem;
     cl_iter_t                      iterations;
     logic                          converged;
     logic [15:0]                   corrected_bits;
     logic [CL_ZERO_COUNT_BITS-1:0] zero_count;
   } cl_post_result_t;
+
+  // XOR rebuild. cl_sched starts a stripe with its list, cl_xor takes an
+  // accumulator (a third stripe waits), reads the list and returns one
+  // member record per member. cl_post streams members with a zero syndrome
+  // into the accumulator; REBUILD sends the accumulator, with K added when
+  // even is set, through cl_post; RELEASE frees it without a rebuild.
+  typedef enum logic [1:0] {
+    CL_XOR_START   = 2'd0,
+    CL_XOR_REBUILD = 2'd1,
+    CL_XOR_RELEASE = 2'd2
+  } cl_xor_cmd_e;
+
+  typedef struct packed {
+    cl_xor_cmd_e kind;
+    cl_jobref_t  owner;
+    logic [31:0] list_addr;
+    logic [4:0]  members;
+    logic        even;
+    logic [31:0] out_addr;
+  } cl_xor_cmd_t;
+
+  typedef enum logic [1:0] {
+    CL_XOR_EVT_MEMBER     = 2'd0,
+    CL_XOR_EVT_LIST_ERROR = 2'd1,
+    CL_XOR_EVT_MEMORY     = 2'd2
+  } cl_xor_evt_e;
+
+  typedef struct packed {
+    cl_xor_evt_e   kind;
+    cl_jobref_t    owner;
+    logic [4:0]    member;
+    logic          last;
+    cl_die_t       die;
+    cl_block_t     block;
+    cl_page_t      page;
+    cl_page_type_e page_type;
+    logic [1:0]    codeword;
+  } cl_xor_evt_t;
+
+  // One column of a stripe member from cl_post to cl_xor; error marks a
+  // double-bit error in the output buffer readout, after which the rest of
+  // the member is not sent
+  typedef struct packed {
+    cl_jobref_t      owner;
+    cl_column_t      column;
+    logic            last;
+    logic            error;
+    logic [CL_Z-1:0] data;
+  } cl_xor_beat_t;
 
   // Error log
   typedef enum logic [3:0] {

@@ -278,6 +278,7 @@ module cl_post_out
   assign post_result_valid_o = (state_q == OUT_RESULT) && (!log_needed || log_push_ready);
   assign post_result_o.owner = record.head.ctx.owner;
   assign post_result_o.outcome = outcome;
+  assign post_result_o.mem = CL_MEM_OUT;
   assign post_result_o.iterations = record.head.iterations;
   assign post_result_o.converged = record.head.converged;
   assign post_result_o.corrected_bits = record.corrected;

@@ -468,7 +468,7 @@ module cl_sched_step
               decode_failed = 1'b1;
               decode_reason = CL_REASON_MISCORRECTION;
             end
-            CL_POST_ITER_LIMIT: begin
+            default: begin
               decode_failed = 1'b1;
               decode_reason = CL_REASON_ITER_LIMIT;
             end

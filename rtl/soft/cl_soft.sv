@@ -450,6 +450,7 @@ module cl_soft
 
   assign done_push_data.bank = finish_bank_q;
   assign done_push_data.error = finish_error_q;
+  assign done_push_data.mem_error = 1'b0;
   assign done_push_data.zero_count = zero_count;
   assign done_pop = load_done_valid_o && load_done_ready_i;
 
