@@ -10,6 +10,10 @@ rtl/common/cl_fifo.sv
 rtl/common/cl_popcount.sv
 rtl/common/cl_ram_1p.sv
 rtl/common/cl_ram_1r1w.sv
+rtl/common/cl_secded_enc.sv
+rtl/common/cl_secded_dec.sv
+rtl/common/cl_ram_ecc_1p.sv
+rtl/common/cl_ram_ecc_1r1w.sv
 rtl/common/cl_rst_sync.sv
 rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv

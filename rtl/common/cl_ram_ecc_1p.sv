@@ -1,0 +1,133 @@
+// One-port RAM with SECDED per 64-bit slice, read latency two cycles
+//
+// Write data is encoded into a register and written one cycle after the
+// request, and read data is checked and corrected into a register in the
+// cycle after the RAM read. The delayed write takes the port in the cycle
+// after the write request, so no read may be requested in that cycle. The
+// flags come with the read data for one cycle. inject_i flips data bit 0 (and
+// bit 1) of slice 0 of the write in the same cycle.
+`include "cl_assert.svh"
+
+module cl_ram_ecc_1p #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                req_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    output logic [   WIDTH-1:0] rdata_o,
+    input  logic [         1:0] inject_i,
+    output logic                corrected_o,
+    output logic                uncorrected_o
+);
+
+  localparam int unsigned SliceBits = cl_pkg::CL_ECC_DATA_BITS;
+  localparam int unsigned SliceCode = cl_pkg::CL_ECC_CODE_BITS;
+  localparam int unsigned Slices = (WIDTH + SliceBits - 1) / SliceBits;
+  localparam int unsigned LastBits = WIDTH - (Slices - 1) * SliceBits;
+  localparam int unsigned LastCheck = $clog2(LastBits + $clog2(LastBits + 1) + 1) + 1;
+  localparam int unsigned CodeWidth = (Slices - 1) * SliceCode + LastBits + LastCheck;
+
+  logic [CodeWidth-1:0] code;
+  logic [CodeWidth-1:0] code_q;
+  logic [CodeWidth-1:0] stored;
+  logic                 write_q;
+  logic [ AddrBits-1:0] waddr_q;
+  logic                 read;
+  logic                 read_q;
+  logic                 ram_req;
+  logic [ AddrBits-1:0] ram_addr;
+  logic [    WIDTH-1:0] checked;
+  logic [   Slices-1:0] slice_corrected;
+  logic [   Slices-1:0] slice_uncorrected;
+  logic [    WIDTH-1:0] rdata_q;
+  logic                 corrected_q;
+  logic                 uncorrected_q;
+
+  // Slices
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    localparam int unsigned Bits = (s == Slices - 1) ? LastBits : SliceBits;
+    localparam int unsigned Check = $clog2(Bits + $clog2(Bits + 1) + 1) + 1;
+
+    cl_secded_enc #(
+        .DataBits(Bits)
+    ) u_enc (
+        .data_i(wdata_i[s*SliceBits+:Bits]),
+        .code_o(code[s*SliceCode+:Bits+Check])
+    );
+
+    cl_secded_dec #(
+        .DataBits(Bits)
+    ) u_dec (
+        .code_i       (stored[s*SliceCode+:Bits+Check]),
+        .data_o       (checked[s*SliceBits+:Bits]),
+        .corrected_o  (slice_corrected[s]),
+        .uncorrected_o(slice_uncorrected[s])
+    );
+  end
+
+  // Encode stage
+  assign read = req_i && !we_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= req_i && we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_i && we_i) begin
+      waddr_q <= addr_i;
+      code_q  <= code ^ CodeWidth'(inject_i);
+    end
+  end
+
+  assign ram_req  = write_q || read;
+  assign ram_addr = write_q ? waddr_q : addr_i;
+
+  cl_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(CodeWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (write_q),
+      .addr_i (ram_addr),
+      .wdata_i(code_q),
+      .rdata_o(stored)
+  );
+
+  // Check stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      corrected_q <= 1'b0;
+      uncorrected_q <= 1'b0;
+    end else begin
+      read_q <= read;
+      corrected_q <= read_q && (|slice_corrected);
+      uncorrected_q <= read_q && (|slice_uncorrected);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) rdata_q <= checked;
+  end
+
+  assign rdata_o = rdata_q;
+  assign corrected_o = corrected_q;
+  assign uncorrected_o = uncorrected_q;
+
+  `CL_ASSERT_INIT(cl_ram_ecc_1p_code_bits, SliceCode == SliceBits + 8)
+  `CL_ASSERT_KNOWN(cl_ram_ecc_1p_enables_known, {req_i, we_i, inject_i})
+  `CL_ASSERT(cl_ram_ecc_1p_inject_write, (|inject_i) |-> (req_i && we_i))
+  // The delayed write owns the port in the cycle after a write request
+  `CL_ASSERT(cl_ram_ecc_1p_read_after_write, write_q |-> !read)
+
+endmodule

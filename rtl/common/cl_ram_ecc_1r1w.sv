@@ -1,0 +1,125 @@
+// One-read one-write RAM with SECDED per 64-bit slice, read latency two cycles
+//
+// Write data is encoded into a register and reaches the RAM one cycle after
+// the write, and read data is checked and corrected into a register in the
+// cycle after the RAM read. A read in the cycle after a write of the same
+// address therefore returns the old data. The flags come with the read data
+// for one cycle. inject_i flips data bit 0 (and bit 1) of slice 0 of the
+// write in the same cycle.
+`include "cl_assert.svh"
+
+module cl_ram_ecc_1r1w #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [   WIDTH-1:0] rdata_o,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    input  logic [         1:0] inject_i,
+    output logic                corrected_o,
+    output logic                uncorrected_o
+);
+
+  localparam int unsigned SliceBits = cl_pkg::CL_ECC_DATA_BITS;
+  localparam int unsigned SliceCode = cl_pkg::CL_ECC_CODE_BITS;
+  localparam int unsigned Slices = (WIDTH + SliceBits - 1) / SliceBits;
+  localparam int unsigned LastBits = WIDTH - (Slices - 1) * SliceBits;
+  localparam int unsigned LastCheck = $clog2(LastBits + $clog2(LastBits + 1) + 1) + 1;
+  localparam int unsigned CodeWidth = (Slices - 1) * SliceCode + LastBits + LastCheck;
+
+  logic [CodeWidth-1:0] code;
+  logic [CodeWidth-1:0] code_q;
+  logic [CodeWidth-1:0] stored;
+  logic                 we_q;
+  logic [ AddrBits-1:0] waddr_q;
+  logic                 read_q;
+  logic [    WIDTH-1:0] checked;
+  logic [   Slices-1:0] slice_corrected;
+  logic [   Slices-1:0] slice_uncorrected;
+  logic [    WIDTH-1:0] rdata_q;
+  logic                 corrected_q;
+  logic                 uncorrected_q;
+
+  // Slices
+  for (genvar s = 0; s < Slices; s++) begin : g_slice
+    localparam int unsigned Bits = (s == Slices - 1) ? LastBits : SliceBits;
+    localparam int unsigned Check = $clog2(Bits + $clog2(Bits + 1) + 1) + 1;
+
+    cl_secded_enc #(
+        .DataBits(Bits)
+    ) u_enc (
+        .data_i(wdata_i[s*SliceBits+:Bits]),
+        .code_o(code[s*SliceCode+:Bits+Check])
+    );
+
+    cl_secded_dec #(
+        .DataBits(Bits)
+    ) u_dec (
+        .code_i       (stored[s*SliceCode+:Bits+Check]),
+        .data_o       (checked[s*SliceBits+:Bits]),
+        .corrected_o  (slice_corrected[s]),
+        .uncorrected_o(slice_uncorrected[s])
+    );
+  end
+
+  // Encode stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      we_q <= 1'b0;
+    end else begin
+      we_q <= we_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      waddr_q <= waddr_i;
+      code_q  <= code ^ CodeWidth'(inject_i);
+    end
+  end
+
+  cl_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(CodeWidth)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .re_i   (re_i),
+      .raddr_i(raddr_i),
+      .rdata_o(stored),
+      .we_i   (we_q),
+      .waddr_i(waddr_q),
+      .wdata_i(code_q)
+  );
+
+  // Check stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+      corrected_q <= 1'b0;
+      uncorrected_q <= 1'b0;
+    end else begin
+      read_q <= re_i;
+      corrected_q <= read_q && (|slice_corrected);
+      uncorrected_q <= read_q && (|slice_uncorrected);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) rdata_q <= checked;
+  end
+
+  assign rdata_o = rdata_q;
+  assign corrected_o = corrected_q;
+  assign uncorrected_o = uncorrected_q;
+
+  `CL_ASSERT_INIT(cl_ram_ecc_1r1w_code_bits, SliceCode == SliceBits + 8)
+  `CL_ASSERT_KNOWN(cl_ram_ecc_1r1w_enables_known, {re_i, we_i, inject_i})
+  `CL_ASSERT(cl_ram_ecc_1r1w_inject_write, (|inject_i) |-> we_i)
+
+endmodule
