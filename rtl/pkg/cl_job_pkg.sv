@@ -10,6 +10,14 @@ package cl_job_pkg;
   localparam int unsigned CL_SENSE_COUNT_BITS = 6;
   localparam int unsigned CL_RETRY_READS_BITS = 6;
   localparam int unsigned CL_JOB_COUNT_BITS = 7;
+  localparam int unsigned CL_RESTART_BITS = 2;
+  localparam int unsigned CL_MEMBER_BITS = 5;
+
+  // Stripes whose members cl_sched sequences at once, one per accumulator of
+  // cl_xor, and the members of one stripe between sense and decode result
+  localparam int unsigned CL_XOR_LANES = 2;
+  localparam int unsigned CL_XOR_LANE_BITS = 1;
+  localparam int unsigned CL_XOR_POSITIONS = CL_SLOTS_PER_JOB - 1;
 
   typedef logic [CL_BEAT_ADDR_BITS-1:0] cl_beat_addr_t;
 
@@ -29,7 +37,11 @@ package cl_job_pkg;
     CL_JOB_VALLEY_DECODE = 4'd8,
     CL_JOB_SOFT_WAIT     = 4'd9,
     CL_JOB_SOFT_SENSE    = 4'd10,
-    CL_JOB_SOFT_DECODE   = 4'd11
+    CL_JOB_SOFT_DECODE   = 4'd11,
+    CL_JOB_ABORTING      = 4'd12,
+    CL_JOB_XOR_WAIT      = 4'd13,
+    CL_JOB_XOR_RUN       = 4'd14,
+    CL_JOB_XOR_REBUILD   = 4'd15
   } cl_job_state_e;
 
   // Context word, one per job, held in the context RAM. The step field is
@@ -79,24 +91,33 @@ package cl_job_pkg;
     cl_soft_slot_t                  soft_slot;
     logic                           soft_added;
     logic                           planes_valid;
+    logic [CL_RESTART_BITS-1:0]     restarts;
+    cl_beat_addr_t                  stripe_addr;
+    logic [CL_MEMBER_BITS-1:0]      stripe_members;
+    logic [CL_XOR_LANE_BITS-1:0]    xor_lane;
   } cl_job_ctx_t;
 
   // Events in priority order of the arbiter
   typedef enum logic [3:0] {
     CL_EVT_WRITTEN      = 4'd0,
-    CL_EVT_POST         = 4'd1,
-    CL_EVT_DMEM         = 4'd2,
-    CL_EVT_VALLEY       = 4'd3,
-    CL_EVT_SENSE        = 4'd4,
-    CL_EVT_SOFT_GRANT   = 4'd5,
-    CL_EVT_ISSUE_CPL    = 4'd6,
-    CL_EVT_ISSUE_DECODE = 4'd7,
-    CL_EVT_ISSUE_VALLEY = 4'd8,
-    CL_EVT_ISSUE_SENSE  = 4'd9,
-    CL_EVT_DESC         = 4'd10
+    CL_EVT_ABORT_DONE   = 4'd1,
+    CL_EVT_POST         = 4'd2,
+    CL_EVT_DMEM         = 4'd3,
+    CL_EVT_XOR          = 4'd4,
+    CL_EVT_VALLEY       = 4'd5,
+    CL_EVT_SENSE        = 4'd6,
+    CL_EVT_SOFT_GRANT   = 4'd7,
+    CL_EVT_ABORT        = 4'd8,
+    CL_EVT_ISSUE_CPL    = 4'd9,
+    CL_EVT_XOR_LANE     = 4'd10,
+    CL_EVT_ISSUE_DECODE = 4'd11,
+    CL_EVT_ISSUE_VALLEY = 4'd12,
+    CL_EVT_ISSUE_SENSE  = 4'd13,
+    CL_EVT_XOR_START    = 4'd14,
+    CL_EVT_DESC         = 4'd15
   } cl_job_evt_e;
 
-  localparam int unsigned CL_EVENT_KINDS = 11;
+  localparam int unsigned CL_EVENT_KINDS = 16;
 
   typedef struct packed {
     cl_job_evt_e kind;

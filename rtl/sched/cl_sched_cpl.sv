@@ -44,7 +44,7 @@ module cl_sched_cpl
     cpl_o.offset5 = ctx_i.offsets[5];
     cpl_o.offset6 = ctx_i.offsets[6];
     cpl_o.retry_entry = 8'(ctx_i.entry);
-    cpl_o.restarts = '0;
+    cpl_o.restarts = 8'(ctx_i.restarts);
   end
 
   `CL_ASSERT(cl_sched_cpl_zero_count_range,

@@ -138,6 +138,7 @@ module cl_sched_step
   cl_reason_e                        finish_reason;
   logic           [ IterSumBits-1:0] iter_sum;
   logic           [CL_WALK_BITS-1:0] walk_next;
+  logic                              restart;
   cl_offsets_t                       soft_center;
 
   assign job = evt_i.owner.job;
@@ -162,6 +163,7 @@ module cl_sched_step
 
   assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
+  assign restart = (ctx_i.restarts < cfg_i.restart_limit);
   assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
       || (ctx_i.state == CL_JOB_VALLEY_DECODE);
   assign soft_decode = (ctx_i.state == CL_JOB_SOFT_DECODE);
@@ -414,20 +416,32 @@ module cl_sched_step
               finish = 1'b1;
               finish_status = CL_STATUS_ERASED;
             end
-            CL_DMEM_EVT_MEMORY: begin
-              if (!soft_decode) begin
-                ctx_o.loaded = 1'b1;
-                ctx_o.zero_count = dmem_evt_i.zero_count;
-                ctx_o.first_read = 1'b0;
-              end
-              ctx_o.entry = ctx_i.read_entry;
-              ctx_o.offsets = ctx_i.read_offsets;
-              fail = 1'b1;
-              fail_reason = CL_REASON_MEMORY;
-            end
             default: begin
-              fail = 1'b1;
-              fail_reason = CL_REASON_MEMORY;
+              // A double-bit error in the soft slot spoils the stored senses,
+              // so a restart senses the step again into a fresh slot
+              log_valid_o = 1'b1;
+              log_o.code = CL_LOG_MEM_UNCORRECTED;
+              log_o.info = 17'(dmem_evt_i.mem);
+              slot_free_valid_o = 1'b0;
+              if (soft_decode) begin
+                ctx_o.planes_valid = 1'b0;
+              end
+              if (restart) begin
+                ctx_o.restarts = ctx_i.restarts + 1'b1;
+                if (soft_decode) begin
+                  soft_release_valid_o = 1'b1;
+                  ctx_o.soft_held = 1'b0;
+                  ctx_o.soft_added = 1'b0;
+                  ctx_o.state = CL_JOB_SOFT_WAIT;
+                  soft_wait_push_o = 1'b1;
+                end else begin
+                  dec_push_o = 1'b1;
+                end
+              end else begin
+                slot_free_valid_o = staged_decode;
+                fail = 1'b1;
+                fail_reason = CL_REASON_MEMORY;
+              end
             end
           endcase
         end
@@ -442,7 +456,9 @@ module cl_sched_step
           ctx_o.iterations = post_result_i.iterations;
           ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
                                  : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-          ctx_o.corrected_bits = post_result_i.corrected_bits;
+          if (post_result_i.outcome != CL_POST_MEMORY) begin
+            ctx_o.corrected_bits = post_result_i.corrected_bits;
+          end
           // Soft decodes are not hard reads
           if (!soft_decode) begin
             ctx_o.loaded = 1'b1;
@@ -460,6 +476,20 @@ module cl_sched_step
               finish = 1'b1;
               finish_status = CL_STATUS_DELIVERY_ERROR;
               finish_reason = CL_REASON_AXI;
+            end
+            CL_POST_MEMORY: begin
+              // The decode runs again from its source, which is still held
+              log_valid_o = 1'b1;
+              log_o.code  = CL_LOG_MEM_UNCORRECTED;
+              log_o.info  = 17'(post_result_i.mem);
+              if (restart) begin
+                ctx_o.restarts = ctx_i.restarts + 1'b1;
+                slot_free_valid_o = 1'b0;
+                dec_push_o = 1'b1;
+              end else begin
+                fail = 1'b1;
+                fail_reason = CL_REASON_MEMORY;
+              end
             end
             CL_POST_MISCORRECTION: begin
               if (ctx_i.miscorrections != MiscorrectionsMax) begin
