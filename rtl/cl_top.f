@@ -25,6 +25,7 @@ rtl/axi/cl_axi_split.sv
 rtl/axi/cl_axi_wr.sv
 rtl/axi/cl_axi_wr_buffer.sv
 rtl/sched/cl_sched.sv
+rtl/sched/cl_sched_abort.sv
 rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv

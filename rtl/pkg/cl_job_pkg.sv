@@ -95,6 +95,7 @@ package cl_job_pkg;
     cl_beat_addr_t                  stripe_addr;
     logic [CL_MEMBER_BITS-1:0]      stripe_members;
     logic [CL_XOR_LANE_BITS-1:0]    xor_lane;
+    logic                           slot_held;
   } cl_job_ctx_t;
 
   // Events in priority order of the arbiter

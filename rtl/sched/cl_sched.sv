@@ -49,6 +49,11 @@ module cl_sched
     input  logic                                    valley_rsp_valid_i,
     output logic                                    valley_rsp_ready_o,
     input  cl_valley_rsp_t                          valley_rsp_i,
+    input  logic                                    abort_req_valid_i,
+    output logic                                    abort_req_ready_o,
+    input  logic            [                 15:0] abort_req_tag_i,
+    output cl_abort_t                               abort_o,
+    input  cl_abort_ack_t                           abort_ack_i,
     output logic                                    soft_claim_valid_o,
     output cl_soft_claim_t                          soft_claim_o,
     output logic                                    soft_release_valid_o,
@@ -416,9 +421,24 @@ module cl_sched
       .release_i      (soft_release_o)
   );
 
+  // Aborts and the watchdog
+  logic       abort_request;
+  cl_job_t    abort_job;
+  logic       abort_timeout;
+  logic       abort_take;
+  logic       abort_drop;
+  logic       abort_hold;
+  logic       abort_sent;
+  cl_jobref_t abort_owner;
+  logic       abort_done_request;
+  logic       job_open;
+  logic       job_close;
+
   always_comb begin
     request = '0;
     request[CL_EVT_WRITTEN] = written_valid_q;
+    request[CL_EVT_ABORT_DONE] = abort_done_request && side_room;
+    request[CL_EVT_ABORT] = abort_request && side_room;
     request[CL_EVT_POST] = post_in_valid && side_room;
     request[CL_EVT_DMEM] = dmem_in_valid && side_room;
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
@@ -438,6 +458,9 @@ module cl_sched
   always_comb begin
     e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner_q};
     case (1'b1)
+      grant[CL_EVT_ABORT_DONE]: e0_evt = '{kind: CL_EVT_ABORT_DONE, owner: abort_owner};
+      grant[CL_EVT_ABORT]:
+      e0_evt = '{kind: CL_EVT_ABORT, owner: '{job: abort_job, gen: gen_q[abort_job]}};
       grant[CL_EVT_POST]: e0_evt = '{kind: CL_EVT_POST, owner: post_in.owner};
       grant[CL_EVT_DMEM]: e0_evt = '{kind: CL_EVT_DMEM, owner: dmem_in.owner};
       grant[CL_EVT_VALLEY]: e0_evt = '{kind: CL_EVT_VALLEY, owner: valley_in.owner};
@@ -542,6 +565,7 @@ module cl_sched
       .post_result_i       (e1_post_q),
       .valley_rsp_i        (e1_valley_q),
       .soft_grant_i        (e1_soft_q),
+      .abort_timeout_i     (abort_timeout),
       .ctx_i               (ctx_rd),
       .ctx_we_o            (ctx_we),
       .ctx_o               (ctx_wr),
@@ -555,6 +579,10 @@ module cl_sched
       .valley_push_o       (valley_queue_push),
       .soft_wait_push_o    (soft_queue_push),
       .cpl_push_o          (cpl_queue_push),
+      .open_o              (job_open),
+      .close_o             (job_close),
+      .abort_take_o        (abort_take),
+      .abort_drop_o        (abort_drop),
       .dec_load_o          (dec_load),
       .dec_req_o           (dec_load_data),
       .sense_load_o        (sense_load),
@@ -576,6 +604,39 @@ module cl_sched
   );
 
   assign free_push_job = e1_job;
+
+  // The abort goes out only once no output register holds a command of the job
+  assign abort_hold = (dec_out_valid_q && (dec_out_q.ctx.owner == abort_owner))
+      || (sense_out_valid_q && (sense_out_q.owner == abort_owner));
+
+  cl_sched_abort u_abort (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .watchdog_i       (cfg_i.watchdog),
+      .abort_req_valid_i(abort_req_valid_i),
+      .abort_req_ready_o(abort_req_ready_o),
+      .abort_req_tag_i  (abort_req_tag_i),
+      .open_valid_i     (job_open),
+      .open_job_i       (e1_job),
+      .open_tag_i       (e1_desc_q.desc_tag),
+      .close_valid_i    (job_close),
+      .close_job_i      (e1_job),
+      .request_o        (abort_request),
+      .request_job_o    (abort_job),
+      .grant_i          (grant[CL_EVT_ABORT]),
+      .timeout_o        (abort_timeout),
+      .take_i           (abort_take),
+      .take_owner_i     (e1_evt_q.owner),
+      .drop_i           (abort_drop),
+      .hold_i           (abort_hold),
+      .sent_o           (abort_sent),
+      .owner_o          (abort_owner),
+      .abort_o          (abort_o),
+      .abort_ack_i      (abort_ack_i),
+      .done_request_o   (abort_done_request),
+      .done_grant_i     (grant[CL_EVT_ABORT_DONE])
+  );
+
 
   // A grant the job no longer takes goes back to the pool
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && !soft_claim;
@@ -709,6 +770,16 @@ module cl_sched
   `CL_ASSERT(cl_sched_cpl_load_empty, cpl_load |-> !cpl_out_valid_q)
   `CL_ASSERT(cl_sched_written_taken, written_valid_q |-> grant[CL_EVT_WRITTEN])
 
+  // Nothing new reaches the units for a job whose abort went out
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_no_decode_after_abort,
+             (abort_sent && dec_req_valid_o && dec_req_ready_i)
+             |-> (dec_req_o.ctx.owner != abort_owner))
+  `CL_ASSERT(cl_sched_no_sense_after_abort,
+             (abort_sent && sense_cmd_valid_o && sense_cmd_ready_i)
+             |-> (sense_cmd_o.owner != abort_owner))
+  // verilog_format: on
+
   // Context bookkeeping
   `CL_ASSERT(cl_sched_alloc_free_context, alloc |-> !allocated_q[e1_job])
   `CL_ASSERT(cl_sched_free_allocated_context, free_push |-> allocated_q[e1_job])
@@ -723,6 +794,21 @@ module cl_sched
   // verilog_format: on
 
 `ifndef CL_NO_ASSERT
+  // One completion per job
+  logic [CL_JOBS-1:0] completed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      completed_q <= '0;
+    end else begin
+      if (alloc) completed_q[e1_job] <= 1'b0;
+      if (cpl_valid_o && cpl_ready_i) completed_q[cpl_o.job] <= 1'b1;
+    end
+  end
+
+  `CL_ASSERT(cl_sched_one_completion_per_job,
+             (cpl_valid_o && cpl_ready_i) |-> !completed_q[cpl_o.job])
+
   // A decode from a slot finds the planes of its mode valid in cl_soft
   cl_soft_valid_t dec_planes;
 

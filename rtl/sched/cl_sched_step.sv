@@ -28,6 +28,7 @@ module cl_sched_step
     input  cl_valley_rsp_t  valley_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  cl_soft_slot_t   soft_grant_i,
+    input  logic            abort_timeout_i,
     input  cl_job_ctx_t     ctx_i,
     output logic            ctx_we_o,
     output cl_job_ctx_t     ctx_o,
@@ -41,6 +42,10 @@ module cl_sched_step
     output logic            valley_push_o,
     output logic            soft_wait_push_o,
     output logic            cpl_push_o,
+    output logic            open_o,
+    output logic            close_o,
+    output logic            abort_take_o,
+    output logic            abort_drop_o,
     output logic            dec_load_o,
     output cl_dec_req_t     dec_req_o,
     output logic            sense_load_o,
@@ -139,6 +144,8 @@ module cl_sched_step
   logic           [ IterSumBits-1:0] iter_sum;
   logic           [CL_WALK_BITS-1:0] walk_next;
   logic                              restart;
+  logic                              ended;
+  logic                              staged_sense;
   cl_offsets_t                       soft_center;
 
   assign job = evt_i.owner.job;
@@ -164,6 +171,9 @@ module cl_sched_step
   assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
   assign restart = (ctx_i.restarts < cfg_i.restart_limit);
+  assign ended = (ctx_i.state == CL_JOB_DONE) || (ctx_i.state == CL_JOB_QUARANTINE);
+  assign staged_sense = (sense_done_i.role == CL_ROLE_READ)
+      || (sense_done_i.role >= CL_ROLE_XOR_BASE);
   assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
       || (ctx_i.state == CL_JOB_VALLEY_DECODE);
   assign soft_decode = (ctx_i.state == CL_JOB_SOFT_DECODE);
@@ -201,6 +211,10 @@ module cl_sched_step
     valley_push_o = 1'b0;
     soft_wait_push_o = 1'b0;
     cpl_push_o = 1'b0;
+    open_o = 1'b0;
+    close_o = 1'b0;
+    abort_take_o = 1'b0;
+    abort_drop_o = 1'b0;
     dec_load_o = 1'b0;
     sense_load_o = 1'b0;
     valley_load_o = 1'b0;
@@ -248,6 +262,7 @@ module cl_sched_step
           log_o.code = CL_LOG_BAD_DESCRIPTOR;
           log_o.info = 17'(check);
         end else if (runnable != '0) begin
+          open_o = 1'b1;
           start = 1'b1;
           start_step = first_step(runnable);
         end else begin
@@ -306,6 +321,34 @@ module cl_sched_step
           ctx_o.state = CL_JOB_QUARANTINE;
           quarantine_inc_o = 1'b1;
         end
+      end
+
+      // Abort or watchdog expiry, a no-op once the outcome is decided
+      CL_EVT_ABORT: begin
+        if (live_i && !ended && (ctx_i.state != CL_JOB_ABORTING)) begin
+          abort_take_o = 1'b1;
+          close_o = 1'b1;
+          ctx_o.slot_held = staged_decode;
+          ctx_o.status = abort_timeout_i ? CL_STATUS_TIMEOUT : CL_STATUS_ABORTED;
+          ctx_o.state = CL_JOB_ABORTING;
+          if (abort_timeout_i) begin
+            log_valid_o = 1'b1;
+            log_o.code  = CL_LOG_TIMEOUT;
+          end
+        end else begin
+          abort_drop_o = 1'b1;
+          drop = 1'b1;
+        end
+      end
+
+      // Every unit has let the job go. The staged read of a withdrawn decode
+      // is freed here, and the soft slot once no sense of the job is out.
+      CL_EVT_ABORT_DONE: begin
+        slot_free_valid_o = ctx_i.slot_held;
+        ctx_o.slot_held = 1'b0;
+        finish = 1'b1;
+        finish_status = ctx_i.status;
+        finish_reason = ctx_i.reason;
       end
 
       // Soft slot for a waiting job; cl_sched takes the slot back when the
@@ -389,7 +432,12 @@ module cl_sched_step
             end
           end else begin
             // A read the job no longer waits for still holds its slot
-            slot_free_valid_o = (sense_done_i.role == CL_ROLE_READ);
+            slot_free_valid_o = staged_sense;
+            if (ended && last_sense && ctx_i.soft_held) begin
+              soft_release_valid_o = 1'b1;
+              ctx_o.soft_held = 1'b0;
+              ctx_o.planes_valid = 1'b0;
+            end
             if ((ctx_i.state == CL_JOB_QUARANTINE) && last_sense) begin
               free_o = 1'b1;
               quarantine_dec_o = 1'b1;
@@ -580,15 +628,17 @@ module cl_sched_step
 
     // Outcome latched, completion queued
     if (finish) begin
+      close_o = 1'b1;
       ctx_o.status = finish_status;
       ctx_o.reason = finish_reason;
-      ctx_o.state  = CL_JOB_DONE;
-      cpl_push_o   = 1'b1;
+      ctx_o.state = CL_JOB_DONE;
+      cpl_push_o = 1'b1;
     end
 
     // The soft slot goes back once the job leaves the soft steps or SOFT3
     // cannot use it
-    if (held && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
+    if (held && (ctx_o.senses == '0)
+        && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
       soft_release_valid_o = 1'b1;
       ctx_o.soft_held = 1'b0;
       ctx_o.planes_valid = 1'b0;
@@ -614,6 +664,9 @@ module cl_sched_step
       valley_push_o = 1'b0;
       soft_wait_push_o = 1'b0;
       cpl_push_o = 1'b0;
+      open_o = 1'b0;
+      close_o = 1'b0;
+      abort_take_o = 1'b0;
       dec_load_o = 1'b0;
       sense_load_o = 1'b0;
       valley_load_o = 1'b0;
@@ -624,7 +677,8 @@ module cl_sched_step
       hist_upd_valid_o = 1'b0;
     end
     if (!evt_valid_i) begin
-      log_valid_o = 1'b0;
+      log_valid_o  = 1'b0;
+      abort_drop_o = 1'b0;
     end
   end
 
@@ -665,6 +719,12 @@ module cl_sched_step
              |-> ((32'(ctx_i.senses) + 32'(command_senses(ctx_i.state, ctx_i.step,
                                                           ctx_i.soft_added, ctx_i.page_type)))
                   < (1 << CL_SENSE_COUNT_BITS)))
+  `CL_ASSERT(cl_sched_step_restart_limit,
+             (ctx_we_o && (ctx_o.restarts != ctx_i.restarts))
+             |-> ((ctx_o.restarts == ctx_i.restarts + 1'b1) && restart))
+  `CL_ASSERT(cl_sched_step_abort_done_aborting,
+             (evt_valid_i && (evt_i.kind == CL_EVT_ABORT_DONE))
+             |-> (live_i && (ctx_i.state == CL_JOB_ABORTING)))
   // Steps wait for every sense of their command
   `CL_ASSERT(cl_sched_step_idle_senses_at_start, (ctx_we_o && start) |-> (ctx_o.senses == '0))
   `CL_ASSERT(cl_sched_step_valley_after_sweep,

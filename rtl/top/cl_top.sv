@@ -339,6 +339,15 @@ module cl_top
     .irq_o               (irq_o)
   );
 
+  // Abort requests and unit acknowledges are wired when the units take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  cl_abort_t     sched_abort;
+  logic          sched_abort_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cl_abort_ack_t sched_abort_ack;
+
+  assign sched_abort_ack = '0;
+
   cl_sched u_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
@@ -376,6 +385,11 @@ module cl_top
     .valley_rsp_valid_i (valley_rsp_valid),
     .valley_rsp_ready_o (valley_rsp_ready),
     .valley_rsp_i       (valley_rsp),
+    .abort_req_valid_i  (1'b0),
+    .abort_req_ready_o  (sched_abort_req_ready),
+    .abort_req_tag_i    ('0),
+    .abort_o            (sched_abort),
+    .abort_ack_i        (sched_abort_ack),
     .soft_claim_valid_o (soft_claim_valid),
     .soft_claim_o       (soft_claim),
     .soft_release_valid_o(soft_release_valid),

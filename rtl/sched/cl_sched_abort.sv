@@ -1,0 +1,233 @@
+// Software aborts by descriptor tag, the job watchdog and the abort handshake
+//
+// Every open job (allocated, outcome not decided) keeps its tag and the
+// watchdog unit of its start in flops. A software abort marks every open job
+// with a matching tag as pending, and the watchdog, which checks one job a
+// cycle, marks a job that has run past the limit. Pending jobs enter the
+// event pipeline one at a time. Once the step stage takes the abort, we wait
+// until no output register of cl_sched holds a command of the job, send the
+// abort to the four units and ask for the completion after all four acks.
+`include "cl_assert.svh"
+
+module cl_sched_abort
+  import cl_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic          [23:0] watchdog_i,
+    input  logic                 abort_req_valid_i,
+    output logic                 abort_req_ready_o,
+    input  logic          [15:0] abort_req_tag_i,
+    input  logic                 open_valid_i,
+    input  cl_job_t              open_job_i,
+    input  logic          [15:0] open_tag_i,
+    input  logic                 close_valid_i,
+    input  cl_job_t              close_job_i,
+    output logic                 request_o,
+    output cl_job_t              request_job_o,
+    input  logic                 grant_i,
+    output logic                 timeout_o,
+    input  logic                 take_i,
+    input  cl_jobref_t           take_owner_i,
+    input  logic                 drop_i,
+    input  logic                 hold_i,
+    output logic                 sent_o,
+    output cl_jobref_t           owner_o,
+    output cl_abort_t            abort_o,
+    input  cl_abort_ack_t        abort_ack_i,
+    output logic                 done_request_o,
+    input  logic                 done_grant_i
+);
+
+  localparam int unsigned PrescaleBits = 10;
+  localparam int unsigned UnitBits = 25;
+
+  typedef enum logic [2:0] {
+    AbortIdle,
+    AbortDecide,
+    AbortHold,
+    AbortSent,
+    AbortDone
+  } abort_state_e;
+
+  typedef logic [UnitBits-1:0] unit_t;
+
+  // Open jobs
+  logic          [     CL_JOBS-1:0]       open_q;
+  logic          [     CL_JOBS-1:0][15:0] tag_q;
+  unit_t         [     CL_JOBS-1:0]       start_q;
+  logic          [     CL_JOBS-1:0]       pending_q;
+  logic          [     CL_JOBS-1:0]       timeout_q;
+  logic          [     CL_JOBS-1:0]       tag_match;
+  logic          [     CL_JOBS-1:0]       pending_set;
+  logic          [     CL_JOBS-1:0]       timeout_set;
+
+  // Watchdog time base
+  logic          [PrescaleBits-1:0]       prescale_q;
+  unit_t                                  now_q;
+  cl_job_t                                scan_q;
+  logic                                   check_valid_q;
+  cl_job_t                                check_job_q;
+  unit_t                                  check_start_q;
+  logic                                   expired;
+
+  // Abort in progress
+  abort_state_e                           state_q;
+  logic                                   kind_timeout_q;
+  cl_jobref_t                             owner_q;
+  cl_abort_ack_t                          acks_q;
+  logic                                   up_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  assign abort_req_ready_o = up_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < CL_JOBS; i++) begin
+      tag_match[i] = open_q[i] && (tag_q[i] == abort_req_tag_i);
+    end
+  end
+
+  // One job a cycle against the limit, with the start read a cycle ahead. A
+  // job is past the limit once more than the limit of whole units passed.
+  assign expired = check_valid_q && open_q[check_job_q] && (watchdog_i != '0)
+      && ((now_q - check_start_q) > unit_t'(watchdog_i));
+
+  always_comb begin
+    pending_set = '0;
+    timeout_set = '0;
+    if (abort_req_valid_i && abort_req_ready_o) begin
+      pending_set = tag_match & ~pending_q;
+    end
+    if (expired && !pending_q[check_job_q] && !pending_set[check_job_q]) begin
+      pending_set[check_job_q] = 1'b1;
+      timeout_set[check_job_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prescale_q <= '0;
+      now_q <= '0;
+      scan_q <= '0;
+      check_valid_q <= 1'b0;
+      check_job_q <= '0;
+      check_start_q <= '0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+      if (prescale_q == '1) begin
+        now_q <= now_q + 1'b1;
+      end
+      scan_q <= scan_q + 1'b1;
+      check_valid_q <= !(open_valid_i && (open_job_i == scan_q));
+      check_job_q <= scan_q;
+      check_start_q <= start_q[scan_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+      pending_q <= '0;
+      timeout_q <= '0;
+    end else begin
+      pending_q <= pending_q | pending_set;
+      timeout_q <= (timeout_q & ~pending_set) | timeout_set;
+      if (grant_i) begin
+        pending_q[request_job_o] <= 1'b0;
+      end
+      if (open_valid_i) begin
+        open_q[open_job_i] <= 1'b1;
+      end
+      if (close_valid_i) begin
+        open_q[close_job_i] <= 1'b0;
+        pending_q[close_job_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_valid_i) begin
+      tag_q[open_job_i]   <= open_tag_i;
+      start_q[open_job_i] <= now_q;
+    end
+  end
+
+  // Lowest pending job first
+  always_comb begin
+    request_job_o = '0;
+    for (int i = CL_JOBS - 1; i >= 0; i--) begin
+      if (pending_q[i]) request_job_o = cl_job_t'(i);
+    end
+  end
+
+  assign request_o = (state_q == AbortIdle) && (pending_q != '0);
+  assign timeout_o = kind_timeout_q;
+
+  // Abort handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= AbortIdle;
+      kind_timeout_q <= 1'b0;
+      owner_q <= '0;
+      acks_q <= '0;
+    end else begin
+      unique case (state_q)
+        AbortIdle: begin
+          if (grant_i) begin
+            state_q <= AbortDecide;
+            kind_timeout_q <= timeout_q[request_job_o];
+          end
+        end
+        AbortDecide: begin
+          if (take_i) begin
+            state_q <= AbortHold;
+            owner_q <= take_owner_i;
+          end else if (drop_i) begin
+            state_q <= AbortIdle;
+          end
+        end
+        AbortHold: begin
+          if (!hold_i) begin
+            state_q <= AbortSent;
+            acks_q  <= '0;
+          end
+        end
+        AbortSent: begin
+          acks_q <= acks_q | abort_ack_i;
+          if ((acks_q | abort_ack_i) == '1) begin
+            state_q <= AbortDone;
+          end
+        end
+        AbortDone: begin
+          if (done_grant_i) begin
+            state_q <= AbortIdle;
+          end
+        end
+        default: state_q <= AbortIdle;
+      endcase
+    end
+  end
+
+  assign sent_o = (state_q == AbortSent) || (state_q == AbortDone);
+  assign owner_o = owner_q;
+  assign abort_o = '{valid: (state_q == AbortHold) && !hold_i, owner: owner_q};
+  assign done_request_o = (state_q == AbortDone);
+
+  `CL_ASSERT(cl_sched_abort_grant_requested, grant_i |-> request_o)
+  `CL_ASSERT(cl_sched_abort_take_decide, (take_i || drop_i) |-> (state_q == AbortDecide))
+  `CL_ASSERT(cl_sched_abort_decide_once, (state_q == AbortDecide) |=> (state_q != AbortDecide))
+  `CL_ASSERT(cl_sched_abort_ack_while_out, (abort_ack_i != '0) |-> (state_q == AbortSent))
+  `CL_ASSERT(cl_sched_abort_ack_once, (state_q == AbortSent) |-> ((abort_ack_i & acks_q) == '0))
+  `CL_ASSERT(cl_sched_abort_done_granted, done_grant_i |-> (state_q == AbortDone))
+  `CL_ASSERT(cl_sched_abort_open_closed, open_valid_i |-> !open_q[open_job_i])
+  `CL_ASSERT(cl_sched_abort_pending_open, (pending_q & ~open_q) == '0)
+  `CL_ASSERT_KNOWN(cl_sched_abort_valid_known, abort_o.valid)
+
+endmodule
