@@ -29,14 +29,25 @@ package cl_reg_pkg;
   localparam cl_reg_addr_t CL_REG_RESTART_LIMIT = 16'h0054;
   localparam cl_reg_addr_t CL_REG_WATCHDOG = 16'h0058;
   localparam cl_reg_addr_t CL_REG_RETRY_LENGTH = 16'h005C;
+  localparam cl_reg_addr_t CL_REG_ABORT = 16'h0060;
+  localparam cl_reg_addr_t CL_REG_ERR_INJECT = 16'h0064;
   localparam cl_reg_addr_t CL_REG_JOBS_DONE = 16'h0080;
   localparam cl_reg_addr_t CL_REG_MISCORRECTIONS = 16'h0084;
   localparam cl_reg_addr_t CL_REG_SENSE_ERRORS = 16'h0088;
   localparam cl_reg_addr_t CL_REG_AXI_ERRORS = 16'h008C;
   localparam cl_reg_addr_t CL_REG_DECODES = 16'h0090;
   localparam cl_reg_addr_t CL_REG_STALL_CYCLES = 16'h0094;
+  localparam cl_reg_addr_t CL_REG_TIMEOUTS = 16'h0098;
+  localparam cl_reg_addr_t CL_REG_ABORTS = 16'h009C;
   localparam cl_reg_addr_t CL_REG_ERRLOG_COUNT = 16'h00A0;
   localparam cl_reg_addr_t CL_REG_ERRLOG_DATA = 16'h00A4;
+  localparam cl_reg_addr_t CL_REG_CORRECTED_BITS = 16'h00A8;
+  localparam cl_reg_addr_t CL_REG_RESTARTS = 16'h00AC;
+
+  // Counter arrays, one word per memory (cl_mem_e) or per step (cl_step_e)
+  localparam cl_reg_addr_t CL_REG_MEM_CORRECTED = 16'h00C0;
+  localparam cl_reg_addr_t CL_REG_MEM_UNCORRECTED = 16'h00E0;
+  localparam cl_reg_addr_t CL_REG_DELIVERED_STEP = 16'h0100;
 
   // Windows
   localparam cl_reg_addr_t CL_REG_DESC_RING = 16'h1000;
@@ -80,12 +91,19 @@ package cl_reg_pkg;
   localparam int unsigned CL_STATUS_QUARANTINED_LSB = 8;
   localparam int unsigned CL_STATUS_COUNT_BITS = 7;
   localparam int unsigned CL_STATUS_IDLE_BIT = 16;
+  localparam int unsigned CL_STATUS_ABORT_WAITING_BIT = 17;
 
   // Interrupt status bits
   localparam int unsigned CL_IRQ_CPL_BIT = 0;
   localparam int unsigned CL_IRQ_ERRLOG_BIT = 1;
   localparam int unsigned CL_IRQ_REG_ERROR_BIT = 2;
-  localparam int unsigned CL_IRQ_BITS = 3;
+  localparam int unsigned CL_IRQ_TIMEOUT_BIT = 3;
+  localparam int unsigned CL_IRQ_MEMORY_BIT = 4;
+  localparam int unsigned CL_IRQ_INJECTED_BIT = 5;
+  localparam int unsigned CL_IRQ_BITS = 6;
+
+  // Interrupt status bits held until software clears them
+  localparam logic [CL_IRQ_BITS-1:0] CL_IRQ_STICKY = 6'b11_1000;
 
   // REG_ERROR bits
   localparam int unsigned CL_REG_ERROR_DESC_ENTRY_BIT = 0;
@@ -93,7 +111,36 @@ package cl_reg_pkg;
   localparam int unsigned CL_REG_ERROR_CPL_HEAD_BIT = 2;
   localparam int unsigned CL_REG_ERROR_LLR_TABLE_BIT = 3;
   localparam int unsigned CL_REG_ERROR_CONFIG_BIT = 4;
-  localparam int unsigned CL_REG_ERROR_BITS = 5;
+  localparam int unsigned CL_REG_ERROR_ABORT_BIT = 5;
+  localparam int unsigned CL_REG_ERROR_BITS = 6;
+
+  // ABORT and ERR_INJECT fields
+  localparam int unsigned CL_ABORT_TAG_BITS = 16;
+  localparam int unsigned CL_INJECT_ARM_BIT = 0;
+  localparam int unsigned CL_INJECT_MEM_LSB = 1;
+  localparam int unsigned CL_INJECT_MEM_BITS = 3;
+  localparam int unsigned CL_INJECT_ENGINE_BIT = 4;
+  localparam int unsigned CL_INJECT_DOUBLE_BIT = 5;
+  localparam int unsigned CL_INJECT_AT_ITER_BIT = 6;
+  localparam int unsigned CL_INJECT_ITER_LSB = 8;
+  localparam int unsigned CL_INJECT_ITER_MAX = CL_ITER_MAX - 1;
+
+  // Statistics counters, in the order of their read index
+  localparam int unsigned CL_COUNT_JOBS_DONE = 0;
+  localparam int unsigned CL_COUNT_MISCORRECTIONS = 1;
+  localparam int unsigned CL_COUNT_SENSE_ERRORS = 2;
+  localparam int unsigned CL_COUNT_AXI_ERRORS = 3;
+  localparam int unsigned CL_COUNT_DECODES = 4;
+  localparam int unsigned CL_COUNT_STALL_CYCLES = 5;
+  localparam int unsigned CL_COUNT_TIMEOUTS = 6;
+  localparam int unsigned CL_COUNT_ABORTS = 7;
+  localparam int unsigned CL_COUNT_CORRECTED_BITS = 8;
+  localparam int unsigned CL_COUNT_RESTARTS = 9;
+  localparam int unsigned CL_COUNT_DELIVERED_STEP = 10;
+  localparam int unsigned CL_COUNT_MEM_CORRECTED = CL_COUNT_DELIVERED_STEP + CL_STEPS;
+  localparam int unsigned CL_COUNT_MEM_UNCORRECTED = CL_COUNT_MEM_CORRECTED + CL_MEMS;
+  localparam int unsigned CL_COUNTERS = CL_COUNT_MEM_UNCORRECTED + CL_MEMS;
+  localparam int unsigned CL_COUNTER_BITS = 32;
 
   // Configuration fields and reset values
   localparam int unsigned CL_STAGING_BASE_LSB = 5;
@@ -146,11 +193,12 @@ package cl_reg_pkg;
 
   // Unit that serves an access
   typedef enum logic [2:0] {
-    CL_REG_TARGET_LOCAL  = 3'd0,
-    CL_REG_TARGET_RINGS  = 3'd1,
-    CL_REG_TARGET_TABLES = 3'd2,
-    CL_REG_TARGET_LOG    = 3'd3,
-    CL_REG_TARGET_NONE   = 3'd4
+    CL_REG_TARGET_LOCAL    = 3'd0,
+    CL_REG_TARGET_RINGS    = 3'd1,
+    CL_REG_TARGET_TABLES   = 3'd2,
+    CL_REG_TARGET_LOG      = 3'd3,
+    CL_REG_TARGET_COUNTERS = 3'd4,
+    CL_REG_TARGET_NONE     = 3'd5
   } cl_reg_target_e;
 
   // AXI4-Lite responses

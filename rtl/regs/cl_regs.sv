@@ -1,11 +1,12 @@
 // Register block
 //
 // The AXI4-Lite front end turns each transfer into one access, which we
-// decode here and send to the rings, the tables, the error log or the local
-// registers (configuration, control, interrupt, counters). The access ends
-// when the unit that took it answers. A write refused by a range or
-// ownership check sets its REG_ERROR bit and logs a REG_REFUSED entry, and
-// the next access waits until the log has taken that entry.
+// decode here and send to the rings, the tables, the error log, the counters
+// or the local registers (configuration, control, interrupt, abort and error
+// injection). The access ends when the unit that took it answers. A write
+// refused by a range or ownership check sets its REG_ERROR bit and logs a
+// REG_REFUSED entry, and the next access waits until the log has taken that
+// entry.
 `include "cl_assert.svh"
 
 module cl_regs
@@ -79,14 +80,21 @@ module cl_regs
   input logic [CL_ENGINES-1:0] decode_done_i,
   input logic [CL_ENGINES-1:0] stall_i,
 
+  output logic                         abort_req_valid_o,
+  input  logic                         abort_req_ready_i,
+  output logic [CL_ABORT_TAG_BITS-1:0] abort_req_tag_o,
+
+  output cl_inject_t inject_o,
+  input  logic       inject_done_i,
+
+  input cl_mem_events_t mem_corrected_i,
+  input cl_mem_events_t mem_uncorrected_i,
+
   output logic irq_o
 );
 
   localparam int unsigned LogSources = CL_LOG_SOURCES + 1;
-  localparam int unsigned CounterBits = 32;
   localparam cl_reg_data_t LengthReset = CL_REG_RETRY_LENGTH_RESET;
-
-  typedef logic [CounterBits-1:0] counter_t;
 
   // Reset release
   logic                                                                    live_q;
@@ -111,6 +119,8 @@ module cl_regs
   cl_reg_data_t                                                            tables_rdata;
   logic                                                                    log_done;
   cl_reg_data_t                                                            log_rdata;
+  logic                                                                    counters_done;
+  cl_reg_data_t                                                            counters_rdata;
   logic                                                                    local_done_q;
   logic                                                                    local_error_q;
   cl_reg_data_t                                                            local_rdata_q;
@@ -120,6 +130,9 @@ module cl_regs
   logic                                                                    enable_q;
   logic           [             CL_IRQ_BITS-1:0]                           irq_mask_q;
   logic           [             CL_IRQ_BITS-1:0]                           irq_status;
+  logic           [             CL_IRQ_BITS-1:0]                           irq_sticky_q;
+  logic           [             CL_IRQ_BITS-1:0]                           irq_set;
+  logic           [             CL_IRQ_BITS-1:0]                           irq_clear;
   logic                                                                    irq_q;
   logic           [       CL_REG_ERROR_BITS-1:0]                           reg_error_q;
   logic           [       CL_REG_ERROR_BITS-1:0]                           reg_error_set;
@@ -141,15 +154,22 @@ module cl_regs
   logic                                                                    retry_length_ok;
   logic                                                                    config_refused;
 
-  // Counters
-  counter_t                                                                jobs_done_q;
-  counter_t                                                                miscorrections_q;
-  counter_t                                                                sense_errors_q;
-  counter_t                                                                axi_errors_q;
-  counter_t                                                                decodes_q;
-  counter_t                                                                stall_cycles_q;
-  logic           [                         1:0]                           decodes_now;
-  logic           [                         1:0]                           stalls_now;
+  // Abort request
+  logic                                                                    abort_write;
+  logic                                                                    abort_refused;
+  logic                                                                    abort_waiting_q;
+  logic           [       CL_ABORT_TAG_BITS-1:0]                           abort_tag_q;
+
+  // Error injection
+  logic                                                                    inject_write;
+  cl_inject_t                                                              inject_new;
+  logic                                                                    inject_ok;
+  cl_inject_t                                                              inject_q;
+  logic                                                                    inject_applied;
+
+  // Interrupt causes from the counters
+  logic                                                                    timeout_seen;
+  logic                                                                    mem_uncorrected_seen;
 
   // Status from the units
   logic                                                                    desc_entry_refused;
@@ -238,14 +258,26 @@ module cl_regs
         CL_REG_DESC_HEAD, CL_REG_DESC_TAIL, CL_REG_CPL_HEAD, CL_REG_CPL_TAIL:
         target = CL_REG_TARGET_RINGS;
         CL_REG_ERRLOG_COUNT, CL_REG_ERRLOG_DATA: target = CL_REG_TARGET_LOG;
+        CL_REG_JOBS_DONE, CL_REG_MISCORRECTIONS, CL_REG_SENSE_ERRORS, CL_REG_AXI_ERRORS,
+        CL_REG_DECODES, CL_REG_STALL_CYCLES, CL_REG_TIMEOUTS, CL_REG_ABORTS,
+        CL_REG_CORRECTED_BITS, CL_REG_RESTARTS:
+        target = CL_REG_TARGET_COUNTERS;
         CL_REG_ID, CL_REG_BUILD, CL_REG_CTRL, CL_REG_STATUS, CL_REG_IRQ_STATUS, CL_REG_IRQ_MASK,
         CL_REG_REG_ERROR, CL_REG_STAGING_BASE, CL_REG_ERASED_THRESHOLD, CL_REG_RETRY_LIMIT,
         CL_REG_ITER_LIMIT, CL_REG_STEPS, CL_REG_RESTART_LIMIT, CL_REG_WATCHDOG,
-        CL_REG_RETRY_LENGTH, CL_REG_JOBS_DONE, CL_REG_MISCORRECTIONS, CL_REG_SENSE_ERRORS,
-        CL_REG_AXI_ERRORS, CL_REG_DECODES, CL_REG_STALL_CYCLES:
+        CL_REG_RETRY_LENGTH, CL_REG_ABORT, CL_REG_ERR_INJECT:
         target = CL_REG_TARGET_LOCAL;
         default: target = CL_REG_TARGET_NONE;
       endcase
+      if (in_window(
+              word_addr, CL_REG_DELIVERED_STEP, 4 * CL_STEPS
+          ) || in_window(
+              word_addr, CL_REG_MEM_CORRECTED, 4 * CL_MEMS
+          ) || in_window(
+              word_addr, CL_REG_MEM_UNCORRECTED, 4 * CL_MEMS
+          )) begin
+        target = CL_REG_TARGET_COUNTERS;
+      end
     end
 
     // A partial write changes nothing
@@ -277,6 +309,26 @@ module cl_regs
     .cpl_i               (cpl_i),
     .cpl_written_o       (cpl_written),
     .cpl_pending_o       (cpl_pending)
+  );
+
+  cl_regs_counters u_counters (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .access_valid_i   (access_valid && (target == CL_REG_TARGET_COUNTERS)),
+    .access_i         (access),
+    .access_done_o    (counters_done),
+    .access_rdata_o   (counters_rdata),
+    .cpl_written_i    (cpl_written),
+    .cpl_i            (cpl_i),
+    .miscorrection_i  (miscorrection_i),
+    .sense_error_i    (sense_error_i),
+    .axi_error_i      (axi_error_i),
+    .decode_done_i    (decode_done_i),
+    .stall_i          (stall_i),
+    .mem_corrected_i  (mem_corrected_i),
+    .mem_uncorrected_i(mem_uncorrected_i),
+    .timeout_o        (timeout_seen),
+    .mem_uncorrected_o(mem_uncorrected_seen)
   );
 
   cl_regs_tables u_tables (
@@ -356,6 +408,7 @@ module cl_regs
         CL_REG_RETRY_LIMIT: config_refused = !retry_limit_ok;
         CL_REG_ITER_LIMIT: config_refused = !iter_limit_ok;
         CL_REG_RETRY_LENGTH: config_refused = !retry_length_ok;
+        CL_REG_ERR_INJECT: config_refused = !inject_ok;
         default: config_refused = 1'b0;
       endcase
     end
@@ -368,12 +421,84 @@ module cl_regs
     reg_error_set[CL_REG_ERROR_CPL_HEAD_BIT] = cpl_head_refused;
     reg_error_set[CL_REG_ERROR_LLR_TABLE_BIT] = llr_refused;
     reg_error_set[CL_REG_ERROR_CONFIG_BIT] = config_refused;
+    reg_error_set[CL_REG_ERROR_ABORT_BIT] = abort_refused;
   end
 
-  // Interrupt status is made of levels, so a write-one-to-clear finds them
-  // set again while their cause remains
+  // Abort request, one waits at a time and a write while it waits is
+  // refused, even in the cycle cl_sched takes it
+  assign abort_write   = local_write && (word_addr == CL_REG_ABORT);
+  assign abort_refused = abort_write && abort_waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_waiting_q <= 1'b0;
+      abort_tag_q <= '0;
+    end else begin
+      if (abort_write && !abort_waiting_q) begin
+        abort_waiting_q <= 1'b1;
+        abort_tag_q <= access.wdata[CL_ABORT_TAG_BITS-1:0];
+      end else if (abort_req_ready_i) begin
+        abort_waiting_q <= 1'b0;
+      end
+    end
+  end
+
+  assign abort_req_valid_o = abort_waiting_q;
+  assign abort_req_tag_o = abort_tag_q;
+
+  // Error injection. A write replaces the request whole, and when it comes
+  // in the cycle the old request is applied the new one stays armed.
+  assign inject_write = local_write && (word_addr == CL_REG_ERR_INJECT);
+  assign inject_new = '{
+          armed: access.wdata[CL_INJECT_ARM_BIT],
+          mem: cl_mem_e'(access.wdata[CL_INJECT_MEM_LSB+:CL_INJECT_MEM_BITS]),
+          engine: access.wdata[CL_INJECT_ENGINE_BIT],
+          double_bit: access.wdata[CL_INJECT_DOUBLE_BIT],
+          at_iter: access.wdata[CL_INJECT_AT_ITER_BIT],
+          iter: access.wdata[CL_INJECT_ITER_LSB+:CL_ITER_BITS]
+      };
+  assign inject_ok = (32'(inject_new.iter) <= CL_INJECT_ITER_MAX)
+                     && (CL_XOR_EN || (inject_new.mem != CL_MEM_XOR));
+  assign inject_applied = inject_done_i && inject_q.armed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_q <= '0;
+    end else begin
+      if (inject_write && inject_ok) begin
+        inject_q <= inject_new;
+      end else if (inject_done_i) begin
+        inject_q.armed <= 1'b0;
+      end
+    end
+  end
+
+  assign inject_o = inject_q;
+
+  // Interrupt status. The first three bits are levels, so a
+  // write-one-to-clear finds them set again while their cause remains; the
+  // others are held until cleared, and a new event wins over a clear.
   always_comb begin
-    irq_status = '0;
+    irq_set = '0;
+    irq_set[CL_IRQ_TIMEOUT_BIT] = timeout_seen;
+    irq_set[CL_IRQ_MEMORY_BIT] = mem_uncorrected_seen;
+    irq_set[CL_IRQ_INJECTED_BIT] = inject_applied;
+    irq_clear = '0;
+    if (local_write && (word_addr == CL_REG_IRQ_STATUS)) begin
+      irq_clear = access.wdata[CL_IRQ_BITS-1:0] & CL_IRQ_STICKY;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_sticky_q <= '0;
+    end else begin
+      irq_sticky_q <= ((irq_sticky_q & ~irq_clear) | irq_set) & CL_IRQ_STICKY;
+    end
+  end
+
+  always_comb begin
+    irq_status = irq_sticky_q;
     irq_status[CL_IRQ_CPL_BIT] = cpl_pending;
     irq_status[CL_IRQ_ERRLOG_BIT] = log_pending;
     irq_status[CL_IRQ_REG_ERROR_BIT] = (reg_error_q != '0);
@@ -445,28 +570,6 @@ module cl_regs
     end
   end
 
-  // Counters
-  assign decodes_now = 2'(decode_done_i[0]) + 2'(decode_done_i[1]);
-  assign stalls_now  = 2'(stall_i[0]) + 2'(stall_i[1]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      jobs_done_q <= '0;
-      miscorrections_q <= '0;
-      sense_errors_q <= '0;
-      axi_errors_q <= '0;
-      decodes_q <= '0;
-      stall_cycles_q <= '0;
-    end else begin
-      if (cpl_written) jobs_done_q <= jobs_done_q + 1'b1;
-      if (miscorrection_i) miscorrections_q <= miscorrections_q + 1'b1;
-      if (sense_error_i) sense_errors_q <= sense_errors_q + 1'b1;
-      if (axi_error_i) axi_errors_q <= axi_errors_q + 1'b1;
-      decodes_q <= decodes_q + counter_t'(decodes_now);
-      stall_cycles_q <= stall_cycles_q + counter_t'(stalls_now);
-    end
-  end
-
   // Local reads
   always_comb begin
     local_rdata = '0;
@@ -482,6 +585,7 @@ module cl_regs
         local_rdata[CL_STATUS_ACTIVE_LSB+:CL_STATUS_COUNT_BITS] = active_jobs_i;
         local_rdata[CL_STATUS_QUARANTINED_LSB+:CL_STATUS_COUNT_BITS] = quarantined_i;
         local_rdata[CL_STATUS_IDLE_BIT] = idle_i;
+        local_rdata[CL_STATUS_ABORT_WAITING_BIT] = abort_waiting_q;
       end
       CL_REG_IRQ_STATUS: local_rdata[CL_IRQ_BITS-1:0] = irq_status;
       CL_REG_IRQ_MASK: local_rdata[CL_IRQ_BITS-1:0] = irq_mask_q;
@@ -501,12 +605,14 @@ module cl_regs
           local_rdata[t*CL_RETRY_LENGTH_STRIDE+:CL_RETRY_LENGTH_BITS] = retry_length_q[t];
         end
       end
-      CL_REG_JOBS_DONE: local_rdata = jobs_done_q;
-      CL_REG_MISCORRECTIONS: local_rdata = miscorrections_q;
-      CL_REG_SENSE_ERRORS: local_rdata = sense_errors_q;
-      CL_REG_AXI_ERRORS: local_rdata = axi_errors_q;
-      CL_REG_DECODES: local_rdata = decodes_q;
-      CL_REG_STALL_CYCLES: local_rdata = stall_cycles_q;
+      CL_REG_ERR_INJECT: begin
+        local_rdata[CL_INJECT_ARM_BIT] = inject_q.armed;
+        local_rdata[CL_INJECT_MEM_LSB+:CL_INJECT_MEM_BITS] = inject_q.mem;
+        local_rdata[CL_INJECT_ENGINE_BIT] = inject_q.engine;
+        local_rdata[CL_INJECT_DOUBLE_BIT] = inject_q.double_bit;
+        local_rdata[CL_INJECT_AT_ITER_BIT] = inject_q.at_iter;
+        local_rdata[CL_INJECT_ITER_LSB+:CL_ITER_BITS] = inject_q.iter;
+      end
       default: local_rdata = '0;
     endcase
   end
@@ -528,7 +634,7 @@ module cl_regs
   end
 
   // Answer of the unit that took the access
-  assign access_done  = local_done_q || rings_done || tables_done || log_done;
+  assign access_done  = local_done_q || rings_done || tables_done || log_done || counters_done;
   assign access_error = local_done_q && local_error_q;
 
   always_comb begin
@@ -536,6 +642,7 @@ module cl_regs
       CL_REG_TARGET_RINGS: access_rdata = rings_rdata;
       CL_REG_TARGET_TABLES: access_rdata = tables_rdata;
       CL_REG_TARGET_LOG: access_rdata = log_rdata;
+      CL_REG_TARGET_COUNTERS: access_rdata = counters_rdata;
       CL_REG_TARGET_LOCAL, CL_REG_TARGET_NONE: access_rdata = local_rdata_q;
       default: access_rdata = local_rdata_q;
     endcase
@@ -567,7 +674,8 @@ module cl_regs
 
   assign irq_o = irq_q;
 
-  `CL_ASSERT(cl_regs_one_answer, $onehot0({local_done_q, rings_done, tables_done, log_done}))
+  `CL_ASSERT(cl_regs_one_answer, $onehot0({local_done_q, rings_done, tables_done, log_done,
+                                           counters_done}))
   `CL_ASSERT(cl_regs_refusal_with_access, (reg_error_set != '0) |-> access_valid)
   `CL_ASSERT(cl_regs_refusal_not_lost, (reg_error_set != '0) |-> !refusal_valid_q)
   `CL_ASSERT(cl_regs_retry_limit_range, in_range(32'(retry_limit_q), CL_RETRY_LIMIT_MIN,
@@ -575,12 +683,21 @@ module cl_regs
   `CL_ASSERT(cl_regs_iter_limit_range, in_range(32'(iter_limit_q), CL_ITER_LIMIT_MIN,
                                                 CL_ITER_LIMIT_MAX))
   `CL_ASSERT_STABLE(cl_regs_desc_stable, desc_valid_o, desc_ready_i, desc_o)
+  `CL_ASSERT_STABLE(cl_regs_abort_held, abort_req_valid_o, abort_req_ready_i, abort_req_tag_o)
+  `CL_ASSERT(cl_regs_abort_refused_waiting, abort_refused |-> abort_waiting_q)
+  `CL_ASSERT(cl_regs_inject_done_armed, inject_done_i |-> inject_q.armed)
+  `CL_ASSERT(cl_regs_inject_arm_held,
+             (inject_q.armed && !inject_done_i && !inject_write) |=> $stable(inject_q))
+  `CL_ASSERT(cl_regs_inject_arm_cleared,
+             (inject_q.armed && inject_done_i && !inject_write) |=> !inject_q.armed)
+  `CL_ASSERT(cl_regs_inject_in_range, 32'(inject_q.iter) <= CL_INJECT_ITER_MAX)
+  `CL_ASSERT(cl_regs_irq_sticky_only, (irq_sticky_q & ~CL_IRQ_STICKY) == '0)
   `CL_ASSERT_STABLE(cl_regs_hist_stable, hist_req_valid_o, hist_req_ready_i, {
                     hist_req_write_o, hist_req_group_o, hist_req_page_type_o, hist_req_entry_o})
 `ifndef CL_NO_ASSERT
   logic outputs_quiet;
   assign outputs_quiet = !(desc_valid_o || cpl_ready_o || hist_req_valid_o || (log_ready_o != '0)
-                           || irq_o);
+                           || abort_req_valid_o || inject_o.armed || irq_o);
   `CL_ASSERT(cl_regs_quiet_before_live, !live_q |-> outputs_quiet)
 `endif
 
