@@ -2,6 +2,7 @@
 #include "cl_ladder.h"
 #include "cl_nand.h"
 
+#include <setjmp.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -80,6 +81,7 @@ void cl_ladder_default_cfg(cl_ladder_cfg_t *cfg)
   cfg->erased_threshold = 256;
   cfg->soft_step = 4;
   cfg->sweep_step = 2;
+  cfg->restart_limit = 2;
   cfg->history_built = 1;
   cfg->xor_built = 1;
   cfg->steps_built = CL_STEPS_RTL;
@@ -121,6 +123,13 @@ typedef struct {
   int soft_planes_valid;
   uint8_t planes[3][CL_CW_BYTES];
   int8_t soft_center[CL_LEVELS];
+  /* Decodes issued, double-bit errors still to come, a step ended by MEMORY */
+  unsigned decode_count;
+  unsigned mem_left;
+  int step_failed;
+  /* Abort or watchdog expiry */
+  jmp_buf stop;
+  uint8_t decoded[CL_XOR_MEMBERS_MAX][CL_CW_BYTES];
 } job_t;
 
 enum { SENSE_OK, SENSE_FAILED, SENSE_STAGE_ERROR };
@@ -156,6 +165,11 @@ static int sense(job_t *job, const cl_page_addr_t *addr, unsigned role,
     entry->role = role;
     entry->addr = *addr;
     memcpy(entry->offsets, offsets, CL_LEVELS);
+  }
+  if (job->faults->abort_at == CL_ABORT_AT_SENSE && index == job->faults->abort_index) {
+    if (entry)
+      entry->ok = 0;
+    longjmp(job->stop, 1);
   }
 
   int status = SENSE_OK;
@@ -193,14 +207,37 @@ static int load(job_t *job, const uint8_t *raw)
   return LOAD_DECODE;
 }
 
+/* One double-bit error reaches the scheduler; returns 1 when it ends the step
+   instead of restarting. Inside XOR the accumulator is the only copy, so
+   the step fails at once. */
+static int memory_event(job_t *job)
+{
+  cl_ladder_result_t *res = job->result;
+  res->mem_uncorrected++;
+  if (job->step == CL_STEP_XOR || res->restarts >= job->cfg->restart_limit) {
+    job->reason = CL_REASON_MEMORY;
+    job->step_failed = 1;
+    return 1;
+  }
+  res->restarts++;
+  return 0;
+}
+
 /* Engine decode and cl_post; the decoded codeword goes to hard */
 static unsigned decode(job_t *job, const uint8_t *h, const uint8_t *w1, const uint8_t *w2,
                        unsigned mode, const uint8_t *keystream, const int8_t *table,
                        uint8_t *hard, cl_post_check_t *check)
 {
+  const cl_ladder_faults_t *faults = job->faults;
   cl_ladder_result_t *res = job->result;
   int8_t *llr = (int8_t *)malloc(CL_N);
   cl_dec_result_t dec;
+  unsigned index = job->decode_count++;
+
+  if (faults->abort_at == CL_ABORT_AT_DECODE && index == faults->abort_index) {
+    free(llr);
+    longjmp(job->stop, 1);
+  }
 
   cl_llr_map(h, w1, w2, mode, table, keystream, llr);
   cl_decode(llr, job->cfg->iter_limit, hard, &dec);
@@ -210,6 +247,20 @@ static unsigned decode(job_t *job, const uint8_t *h, const uint8_t *w1, const ui
   /* An engine cannot stop converged on a non-zero syndrome */
   if (dec.converged && !check->syndrome_zero)
     abort();
+
+  /* Stopped attempts, each restarted from the same source */
+  if (index == faults->mem_decode &&
+      (faults->mem_kind == CL_MEM_FAULT_DECODE || faults->mem_kind == CL_MEM_FAULT_OUT)) {
+    while (job->mem_left > 0) {
+      unsigned started =
+          faults->mem_kind == CL_MEM_FAULT_OUT ? dec.iterations : faults->mem_stop_iterations;
+      job->mem_left--;
+      res->decodes_stopped++;
+      res->iterations_total = saturate255(res->iterations_total + started);
+      if (memory_event(job))
+        return CL_POST_MEMORY;
+    }
+  }
 
   res->decodes++;
   res->step_decodes[job->step]++;
@@ -231,6 +282,8 @@ static unsigned decode_job(job_t *job, const uint8_t *h, const uint8_t *w1, cons
   unsigned outcome = decode(job, h, w1, w2, mode, job->keystream, table, hard, &check);
   memcpy(res->offsets, offsets, CL_LEVELS);
   res->retry_entry = entry;
+  if (outcome == CL_POST_MEMORY)
+    return outcome;
   if (outcome == CL_POST_DELIVERED) {
     memcpy(res->payload, hard, CL_PAYLOAD_BYTES);
     res->payload_written = 1;
@@ -333,7 +386,7 @@ static int step_retry(job_t *job)
       }
       return 1;
     }
-    if (load_error)
+    if (load_error || job->step_failed)
       return 0;
   }
   return 0;
@@ -412,6 +465,7 @@ static int step_soft(job_t *job, unsigned step)
       valley_center(job, job->soft_center);
   }
 
+senses:
   for (unsigned role = first_role; role <= last_role; role++) {
     int8_t offsets[CL_LEVELS];
     cl_offsets_shift(job->soft_center, job->desc->page_type,
@@ -438,11 +492,29 @@ static int step_soft(job_t *job, unsigned step)
       job->planes[2][i] = reads[CL_ROLE_SOFT_MINUS2][i] ^ reads[CL_ROLE_SOFT_PLUS2][i];
   job->soft_planes_valid = 1;
 
+  /* A double-bit error in the slot is found when it is loaded: the slot is
+     released and the step's full set of senses goes into a fresh one */
+  if (faults->mem_kind == CL_MEM_FAULT_SOFT && job->mem_left > 0 &&
+      job->decode_count == faults->mem_decode) {
+    job->mem_left--;
+    job->soft_planes_valid = 0;
+    if (memory_event(job))
+      return 0;
+    first_role = CL_ROLE_SOFT_CENTER;
+    status = SENSE_OK;
+    goto senses;
+  }
+
   unsigned mode = step == CL_STEP_SOFT2 ? CL_MODE_SOFT2 : CL_MODE_SOFT3;
   if (decode_job(job, job->planes[0], job->planes[1], job->planes[2], mode, job->soft_center,
                  0) == CL_POST_DELIVERED)
     return finish_delivered(job, step);
   return 0;
+}
+
+static int faults_xor_memory(const job_t *job)
+{
+  return job->faults->mem_kind == CL_MEM_FAULT_XOR && job->mem_left > 0;
 }
 
 /* Member reads of the stripe, decoded and descrambled into decoded[];
@@ -476,12 +548,15 @@ static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*dec
     cl_keystream(cl_page_seed(addr->die, addr->block, addr->page, addr->page_type),
                  addr->codeword, keystream);
     res->ones_disparity = cl_ones_disparity(raw);
-    decode(job, raw, NULL, NULL, CL_MODE_HARD, keystream,
-           job->cfg->llr_table[addr->die % CL_DIES][addr->page_type % CL_PAGE_TYPES]
-                              [CL_MODE_HARD],
-           decoded[m], &check);
+    unsigned outcome =
+        decode(job, raw, NULL, NULL, CL_MODE_HARD, keystream,
+               job->cfg->llr_table[addr->die % CL_DIES][addr->page_type % CL_PAGE_TYPES]
+                                  [CL_MODE_HARD],
+               decoded[m], &check);
     memset(res->offsets, 0, CL_LEVELS);
     res->retry_entry = 0;
+    if (outcome == CL_POST_MEMORY)
+      return 0;
     if (!check.syndrome_zero) {
       job->reason = CL_REASON_STRIPE;
       return 0;
@@ -494,13 +569,21 @@ static int step_xor(job_t *job, const cl_page_addr_t *members)
 {
   cl_ladder_result_t *res = job->result;
   unsigned count = job->desc->stripe_members;
-  uint8_t(*decoded)[CL_CW_BYTES] =
-      (uint8_t(*)[CL_CW_BYTES])malloc((size_t)CL_XOR_MEMBERS_MAX * CL_CW_BYTES);
+  uint8_t(*decoded)[CL_CW_BYTES] = job->decoded;
   const uint8_t *member_ptr[CL_XOR_MEMBERS_MAX];
   uint8_t target[CL_CW_BYTES];
   int done = 0;
 
-  if (read_members(job, members, decoded)) {
+  if (!read_members(job, members, decoded))
+    return 0;
+
+  /* Accumulator error, found at the latest in the rebuild readout */
+  if (faults_xor_memory(job)) {
+    memory_event(job);
+    return 0;
+  }
+
+  {
     cl_post_check_t check;
     for (unsigned m = 0; m < count; m++)
       member_ptr[m] = decoded[m];
@@ -520,7 +603,6 @@ static int step_xor(job_t *job, const cl_page_addr_t *members)
       job->reason = CL_REASON_ITER_LIMIT;
     }
   }
-  free(decoded);
   return done;
 }
 
@@ -552,7 +634,8 @@ void cl_ladder_run(const cl_job_desc_t *desc, const cl_ladder_cfg_t *cfg,
   job->result = result;
   job->sense = sense_fn;
   job->sense_context = sense_context;
-  job->reason = CL_REASON_NO_STEP;
+  job->reason = CL_REASON_NONE;
+  job->mem_left = job->faults->mem_events;
   job->addr.die = desc->die;
   job->addr.block = desc->block;
   job->addr.page = desc->page;
@@ -565,11 +648,22 @@ void cl_ladder_run(const cl_job_desc_t *desc, const cl_ladder_cfg_t *cfg,
   if (!cfg->xor_built)
     runnable &= ~CL_STEP_BIT(CL_STEP_XOR);
 
+  /* An abort or expiry ends the job where it is, with the fields as they stand */
+  if (setjmp(job->stop)) {
+    result->status = job->faults->abort_status;
+    result->reason = job->reason;
+    result->payload_written = 0;
+    result->history_write = 0;
+    free(job);
+    return;
+  }
+
   for (unsigned step = CL_STEP_HARD; step <= CL_STEP_XOR; step++) {
     if (!(runnable & CL_STEP_BIT(step)))
       continue;
     result->last_step = step;
     job->step = step;
+    job->step_failed = 0;
     int done = 0;
     switch (step) {
     case CL_STEP_HARD:
@@ -596,7 +690,7 @@ void cl_ladder_run(const cl_job_desc_t *desc, const cl_ladder_cfg_t *cfg,
   }
 
   result->status = CL_STATUS_UNCORRECTABLE;
-  result->reason = job->reason;
+  result->reason = runnable ? job->reason : CL_REASON_NO_STEP;
   free(job);
 }
 

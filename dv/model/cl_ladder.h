@@ -60,10 +60,8 @@ enum {
 
 #define CL_STEP_BIT(step) (1u << (step))
 #define CL_STEPS_ALL 0x3Fu
-/* Steps built in this version of the RTL */
-#define CL_STEPS_RTL                                                                               \
-  (CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY) | CL_STEP_BIT(CL_STEP_VALLEY) |         \
-   CL_STEP_BIT(CL_STEP_SOFT2) | CL_STEP_BIT(CL_STEP_SOFT3))
+/* Steps built in this version of the RTL; XOR runs only where xor_built is set */
+#define CL_STEPS_RTL CL_STEPS_ALL
 
 typedef struct {
   unsigned die;
@@ -102,6 +100,7 @@ typedef struct {
   unsigned erased_threshold;
   unsigned soft_step;
   unsigned sweep_step;
+  unsigned restart_limit;
   int history_built;
   int xor_built;
   unsigned steps_built;
@@ -120,7 +119,20 @@ void cl_ladder_default_cfg(cl_ladder_cfg_t *cfg);
    bit r - 1 for role r, the member masks one bit per stripe member. The
    sequence masks have bit n for the job's n-th sense in issue order, as a
    channel model sees them; a load error there hits the decode input read of
-   that sense's staged copy. */
+   that sense's staged copy.
+
+   Double-bit memory errors hit decode mem_decode of the job (counted in
+   issue order, XOR members included, restarts not counted), mem_events
+   attempts of it in a row. A stopped attempt adds mem_stop_iterations to
+   the job's total (CL_MEM_FAULT_DECODE) or its full iteration count
+   (CL_MEM_FAULT_OUT, found in the output buffer readout). A soft-slot error
+   (CL_MEM_FAULT_SOFT) is found at the slot's load, so the step's senses are
+   repeated. An accumulator error (CL_MEM_FAULT_XOR) is found at the
+   rebuild, after every member has been accumulated.
+
+   An abort or watchdog expiry (abort_status TIMEOUT or ABORTED) lands while
+   sense abort_index of the job is outstanding (CL_ABORT_AT_SENSE) or while
+   decode abort_index has no result yet (CL_ABORT_AT_DECODE). */
 typedef struct {
   int hard_load_error;
   uint32_t retry_sense_fail;
@@ -141,7 +153,17 @@ typedef struct {
   uint64_t sense_fail_seq;
   uint64_t stage_error_seq;
   uint64_t load_error_seq;
+  unsigned mem_events;
+  unsigned mem_decode;
+  unsigned mem_kind;
+  unsigned mem_stop_iterations;
+  unsigned abort_at;
+  unsigned abort_index;
+  unsigned abort_status;
 } cl_ladder_faults_t;
+
+enum { CL_MEM_FAULT_DECODE = 0, CL_MEM_FAULT_OUT = 1, CL_MEM_FAULT_SOFT = 2, CL_MEM_FAULT_XOR = 3 };
+enum { CL_ABORT_NONE = 0, CL_ABORT_AT_SENSE = 1, CL_ABORT_AT_DECODE = 2 };
 
 /* Raw bits of one sense (9Z bytes); non-zero is a failed sense */
 typedef int (*cl_sense_fn_t)(void *context, const cl_page_addr_t *addr, unsigned role,
@@ -170,6 +192,9 @@ typedef struct {
   int8_t offsets[CL_LEVELS];
   unsigned retry_entry;
   unsigned restarts;
+  /* Double-bit errors that reached the scheduler, and the decodes they stopped */
+  unsigned mem_uncorrected;
+  unsigned decodes_stopped;
   /* History table write-back on a RETRY delivery */
   int history_write;
   unsigned history_entry;

@@ -84,7 +84,8 @@ void cl_post_check(const uint8_t *hard, const int8_t *llr, cl_post_check_t *chec
 enum {
   CL_POST_DELIVERED = 0,
   CL_POST_ITER_LIMIT = 2,
-  CL_POST_MISCORRECTION = 3
+  CL_POST_MISCORRECTION = 3,
+  CL_POST_MEMORY = 4
 };
 /* Outcome of cl_post for a check result */
 unsigned cl_post_outcome(const cl_post_check_t *check);

@@ -638,6 +638,221 @@ static void later_steps(void)
   }
 }
 
+/* Double-bit memory errors: restarts, the restart limit, soft slots, XOR */
+static void memory_errors(void)
+{
+  job_case_t job;
+  cl_ladder_cfg_t cfg;
+  cl_ladder_result_t clean, res;
+  cl_ladder_faults_t faults;
+
+  /* HARD then RETRY; the HARD decode fails and the walk delivers at entry 2 */
+  make_job(&job, 70, 1, STRESS_MV, CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY));
+  base_cfg(&cfg, 1);
+  run(&job, &cfg, NULL, &clean);
+  CHECK(clean.status == CL_STATUS_DELIVERED && clean.last_step == CL_STEP_RETRY &&
+            clean.decodes == 4 && clean.restarts == 0,
+        "memory base case: status %u step %u decodes %u", clean.status, clean.last_step,
+        clean.decodes);
+
+  /* One stopped attempt of the delivering decode: restarted, result as clean */
+  memset(&faults, 0, sizeof faults);
+  faults.mem_events = 1;
+  faults.mem_decode = 3;
+  faults.mem_kind = CL_MEM_FAULT_DECODE;
+  faults.mem_stop_iterations = 2;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_DELIVERED && res.restarts == 1 && res.mem_uncorrected == 1 &&
+            res.iterations == clean.iterations && res.corrected_bits == clean.corrected_bits &&
+            res.iterations_total == clean.iterations_total + 2 && res.decodes == 4 &&
+            res.decodes_stopped == 1 && memcmp(res.payload, clean.payload, CL_PAYLOAD_BYTES) == 0,
+        "restart of the last decode: restarts %u total %u", res.restarts, res.iterations_total);
+
+  /* In the output buffer the stopped attempt had run every iteration */
+  faults.mem_kind = CL_MEM_FAULT_OUT;
+  faults.mem_events = 2;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_DELIVERED && res.restarts == 2 &&
+            res.iterations_total == clean.iterations_total + 2 * clean.iterations,
+        "two output buffer restarts: total %u", res.iterations_total);
+
+  /* Past the limit the step fails with MEMORY and the ladder continues */
+  faults.mem_kind = CL_MEM_FAULT_DECODE;
+  faults.mem_decode = 0;
+  faults.mem_events = 3;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_DELIVERED && res.last_step == CL_STEP_RETRY &&
+            res.restarts == 2 && res.mem_uncorrected == 3 && res.decodes == 3,
+        "HARD at the restart limit, RETRY delivers: restarts %u decodes %u", res.restarts,
+        res.decodes);
+  cfg.restart_limit = 0;
+  faults.mem_events = 1;
+  faults.mem_decode = 2;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_MEMORY &&
+            res.last_step == CL_STEP_RETRY && res.restarts == 0 && res.retry_reads == 2,
+        "limit 0 ends the walk with MEMORY: reason %u reads %u", res.reason, res.retry_reads);
+
+  /* Soft slot: the step's senses are repeated into a fresh slot */
+  make_job(&job, 71, 0, 0.0, CL_STEP_BIT(CL_STEP_SOFT2));
+  base_cfg(&cfg, 0);
+  memset(cfg.retry_table[0][0], 0, CL_LEVELS);
+  run(&job, &cfg, NULL, &clean);
+  memset(&faults, 0, sizeof faults);
+  faults.mem_kind = CL_MEM_FAULT_SOFT;
+  faults.mem_events = 1;
+  faults.mem_decode = 0;
+  run(&job, &cfg, &faults, &res);
+  CHECK(clean.senses == 3 && res.senses == 6 && res.restarts == 1 &&
+            res.status == clean.status && res.iterations_total == clean.iterations_total &&
+            res.sense[3].role == CL_ROLE_SOFT_CENTER,
+        "soft slot error repeats the senses: %u senses", res.senses);
+  faults.mem_events = 3;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.senses == 9 && res.status == CL_STATUS_UNCORRECTABLE &&
+            res.reason == CL_REASON_MEMORY && res.decodes == 0,
+        "soft slot errors past the limit");
+
+  /* Abort while a sense is outstanding and while a decode runs */
+  make_job(&job, 72, 1, STRESS_MV, CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_RETRY));
+  base_cfg(&cfg, 1);
+  run(&job, &cfg, NULL, &clean);
+  memset(&faults, 0, sizeof faults);
+  faults.abort_at = CL_ABORT_AT_SENSE;
+  faults.abort_index = 1;
+  faults.abort_status = CL_STATUS_ABORTED;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_ABORTED && res.last_step == CL_STEP_RETRY &&
+            res.reason == CL_REASON_ITER_LIMIT && res.retry_reads == 2 && res.decodes == 2 &&
+            !res.payload_written && !res.history_write,
+        "abort at the second retry sense: status %u reads %u", res.status, res.retry_reads);
+  faults.abort_at = CL_ABORT_AT_DECODE;
+  faults.abort_index = 0;
+  faults.abort_status = CL_STATUS_TIMEOUT;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == CL_STATUS_TIMEOUT && res.last_step == CL_STEP_HARD &&
+            res.reason == CL_REASON_NONE && res.decodes == 0 && res.iterations_total == 0,
+        "expiry during the HARD decode");
+  faults.abort_index = clean.decodes;
+  faults.abort_status = CL_STATUS_ABORTED;
+  run(&job, &cfg, &faults, &res);
+  CHECK(res.status == clean.status && res.history_write == clean.history_write,
+        "abort after the outcome changes nothing");
+}
+
+/* XOR stripes of 2 to 32 codewords, member failures and accumulator errors */
+static void xor_stripes(void)
+{
+  static const unsigned widths[] = {1, 2, 30, 31};
+  static job_case_t data[CL_XOR_MEMBERS_MAX];
+  cl_page_addr_t members[CL_XOR_MEMBERS_MAX];
+  cl_ladder_cfg_t cfg;
+  cl_ladder_result_t res;
+  cl_ladder_faults_t faults;
+  uint8_t sum[CL_PAYLOAD_BYTES], zero_payload[CL_PAYLOAD_BYTES];
+  uint8_t parity[CL_CW_BYTES], k[CL_CW_BYTES], ks[CL_CW_BYTES], stored[CL_CW_BYTES];
+
+  memset(zero_payload, 0, sizeof zero_payload);
+  cl_encode(zero_payload, k);
+
+  for (unsigned w = 0; w < sizeof widths / sizeof widths[0]; w++) {
+    unsigned count = widths[w];
+
+    /* Data codewords 0 to count-1, the target being 0; the parity codeword is
+       their XOR, with K added for an even count, so it encodes their payload XOR */
+    memset(sum, 0, sizeof sum);
+    memset(parity, 0, sizeof parity);
+    for (unsigned d = 0; d < count; d++) {
+      make_job(&data[d], 400 + 40 * w + d, d % 3, 0.0, CL_STEP_BIT(CL_STEP_XOR));
+      for (unsigned i = 0; i < CL_PAYLOAD_BYTES; i++)
+        sum[i] ^= data[d].payload[i];
+      for (unsigned i = 0; i < CL_CW_BYTES; i++)
+        parity[i] ^= data[d].codeword[i];
+    }
+    if (count % 2 == 0)
+      for (unsigned i = 0; i < CL_CW_BYTES; i++)
+        parity[i] ^= k[i];
+    {
+      uint8_t encoded[CL_CW_BYTES];
+      cl_encode(sum, encoded);
+      CHECK(memcmp(encoded, parity, CL_CW_BYTES) == 0, "parity of %u codewords", count);
+    }
+    cl_page_addr_t parity_addr = {62, 1000 + w, 7, 2, 1};
+    cl_keystream(cl_page_seed(62, 1000 + w, 7, 2), 1, ks);
+    cl_scramble(parity, ks, stored);
+    cl_nand_program_codeword(nand, 62, 1000 + w, 7, 2, 1, stored);
+
+    members[0] = parity_addr;
+    for (unsigned d = 1; d < count; d++) {
+      cl_page_addr_t a = {data[d].desc.die, data[d].desc.block, data[d].desc.page,
+                          data[d].desc.page_type, data[d].desc.codeword};
+      members[d] = a;
+    }
+    job_case_t job = data[0];
+    job.desc.stripe_members = (uint8_t)count;
+    job.desc.stripe_addr = 0x3000;
+    base_cfg(&cfg, job.desc.page_type);
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, NULL, &res);
+    CHECK(res.status == CL_STATUS_DELIVERED && res.last_step == CL_STEP_XOR &&
+              memcmp(res.payload, job.payload, CL_PAYLOAD_BYTES) == 0 && res.decodes == count &&
+              res.senses == count && res.offsets[3] == 0 && res.retry_entry == 0,
+          "stripe of %u members: status %u reason %u", count, res.status, res.reason);
+    unsigned last_iterations = res.iterations;
+
+    /* Without XOR built the step is ignored */
+    cfg.xor_built = 0;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, NULL, &res);
+    CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_NO_STEP &&
+              res.senses == 0,
+          "stripe of %u without XOR built", count);
+    cfg.xor_built = 1;
+
+    /* Accumulator error: every member read, then MEMORY without a restart */
+    memset(&faults, 0, sizeof faults);
+    faults.mem_kind = CL_MEM_FAULT_XOR;
+    faults.mem_events = 1;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_MEMORY &&
+              res.restarts == 0 && res.senses == count && res.iterations == last_iterations,
+          "accumulator error in a stripe of %u", count);
+
+    /* A member decode stopped by a double-bit error fails the step at once */
+    faults.mem_kind = CL_MEM_FAULT_DECODE;
+    faults.mem_decode = count - 1;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_MEMORY &&
+              res.restarts == 0 && res.decodes == count - 1,
+          "member memory error in a stripe of %u", count);
+
+    /* The last member fails to sense, fails to decode, or the list read fails */
+    memset(&faults, 0, sizeof faults);
+    faults.member_sense_fail = 1u << (count - 1);
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    CHECK(res.reason == CL_REASON_SENSE && res.senses == count && res.decodes == count - 1,
+          "last member sense failure in a stripe of %u", count);
+    memset(&faults, 0, sizeof faults);
+    faults.list_error = 1;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    CHECK(res.reason == CL_REASON_STRIPE && res.senses == 0 && res.last_step == CL_STEP_XOR,
+          "list error in a stripe of %u", count);
+    members[count - 1].page = 4094;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, NULL, &res);
+    CHECK(res.reason == CL_REASON_STRIPE && res.status == CL_STATUS_UNCORRECTABLE &&
+              res.iterations == cfg.iter_limit,
+          "last member does not decode in a stripe of %u", count);
+
+    /* Abort while the last member senses */
+    memset(&faults, 0, sizeof faults);
+    faults.abort_at = CL_ABORT_AT_SENSE;
+    faults.abort_index = count - 1;
+    faults.abort_status = CL_STATUS_ABORTED;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    CHECK(res.status == CL_STATUS_ABORTED && res.last_step == CL_STEP_XOR &&
+              res.reason == CL_REASON_NONE && res.decodes == count - 1,
+          "abort in a stripe of %u", count);
+  }
+}
+
 /* Stressed wordlines on the top-level testbench's NAND (raw BER 0.04% fresh):
    codewords that HARD and RETRY cannot correct and SOFT2, SOFT3 or VALLEY can */
 static void stress_cases(void)
@@ -735,6 +950,8 @@ int main(void)
   hard_paths();
   retry_paths();
   descriptors();
+  memory_errors();
+  xor_stripes();
   later_steps();
   stress_cases();
 
