@@ -41,7 +41,28 @@ enum {
   RES_VALLEY_CENTER0,
   RES_VALLEY_BEST0 = RES_VALLEY_CENTER0 + CL_LEVELS,
   RES_STEP_DECODES0 = RES_VALLEY_BEST0 + CL_LEVELS,
-  RES_FIELDS = RES_STEP_DECODES0 + CL_STEP_XOR + 1
+  RES_MEM_UNCORRECTED = RES_STEP_DECODES0 + CL_STEP_XOR + 1,
+  RES_DECODES_STOPPED,
+  RES_FIELDS
+};
+
+/* Further inputs of cl_tb_ladder: stripe faults, memory errors, abort, the stripe list */
+enum {
+  X_RESTART_LIMIT,
+  X_LIST_ERROR,
+  X_MEMBER_SENSE_FAIL,
+  X_MEMBER_STAGE_ERROR,
+  X_MEMBER_LOAD_ERROR,
+  X_MEM_EVENTS,
+  X_MEM_DECODE,
+  X_MEM_KIND,
+  X_MEM_STOP_ITERATIONS,
+  X_ABORT_AT,
+  X_ABORT_INDEX,
+  X_ABORT_STATUS,
+  X_MEMBERS,
+  X_MEMBER0,
+  X_WORDS = X_MEMBER0 + 5 * CL_XOR_MEMBERS_MAX
 };
 
 static cl_nand_t *nand;
@@ -143,6 +164,43 @@ static void encode_codeword(int die, int block, int page, int page_type, int cod
   cl_keystream(cl_page_seed((unsigned)die, (unsigned)block, (unsigned)page, (unsigned)page_type),
                (unsigned)codeword, keystream);
   cl_scramble(plain, keystream, scrambled);
+}
+
+/* Stripe parity: the XOR of the encoded data codewords, with the codeword of an
+   all-zero payload added for an even count, so that it is itself a codeword with
+   its CRC. Its wordline must be programmed already; only its own slot changes. */
+int cl_tb_program_parity(int die, int block, int page, int page_type, int codeword,
+                         const svOpenArrayHandle data_addrs, int count)
+{
+  const int *addr = (const int *)open_ptr(data_addrs, 5 * count, "data addresses");
+  uint8_t payload[CL_PAYLOAD_BYTES];
+  uint8_t plain[CL_CW_BYTES], parity[CL_CW_BYTES], keystream[CL_CW_BYTES];
+  cl_post_check_t check;
+
+  if (!nand || !addr || count < 1)
+    return -1;
+  memset(parity, 0, sizeof parity);
+  for (int d = 0; d < count; d++) {
+    const int *a = addr + 5 * d;
+    cl_tb_payload_bytes(a[0], a[1], a[2], a[3], a[4], payload);
+    cl_encode(payload, plain);
+    for (int i = 0; i < CL_CW_BYTES; i++)
+      parity[i] ^= plain[i];
+  }
+  if (count % 2 == 0) {
+    memset(payload, 0, sizeof payload);
+    cl_encode(payload, plain);
+    for (int i = 0; i < CL_CW_BYTES; i++)
+      parity[i] ^= plain[i];
+  }
+  cl_post_check(parity, NULL, &check);
+  if (!check.syndrome_zero || !check.crc_ok || !check.shortened_ok)
+    return -1;
+  cl_keystream(cl_page_seed((unsigned)die, (unsigned)block, (unsigned)page, (unsigned)page_type),
+               (unsigned)codeword, keystream);
+  cl_scramble(parity, keystream, plain);
+  return cl_nand_program_codeword(nand, (unsigned)die, (unsigned)block, (unsigned)page,
+                                  (unsigned)page_type, (unsigned)codeword, plain);
 }
 
 /* Program a wordline; kinds holds the twelve codeword kinds, page type major. A wordline
@@ -254,7 +312,7 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
                  const svOpenArrayHandle retry_table, const svOpenArrayHandle llr_table,
                  const svOpenArrayHandle hard_input, int hard_load_error, long long sense_fail,
                  long long stage_error, long long load_error, int out_write_error,
-                 const svOpenArrayHandle result_fields,
+                 const svOpenArrayHandle extra_words, const svOpenArrayHandle result_fields,
                  const svOpenArrayHandle payload, const svOpenArrayHandle sense_offsets,
                  const svOpenArrayHandle sense_roles)
 {
@@ -265,15 +323,18 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   const int8_t *retry = (const int8_t *)open_ptr(retry_table, (int)sizeof cfg.retry_table, "retry table");
   const int8_t *llr = (const int8_t *)open_ptr(llr_table, (int)sizeof cfg.llr_table, "llr table");
   const uint8_t *hard = (const uint8_t *)open_ptr(hard_input, CL_CW_BYTES, "hard input");
+  const int *extra = (const int *)open_ptr(extra_words, X_WORDS, "extra inputs");
   int *fields = (int *)open_ptr(result_fields, RES_FIELDS, "result");
   uint8_t *out_payload = (uint8_t *)open_ptr(payload, CL_PAYLOAD_BYTES, "payload");
   int8_t *out_offsets = (int8_t *)open_ptr(sense_offsets, CL_LADDER_SENSES_MAX * CL_LEVELS, "sense offsets");
   uint8_t *out_roles = (uint8_t *)open_ptr(sense_roles, CL_LADDER_SENSES_MAX, "sense roles");
   cl_job_desc_t desc;
   cl_ladder_faults_t faults;
+  cl_page_addr_t members[CL_XOR_MEMBERS_MAX];
+  int member_count;
 
-  if (!nand || !words || !lengths || !retry || !llr || !hard || !fields || !out_payload ||
-      !out_offsets || !out_roles)
+  if (!nand || !words || !lengths || !retry || !llr || !hard || !extra || !fields ||
+      !out_payload || !out_offsets || !out_roles)
     return -1;
 
   cl_desc_unpack(words, &desc);
@@ -288,6 +349,7 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   cfg.history_entry = (unsigned)history_entry;
   cfg.history_built = history_built;
   cfg.xor_built = xor_built;
+  cfg.restart_limit = (unsigned)extra[X_RESTART_LIMIT];
   memcpy(cfg.retry_table, retry, sizeof cfg.retry_table);
   memcpy(cfg.llr_table, llr, sizeof cfg.llr_table);
 
@@ -297,9 +359,33 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   faults.stage_error_seq = (uint64_t)stage_error;
   faults.load_error_seq = (uint64_t)load_error;
   faults.out_write_error = out_write_error;
+  faults.list_error = extra[X_LIST_ERROR];
+  faults.member_sense_fail = (uint32_t)extra[X_MEMBER_SENSE_FAIL];
+  faults.member_stage_error = (uint32_t)extra[X_MEMBER_STAGE_ERROR];
+  faults.member_load_error = (uint32_t)extra[X_MEMBER_LOAD_ERROR];
+  faults.mem_events = (unsigned)extra[X_MEM_EVENTS];
+  faults.mem_decode = (unsigned)extra[X_MEM_DECODE];
+  faults.mem_kind = (unsigned)extra[X_MEM_KIND];
+  faults.mem_stop_iterations = (unsigned)extra[X_MEM_STOP_ITERATIONS];
+  faults.abort_at = (unsigned)extra[X_ABORT_AT];
+  faults.abort_index = (unsigned)extra[X_ABORT_INDEX];
+  faults.abort_status = (unsigned)extra[X_ABORT_STATUS];
+
+  member_count = extra[X_MEMBERS];
+  if (member_count < 0 || member_count > CL_XOR_MEMBERS_MAX)
+    return -1;
+  for (int m = 0; m < member_count; m++) {
+    const int *a = extra + X_MEMBER0 + 5 * m;
+    members[m].die = (unsigned)a[0];
+    members[m].block = (unsigned)a[1];
+    members[m].page = (unsigned)a[2];
+    members[m].page_type = (unsigned)a[3];
+    members[m].codeword = (unsigned)a[4];
+  }
 
   memset(&result, 0, sizeof result);
-  cl_ladder_run(&desc, &cfg, hard, NULL, cl_ladder_nand_sense, nand, &faults, &result);
+  cl_ladder_run(&desc, &cfg, hard, member_count ? members : NULL, cl_ladder_nand_sense, nand,
+                &faults, &result);
 
   fields[RES_STATUS] = (int)result.status;
   fields[RES_LAST_STEP] = (int)result.last_step;
@@ -326,6 +412,8 @@ int cl_tb_ladder(const svOpenArrayHandle desc_words, int iter_limit, int retry_l
   }
   for (int t = 0; t <= CL_STEP_XOR; t++)
     fields[RES_STEP_DECODES0 + t] = (int)result.step_decodes[t];
+  fields[RES_MEM_UNCORRECTED] = (int)result.mem_uncorrected;
+  fields[RES_DECODES_STOPPED] = (int)result.decodes_stopped;
   memcpy(out_payload, result.payload, CL_PAYLOAD_BYTES);
   memset(out_offsets, 0, CL_LADDER_SENSES_MAX * CL_LEVELS);
   memset(out_roles, 0, CL_LADDER_SENSES_MAX);

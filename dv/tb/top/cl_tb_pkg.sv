@@ -60,6 +60,15 @@ package cl_tb_pkg;
     input int step,
     output byte best[]
   );
+  import "DPI-C" function int cl_tb_program_parity(
+    input int die,
+    input int block,
+    input int page,
+    input int page_type,
+    input int codeword,
+    input int data_addrs[],
+    input int count
+  );
   import "DPI-C" function int cl_tb_ladder(
     input int unsigned desc_words[],
     input int iter_limit,
@@ -79,6 +88,7 @@ package cl_tb_pkg;
     input longint stage_error,
     input longint load_error,
     input int out_write_error,
+    input int extra[],
     output int result_fields[],
     output byte unsigned payload[],
     output byte sense_offsets[],
@@ -107,7 +117,46 @@ package cl_tb_pkg;
   localparam int RES_VALLEY_CENTER0 = 24;
   localparam int RES_VALLEY_BEST0 = 31;
   localparam int RES_STEP_DECODES0 = 38;
-  localparam int RES_FIELDS = 44;
+  localparam int RES_MEM_UNCORRECTED = 44;
+  localparam int RES_DECODES_STOPPED = 45;
+  localparam int RES_FIELDS = 46;
+
+  // Further model inputs of cl_tb_ladder
+  localparam int X_RESTART_LIMIT = 0;
+  localparam int X_LIST_ERROR = 1;
+  localparam int X_MEMBER_SENSE_FAIL = 2;
+  localparam int X_MEMBER_STAGE_ERROR = 3;
+  localparam int X_MEMBER_LOAD_ERROR = 4;
+  localparam int X_MEM_EVENTS = 5;
+  localparam int X_MEM_DECODE = 6;
+  localparam int X_MEM_KIND = 7;
+  localparam int X_MEM_STOP_ITERATIONS = 8;
+  localparam int X_ABORT_AT = 9;
+  localparam int X_ABORT_INDEX = 10;
+  localparam int X_ABORT_STATUS = 11;
+  localparam int X_MEMBERS = 12;
+  localparam int X_MEMBER0 = 13;
+  localparam int X_WORDS = X_MEMBER0 + 5 * CL_XOR_MEMBERS_MAX;
+
+  // Kinds of injected double-bit errors and abort points, as in cl_ladder.h
+  localparam int MEM_FAULT_DECODE = 0;
+  localparam int MEM_FAULT_OUT = 1;
+  localparam int MEM_FAULT_SOFT = 2;
+  localparam int MEM_FAULT_XOR = 3;
+  localparam int ABORT_NONE = 0;
+  localparam int ABORT_AT_SENSE = 1;
+  localparam int ABORT_AT_DECODE = 2;
+
+  // Registers of the contract, by offset
+  localparam logic [15:0] REG_ABORT = 16'h0060;
+  localparam logic [15:0] REG_ERR_INJECT = 16'h0064;
+  localparam logic [15:0] REG_TIMEOUTS = 16'h0098;
+  localparam logic [15:0] REG_ABORTS = 16'h009C;
+  localparam logic [15:0] REG_CORRECTED_BITS = 16'h00A8;
+  localparam logic [15:0] REG_RESTARTS = 16'h00AC;
+  localparam logic [15:0] REG_DELIVERED_STEP = 16'h00B0;
+  localparam logic [15:0] REG_MEM_CORRECTED = 16'h00C0;
+  localparam logic [15:0] REG_MEM_UNCORRECTED = 16'h00E0;
 
   // Senses the ladder model reports per job
   localparam int SENSES_MAX = 128;
@@ -474,8 +523,8 @@ package cl_tb_pkg;
   class tb_job;
     int                     index;
     logic            [15:0] tag;
-    logic            [31:0] words            [                     8];
-    int unsigned            desc_words       [                     8];
+    logic            [31:0] words               [                     8];
+    int unsigned            desc_words          [                     8];
     nand_addr_t             address;
     cw_kind_e               kind;
     bit                     aged;
@@ -490,14 +539,49 @@ package cl_tb_pkg;
     bit              [63:0] stage_error_mask;
     bit              [63:0] load_error_mask;
     bit                     out_write_error;
-    sense_fault_e           sense_faults     [                     $];
+    sense_fault_e           sense_faults        [                     $];
+
+    // XOR stripe: member addresses in list order and their faults by member index
+    logic            [31:0] list_addr;
+    nand_addr_t             members             [                     $];
+    bit                     list_error;
+    bit              [31:0] member_sense_fail;
+    bit              [31:0] member_stage_error;
+    bit              [31:0] member_load_error;
+    bit              [31:0] member_seen;
+
+    // Double-bit errors and abort point given to the model
+    int                     mem_events;
+    int                     mem_decode;
+    int                     mem_kind;
+    int                     mem_stop_iterations;
+    int                     mem_target;
+    int                     abort_at;
+    int                     abort_index;
+    int                     abort_status;
+
+    // Fields whose value depends on timing the model cannot know: an aborted job is
+    // checked for status, step, reason, restarts and miscorrections, and a restarted
+    // one may add up to total_slack iterations to its total
+    bit                     aborted_check;
+    int                     total_slack;
+
+    // An abort or expiry racing the job's end: the completion may show either the stop
+    // (result) or the run without it (alt_result); race_any_stop accepts TIMEOUT and ABORTED
+    bit                     race;
+    bit                     race_any_stop;
+    bit                     race_stopped;
+    int                     alt_result          [            RES_FIELDS];
+    int                     completed_ctx;
+    longint unsigned        load_cycle;
+    longint unsigned        stage_cycle;
 
     // Expectations
-    int                     result           [            RES_FIELDS];
-    byte unsigned           payload          [         PAYLOAD_BYTES];
-    byte unsigned           original         [         PAYLOAD_BYTES];
-    byte                    sense_offsets    [SENSES_MAX * CL_LEVELS];
-    byte unsigned           sense_roles      [            SENSES_MAX];
+    int                     result              [            RES_FIELDS];
+    byte unsigned           payload             [         PAYLOAD_BYTES];
+    byte unsigned           original            [         PAYLOAD_BYTES];
+    byte                    sense_offsets       [SENSES_MAX * CL_LEVELS];
+    byte unsigned           sense_roles         [            SENSES_MAX];
 
     // Observations
     bit                     submitted;
@@ -506,7 +590,7 @@ package cl_tb_pkg;
     int                     ctx_index;
     int                     generation;
     int                     senses_seen;
-    byte                    first_offsets    [             CL_LEVELS];
+    byte                    first_offsets       [             CL_LEVELS];
     int                     out_beats;
     longint unsigned        submit_cycle;
     longint unsigned        done_cycle;
@@ -520,6 +604,27 @@ package cl_tb_pkg;
       sense_fail_mask = 0;
       stage_error_mask = 0;
       load_error_mask = 0;
+      list_addr = '0;
+      list_error = 1'b0;
+      member_sense_fail = '0;
+      member_stage_error = '0;
+      member_load_error = '0;
+      member_seen = '0;
+      mem_events = 0;
+      mem_decode = 0;
+      mem_kind = 0;
+      mem_stop_iterations = 0;
+      mem_target = 0;
+      abort_at = 0;
+      abort_index = 0;
+      abort_status = 0;
+      aborted_check = 1'b0;
+      total_slack = 0;
+      race = 1'b0;
+      race_any_stop = 1'b0;
+      race_stopped = 1'b0;
+      load_cycle = 0;
+      stage_cycle = 0;
     endfunction
 
     function bit delivered();

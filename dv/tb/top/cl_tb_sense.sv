@@ -108,6 +108,17 @@ module cl_tb_sense
     while (stale_q.size() != 0) ready_q.push_back(stale_q.pop_front());
   endfunction
 
+  // Withheld requests are answered after all, good, in their die's turn
+  function automatic void release_withheld();
+    foreach (requests[i]) begin
+      if (!requests[i].answered && requests[i].fault == SENSE_WITHHOLD) begin
+        requests[i].fault = SENSE_GOOD;
+        die_q[requests[i].req.die].push_back(i);
+        withheld--;
+      end
+    end
+  endfunction
+
   function automatic int outstanding();
     int count;
     count = 0;

@@ -320,15 +320,17 @@
     new_job(job, MaskHard | MaskRetry, CW_BAD_CRC, 1'b0);
     launch(job);
 
-    // Bad descriptors and steps that are not built
+    // Bad descriptors, and a step that is not built (only XOR can be left out)
     launch_bad_descriptors();
-    new_job(job, MaskXor, CW_NORMAL, 1'b0);
-    job.words[5] = 32'h000A_0000;
-    job.words[6] = 32'd3;
-    launch(job);
-    require(job, CL_STATUS_UNCORRECTABLE, CL_STEP_NONE, "only unbuilt steps");
-    if (job.result[RES_REASON] != CL_REASON_NO_STEP) $fatal(1, "setup of unbuilt steps: model reason %0d",
-                                                            job.result[RES_REASON]);
+    if (!CL_XOR_EN) begin
+      new_job(job, MaskXor, CW_NORMAL, 1'b0);
+      job.words[5] = 32'h000A_0000;
+      job.words[6] = 32'd3;
+      launch(job);
+      require(job, CL_STATUS_UNCORRECTABLE, CL_STEP_NONE, "only unbuilt steps");
+      if (job.result[RES_REASON] != CL_REASON_NO_STEP) $fatal(1, "setup of unbuilt steps: model reason %0d",
+                                                              job.result[RES_REASON]);
+    end
 
     wait_done("errors");
     while (u_sense.spurious_budget != 0) @(posedge clk);
@@ -716,6 +718,33 @@
     regbus::read_check(CL_REG_STALL_CYCLES, 0, '1, "STALL_CYCLES reset");
     regbus::read_check(CL_REG_ERRLOG_COUNT, 0, '1, "ERRLOG_COUNT reset");
     regbus::read_check(CL_REG_ERRLOG_DATA, 0, '1, "ERRLOG_DATA reset");
+    regbus::read_check(REG_ABORT, 0, '1, "ABORT reads zero");
+    regbus::read_check(REG_ERR_INJECT, 0, '1, "ERR_INJECT reset");
+    regbus::read_check(REG_TIMEOUTS, 0, '1, "TIMEOUTS reset");
+    regbus::read_check(REG_ABORTS, 0, '1, "ABORTS reset");
+    regbus::read_check(REG_CORRECTED_BITS, 0, '1, "CORRECTED_BITS reset");
+    regbus::read_check(REG_RESTARTS, 0, '1, "RESTARTS reset");
+    /* verilator unroll_disable */
+    for (int i = 0; i < 6; i++)
+      regbus::read_check(REG_DELIVERED_STEP + 16'(4 * i), 0, '1, $sformatf("DELIVERED_STEP %0d reset", i));
+    /* verilator unroll_disable */
+    for (int m = 0; m < int'(CL_MEMS); m++) begin
+      regbus::read_check(REG_MEM_CORRECTED + 16'(4 * m), 0, '1, $sformatf("MEM_CORRECTED %0d reset", m));
+      regbus::read_check(REG_MEM_UNCORRECTED + 16'(4 * m), 0, '1, $sformatf("MEM_UNCORRECTED %0d reset", m));
+    end
+
+    // Watchdog and restart limit fields, the error injection fields (ARM held while
+    // nothing takes the flip), an abort of a tag that no job has
+    reg_write(CL_REG_WATCHDOG, 32'hFFFF_FFFF);
+    regbus::read_check(CL_REG_WATCHDOG, 32'h00FF_FFFF, '1, "WATCHDOG field");
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    reg_write(CL_REG_RESTART_LIMIT, 32'hFFFF_FFFF);
+    regbus::read_check(CL_REG_RESTART_LIMIT, 32'h3, '1, "RESTART_LIMIT field");
+    reg_write(CL_REG_RESTART_LIMIT, 32'd2);
+    reg_write(REG_ERR_INJECT, 32'h0000_1F7F);
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_1F7F, '1, "ERR_INJECT armed");
+    reg_write(REG_ABORT, 32'h0000_BEEF);
+    regbus::read_check(CL_REG_REG_ERROR, 0, '1, "REG_ERROR after an abort of an unknown tag");
     /* verilator unroll_disable */
     for (int i = 0; i < 6; i++) begin
       int t;
@@ -1350,7 +1379,8 @@
     if (retry_shadow[page_type][0+:CL_LEVELS] == retry_shadow[page_type][HistoryEntry*CL_LEVELS+:CL_LEVELS])
       $fatal(1, "setup of retry_exhausted: entries 0 and %0d are the same vector", HistoryEntry);
 
-    // The last job carries a stripe list that is refused when XOR is built
+    // The last job carries a stripe list that is refused when XOR is built. Where XOR is
+    // built, the others carry a real stripe and XOR delivers after the exhausted walk.
     masks[0] = MaskHard | MaskRetry;
     masks[1] = MaskHard | MaskRetry | MaskXor;
     masks[2] = MaskRetry | MaskXor;
@@ -1358,16 +1388,21 @@
     /* verilator unroll_disable */
     foreach (masks[m]) begin
       bit bad_list;
+      bit rebuilt;
       int status;
       bad_list = m == 3;
-      status = (bad_list && CL_XOR_EN) ? CL_STATUS_BAD_DESCRIPTOR : CL_STATUS_UNCORRECTABLE;
+      rebuilt = CL_XOR_EN && !bad_list && (masks[m] & MaskXor) != 0;
+      status = (bad_list && CL_XOR_EN) ? CL_STATUS_BAD_DESCRIPTOR :
+               rebuilt ? CL_STATUS_DELIVERED : CL_STATUS_UNCORRECTABLE;
       group = free_group(page_type);
       set_history(group, page_type, HistoryEntry);
       check_history(group, page_type, "HISTORY written before an exhausted walk");
       /* verilator unroll_disable */
       for (int attempt = 0; attempt < 20; attempt++) begin
         new_job(job, masks[m], CW_NORMAL, 1'b1, page_type, group);
-        if ((masks[m] & MaskXor) != 0) begin
+        if (rebuilt) begin
+          add_stripe(job, 3, rng.range(0, 2));
+        end else if ((masks[m] & MaskXor) != 0) begin
           job.words[5] = bad_list ? 32'h0009_0004 : 32'h0009_0000;
           job.words[6] = bad_list ? 32'd0 : 32'd3;
         end
@@ -1380,8 +1415,8 @@
         wait_done("retry_exhausted with a bad stripe list");
         continue;
       end
-      require(job, status, CL_STEP_RETRY, "retry_exhausted");
-      if (job.result[RES_REASON] != int'(CL_REASON_ITER_LIMIT) || job.result[RES_RETRY_READS] != Limit)
+      require(job, status, rebuilt ? CL_STEP_XOR : CL_STEP_RETRY, "retry_exhausted");
+      if ((!rebuilt && job.result[RES_REASON] != int'(CL_REASON_ITER_LIMIT)) || job.result[RES_RETRY_READS] != Limit)
         $fatal(1, "setup of retry_exhausted: model gives reason %0d after %0d retry reads",
                job.result[RES_REASON], job.result[RES_RETRY_READS]);
       wait_done("retry_exhausted");
@@ -1393,6 +1428,566 @@
       check_history(group, page_type, "HISTORY after an exhausted walk");
     end
 
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // XOR stripes
+
+  // Stripe of count members for a job, each on a fresh wordline: count - 1 data codewords
+  // and a parity codeword at list position parity_at. The parity codeword is the XOR of the
+  // target and the data members, with K added for an even number of them, so every
+  // codeword of the stripe is a normal codeword with its CRC. Member bad_member sits on a
+  // wordline with a retention shift that a read at zero offsets does not survive.
+  task automatic add_stripe(tb_job job, int count, int parity_at, int bad_member = -1);
+    int data_addrs[5*(CL_XOR_MEMBERS_MAX+1)];
+    int data_count;
+    nand_addr_t parity;
+    foreach (data_addrs[i]) data_addrs[i] = 0;
+    data_addrs[0] = int'(job.address.die);
+    data_addrs[1] = int'(job.address.block);
+    data_addrs[2] = int'(job.address.page);
+    data_addrs[3] = int'(job.address.page_type);
+    data_addrs[4] = int'(job.address.codeword);
+    data_count = 1;
+    parity = job.address;
+    job.members.delete();
+    /* verilator unroll_disable */
+    for (int m = 0; m < count; m++) begin
+      nand_addr_t address;
+      address = new_address(rng.range(0, CL_HISTORY_GROUPS - 1), rng.range(0, 2), rng.range(0, 3));
+      foreach (scratch_kinds[i]) scratch_kinds[i] = int'(CW_NORMAL);
+      if (cl_tb_program(int'(address.die), int'(address.block), int'(address.page), scratch_kinds,
+                        (m == bad_member) ? 480.0 : 0.0, 0.0) != 0)
+        $fatal(1, "NAND model refused stripe member %0d", m);
+      if (m == parity_at) begin
+        parity = address;
+      end else begin
+        data_addrs[5*data_count] = int'(address.die);
+        data_addrs[5*data_count+1] = int'(address.block);
+        data_addrs[5*data_count+2] = int'(address.page);
+        data_addrs[5*data_count+3] = int'(address.page_type);
+        data_addrs[5*data_count+4] = int'(address.codeword);
+        data_count++;
+      end
+      job.members.push_back(address);
+    end
+    if (cl_tb_program_parity(int'(parity.die), int'(parity.block), int'(parity.page),
+                             int'(parity.page_type), int'(parity.codeword), data_addrs, count) != 0)
+      $fatal(1, "stripe parity of %0d data codewords is not a codeword", count);
+
+    // One 32-byte record per member, words 1 and 2 of a descriptor
+    job.list_addr = alloc_buffer(32 * count);
+    foreach (job.members[m]) begin
+      logic [255:0] record;
+      record = '0;
+      record[31:0] = {22'd0, job.members[m].codeword, job.members[m].page_type, job.members[m].die};
+      record[63:32] = {4'd0, job.members[m].page, job.members[m].block};
+      u_mem.write_beat(longint'(job.list_addr) + 32 * m, record);
+    end
+    job.words[0][16+STEP_XOR] = 1'b1;
+    job.words[5] = job.list_addr;
+    job.words[6] = 32'(count);
+  endtask
+
+  task automatic xor_job(output tb_job job, input int step_mask, input bit aged, input int count,
+                         input int bad_member = -1);
+    new_job(job, step_mask, CW_NORMAL, aged);
+    add_stripe(job, count, rng.range(0, count - 1), bad_member);
+  endtask
+
+  function automatic void require_reason(tb_job job, int status, int step, int reason, string scenario);
+    require(job, status, step, scenario);
+    if (job.result[RES_REASON] != reason)
+      $fatal(1, "setup of %s: model reason %0d, the test needs %0d", scenario, job.result[RES_REASON], reason);
+  endfunction
+
+  task automatic test_xor();
+    int counts[4];
+    tb_job job;
+    cycle_budget = 20_000_000;
+    reset_dut();
+    configure(8);
+    start_reader();
+    if (!CL_XOR_EN) $fatal(1, "test xor needs a build with XOR");
+
+    // Stripes of 2, 3, 31 and 32 codewords: odd and even member counts
+    counts = '{1, 2, 30, 31};
+    foreach (counts[i]) begin
+      xor_job(job, MaskXor, 1'b0, counts[i]);
+      launch(job);
+      require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, $sformatf("xor stripe of %0d members", counts[i]));
+      wait_done($sformatf("xor stripe of %0d members", counts[i]));
+    end
+
+    // HARD fails on an aged read and the rebuild delivers
+    xor_job(job, MaskHard | MaskXor, 1'b1, 4);
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "xor after HARD");
+
+    // Member failures, each on the last member of the list
+    xor_job(job, MaskXor, 1'b0, 3, 2);
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE, "xor member that does not decode");
+    xor_job(job, MaskXor, 1'b0, 4);
+    job.member_sense_fail[3] = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_SENSE, "xor member sense failure");
+    xor_job(job, MaskHard | MaskXor, 1'b1, 3);
+    job.member_stage_error[2] = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_AXI, "xor member staging error");
+    xor_job(job, MaskXor, 1'b0, 2);
+    job.member_load_error[1] = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_AXI, "xor member load error");
+
+    // SLVERR on the stripe list
+    xor_job(job, MaskXor, 1'b0, 5);
+    job.list_error = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE, "xor list read error");
+    wait_done("xor failures");
+
+    // Two stripes at once and a third waiting for an accumulator
+    /* verilator unroll_disable */
+    for (int i = 0; i < 3; i++) begin
+      xor_job(job, MaskXor, 1'b0, 6 + i);
+      launch(job);
+      require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "xor stripes at once");
+    end
+    wait_done("xor stripes at once");
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Aborts and the watchdog
+
+  localparam int WatchdogUnit = 1024;
+
+  task automatic abort_tag(tb_job job);
+    reg_write(REG_ABORT, 32'(job.tag));
+  endtask
+
+  // The job stops while sense or decode index is pending; the fields checked are those an
+  // abort cannot leave in between (status, step, reason, restarts, miscorrections)
+  function automatic void expect_stop(tb_job job, int status, int at, int index);
+    job.abort_at = at;
+    job.abort_index = index;
+    job.abort_status = status;
+    job.aborted_check = 1'b1;
+  endfunction
+
+  // A new job straight after an abort must complete as the model says (R1)
+  task automatic follow_up(tb_job stopped, ref int reused);
+    tb_job next;
+    new_job(next, MaskHard, CW_NORMAL, 1'b0);
+    launch(next);
+    while (!next.completed || !stopped.completed) repeat (16) @(posedge clk);
+    // Context reuse is noted, not required: the free list order is the block's choice
+    if (next.completed_ctx == stopped.completed_ctx) reused++;
+  endtask
+
+  task automatic wait_fetched();
+    logic [31:0] head;
+    do begin
+      repeat (32) @(posedge clk);
+      reg_read(CL_REG_DESC_HEAD, head);
+    end while (int'(head[6:0]) != desc_tail);
+  endtask
+
+  // A HARD job whose decode runs to the iteration limit
+  task automatic long_hard_job(output tb_job job);
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      new_job(job, MaskHard, CW_NORMAL, 1'b1);
+      expect_job(job);
+      if (job.result[RES_ITERATIONS] == cfg_iter_limit) return;
+    end
+    $fatal(1, "setup: no HARD job runs to the iteration limit");
+  endtask
+
+  task automatic test_abort();
+    tb_job job;
+    tb_job busy[2];
+    int reused;
+    int stopped_count;
+    int starts;
+    logic [31:0] value;
+    cycle_budget = 20_000_000;
+    reset_dut();
+    configure(20);
+    start_reader();
+    tune_retry_vectors();
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 1);
+    log_internal_free = 1'b1;
+    reused = 0;
+
+    // Queued: the sense port takes nothing, so the first retry sense waits in the block
+    u_sense.req_ready_pct = 0;
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+    launch(job);
+    wait_fetched();
+    repeat (200) @(posedge clk);
+    abort_tag(job);
+    follow_up(job, reused);
+    u_sense.req_ready_pct = 60;
+
+    // Sense outstanding: the response is withheld until after the completion (R4)
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    add_sense_fault(job, 0, SENSE_WITHHOLD);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+    launch(job);
+    while (job.senses_seen == 0) @(posedge clk);
+    abort_tag(job);
+    while (!job.completed) repeat (16) @(posedge clk);
+    reg_read(CL_REG_STATUS, value);
+    void'(tb_check(value[14:8] != 0, "STATUS quarantined contexts with an aborted sense outstanding"));
+    u_sense.release_withheld();
+    follow_up(job, reused);
+
+    // Staging: writes crawl while the aborted read is staged
+    u_mem.aw_ready_pct = 5;
+    u_mem.b_delay_max = 400;
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+    launch(job);
+    while (job.stage_cycle == 0) @(posedge clk);
+    abort_tag(job);
+    follow_up(job, reused);
+    u_mem.aw_ready_pct = 70;
+    u_mem.b_delay_max = 20;
+
+    // Loading: read data crawls while the HARD input is loaded
+    u_mem.r_valid_pct = 3;
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+    launch(job);
+    while (job.load_cycle == 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    abort_tag(job);
+    u_mem.r_valid_pct = 80;
+    follow_up(job, reused);
+
+    // Bank queued: both engines hold 20-iteration decodes
+    long_hard_job(busy[0]);
+    launch(busy[0]);
+    long_hard_job(busy[1]);
+    launch(busy[1]);
+    while (busy[0].load_cycle == 0 || busy[1].load_cycle == 0) @(posedge clk);
+    repeat (600) @(posedge clk);
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+    launch(job);
+    while (job.load_cycle == 0) @(posedge clk);
+    repeat (4 * CL_CW_BEATS) @(posedge clk);
+    abort_tag(job);
+    follow_up(job, reused);
+    wait_done("abort with both engines busy");
+
+    // Inside an engine, timed from cl_top's engine start
+    long_hard_job(job);
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+    starts = eng_starts;
+    launch(job);
+    while (eng_starts == starts) @(posedge clk);
+    repeat (rng.range(300, 1500)) @(posedge clk);
+    abort_tag(job);
+    follow_up(job, reused);
+
+    // Output pass, cl_post and data out: the abort races the end of the job, which either
+    // stops or delivers as if no abort had come
+    stopped_count = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 8; i++) begin
+      new_job(job, MaskHard, CW_NORMAL, i % 2 == 1);
+      job.race = 1'b1;
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+      if (i >= 6) u_mem.b_delay_max = 400;
+      starts = eng_starts;
+      launch(job);
+      if (i < 6) begin
+        while (eng_starts == starts) @(posedge clk);
+        repeat (150 + 300 * i) @(posedge clk);
+      end else begin
+        while (job.out_beats == 0 && !job.completed) @(posedge clk);
+      end
+      abort_tag(job);
+      follow_up(job, reused);
+      if (job.race_stopped) stopped_count++;
+      u_mem.b_delay_max = 20;
+    end
+    $display("abort: %0d of 8 aborts near the end of a decode stopped the job", stopped_count);
+
+    // Waiting for ring room: the outcome is fixed, so an abort and an expiry change nothing (R2)
+    reader_hold = 1'b1;
+    launch_fresh(RING_ENTRIES);
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    launch(job);
+    do begin
+      repeat (2000) @(posedge clk);
+      reg_read(CL_REG_STATUS, value);
+    end while (value[6:0] != 1 || !u_mem.idle());
+    reg_read(CL_REG_CPL_TAIL, value);
+    void'(tb_check_eq(value[6:0], RING_ENTRIES, "CPL_TAIL with the ring full"));
+    abort_tag(job);
+    reg_write(CL_REG_WATCHDOG, 32'd1);
+    repeat (3 * WatchdogUnit) @(posedge clk);
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    reader_hold = 1'b0;
+    wait_done("abort while waiting for ring room");
+
+    // An abort of a tag that no job has is ignored
+    reg_write(REG_ABORT, 32'(next_tag ^ 16'h8000));
+    launch_fresh(2);
+    wait_done("abort");
+    $display("abort: the job after an abort took the aborted context %0d times", reused);
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  task automatic test_watchdog();
+    tb_job job;
+    tb_job stuck;
+    int stopped_count;
+    logic [31:0] value;
+    cycle_budget = 20_000_000;
+    reset_dut();
+    configure(20);
+    start_reader();
+    tune_retry_vectors();
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 1);
+    log_internal_free = 1'b1;
+    reg_write(CL_REG_WATCHDOG, 32'd1);
+
+    // Queued behind a sense port that takes nothing
+    u_sense.req_ready_pct = 0;
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+    launch(job);
+    while (!job.completed) repeat (64) @(posedge clk);
+    u_sense.req_ready_pct = 60;
+
+    // A sense withheld past the watchdog while other jobs take and free contexts (R4)
+    new_job(stuck, MaskRetry, CW_NORMAL, 1'b1);
+    add_sense_fault(stuck, 0, SENSE_WITHHOLD);
+    expect_stop(stuck, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+    launch(stuck);
+    while (!stuck.completed) repeat (64) @(posedge clk);
+    /* verilator unroll_disable */
+    for (int round = 0; round < 3; round++) begin
+      launch_fresh(CL_JOBS);
+      wait_done("watchdog with a sense withheld");
+      reg_read(CL_REG_STATUS, value);
+      void'(tb_check_eq(value[14:8], 1, "STATUS quarantined contexts with a sense withheld"));
+    end
+    u_sense.release_withheld();
+    while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    reg_read(CL_REG_STATUS, value);
+    void'(tb_check_eq(value[14:8], 0, "STATUS quarantined contexts once the sense returned"));
+
+    // Inside an engine: a 20-iteration decode outlasts one watchdog unit
+    long_hard_job(job);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+    launch(job);
+    wait_done("watchdog in an engine");
+
+    // Expiry near a decode result, a sense result and an abort: either outcome of the race
+    stopped_count = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 12; i++) begin
+      new_job(job, (i % 3 == 1) ? MaskRetry : MaskHard, CW_NORMAL, i % 2 == 1);
+      job.race = 1'b1;
+      expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+      if (i % 3 == 1) begin
+        u_sense.sense_min = 600 + 100 * i;
+        u_sense.sense_max = u_sense.sense_min;
+      end
+      if (i % 3 == 2) begin
+        add_sense_fault(job, 0, SENSE_WITHHOLD);
+        job.words[0][16+:CL_STEPS] = 6'(MaskRetry);
+        job.race_any_stop = 1'b1;
+        expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+      end
+      launch(job);
+      if (i % 3 == 2) begin
+        repeat (WatchdogUnit + 90 * i) @(posedge clk);
+        abort_tag(job);
+      end
+      while (!job.completed) repeat (16) @(posedge clk);
+      if (job.race_stopped) stopped_count++;
+      u_sense.release_withheld();
+    end
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1500;
+    $display("watchdog: %0d of 12 expiries near a result stopped the job", stopped_count);
+
+    // Off again: nothing expires
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    long_hard_job(job);
+    launch(job);
+    wait_done("watchdog");
+    while (!u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Memory errors
+
+  task automatic arm_inject(int mem, int engine, bit double_bit, bit at_iter, int iter);
+    reg_write(REG_ERR_INJECT, (32'(iter) << 8) | (32'(at_iter) << 6) | (32'(double_bit) << 5) |
+              (32'(engine) << 4) | (32'(mem) << 1) | 32'h1);
+  endtask
+
+  // Run the job alone with ERR_INJECT armed; once its completion is written, ARM tells
+  // whether the flip went into this job, and the model is then told of the error.
+  // Returns whether the flip was taken.
+  task automatic inject_job(tb_job job, int mem, bit double_bit, int kind, int decode,
+                            int stop_iterations, int slack, output bit taken);
+    logic [31:0] value;
+    int tail_before;
+    reader_hold = 1'b1;
+    repeat (64) @(posedge clk);
+    reg_read(CL_REG_CPL_TAIL, value);
+    tail_before = int'(value[6:0]);
+    launch(job);
+    do begin
+      repeat (64) @(posedge clk);
+      reg_read(CL_REG_CPL_TAIL, value);
+    end while (int'(value[6:0]) == tail_before);
+    reg_read(REG_ERR_INJECT, value);
+    taken = !value[0];
+    if (taken) begin
+      if (double_bit) begin
+        job.mem_events = 1;
+        job.mem_kind = kind;
+        job.mem_decode = decode;
+        job.mem_stop_iterations = stop_iterations;
+        job.mem_target = mem;
+        job.total_slack = slack;
+        expect_job(job);
+      end else begin
+        expect_mem_corrected[mem]++;
+      end
+    end
+    reader_hold = 1'b0;
+    while (!job.completed) repeat (16) @(posedge clk);
+  endtask
+
+  // One flip into memory mem of engine until a job takes it, at most four jobs
+  task automatic memory_case(int mem, int engine, bit double_bit, bit at_iter, int iter, string what);
+    tb_job job;
+    bit taken;
+    int kind;
+    taken = 1'b0;
+    kind = (mem == int'(CL_MEM_OUT)) ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+    arm_inject(mem, engine, double_bit, at_iter, iter);
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
+      /* verilator unroll_disable */
+      for (int pick = 0; pick < 40; pick++) begin
+        new_job(job, MaskHard, CW_NORMAL, pick % 2 == 1);
+        expect_job(job);
+        if (!at_iter || job.result[RES_ITERATIONS] > iter) break;
+      end
+      inject_job(job, mem, double_bit, kind, 0, at_iter ? iter : 0, 3, taken);
+    end
+    void'(tb_check(taken, $sformatf("%s taken by one of four jobs", what)));
+    if (!taken) arm_inject(0, 0, 1'b0, 1'b0, 0);
+  endtask
+
+  task automatic test_memory();
+    tb_job job;
+    bit taken;
+    int engine;
+    cycle_budget = 20_000_000;
+    reset_dut();
+    configure(12);
+    start_reader();
+    tune_retry_vectors();
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 1);
+
+    // Single-bit errors are corrected and counted
+    engine = rng.range(0, 1);
+    memory_case(int'(CL_MEM_LLR), engine, 1'b0, 1'b0, 0, "single-bit error in LLR");
+    memory_case(int'(CL_MEM_APP), engine, 1'b0, 1'b1, 1, "single-bit error in APP");
+    memory_case(int'(CL_MEM_Q), 1 - engine, 1'b0, 1'b1, 1, "single-bit error in Q");
+    memory_case(int'(CL_MEM_SIGN), engine, 1'b0, 1'b1, 1, "single-bit error in SIGN");
+    memory_case(int'(CL_MEM_ROW), 1 - engine, 1'b0, 1'b1, 1, "single-bit error in ROW");
+    memory_case(int'(CL_MEM_OUT), 0, 1'b0, 1'b0, 0, "single-bit error in OUT");
+
+    // Double-bit errors restart the decode once
+    memory_case(int'(CL_MEM_LLR), engine, 1'b1, 1'b0, 0, "double-bit error in LLR");
+    memory_case(int'(CL_MEM_APP), engine, 1'b1, 1'b1, 0, "double-bit error in APP at the first iteration");
+    memory_case(int'(CL_MEM_Q), 1 - engine, 1'b1, 1'b1, 1, "double-bit error in Q");
+    memory_case(int'(CL_MEM_SIGN), engine, 1'b1, 1'b1, 1, "double-bit error in SIGN");
+    memory_case(int'(CL_MEM_ROW), 1 - engine, 1'b1, 1'b1, 1, "double-bit error in ROW");
+    memory_case(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0, "double-bit error in OUT");
+
+    // At the last iteration of a decode, found by the output pass
+    taken = 1'b0;
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
+      long_hard_job(job);
+      arm_inject(int'(CL_MEM_APP), attempt % 2, 1'b1, 1'b1, cfg_iter_limit - 1);
+      inject_job(job, int'(CL_MEM_APP), 1'b1, MEM_FAULT_DECODE, 0, cfg_iter_limit - 1, 3, taken);
+    end
+    void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
+
+    // At the restart limit: HARD fails with MEMORY and RETRY delivers
+    reg_write(CL_REG_RESTART_LIMIT, 32'd0);
+    cfg_restart_limit = 0;
+    taken = 1'b0;
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
+      new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b0);
+      arm_inject(int'(CL_MEM_LLR), attempt % 2, 1'b1, 1'b0, 0);
+      inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 3, taken);
+    end
+    void'(tb_check(taken, "double-bit error at the restart limit taken"));
+    reg_write(CL_REG_RESTART_LIMIT, 32'd2);
+    cfg_restart_limit = 2;
+
+    // Soft slot: the step's senses are repeated into a fresh slot
+    set_retry_length(2, 2, 2);
+    set_retry_limit(2);
+    foreach (scratch_offsets[l]) scratch_offsets[l] = -1;
+    for (int t = 0; t < CL_PAGE_TYPES; t++) set_retry_entry(t, 1, scratch_offsets);
+    /* verilator unroll_disable */
+    for (int d = 0; d < 2; d++) begin
+      taken = 1'b0;
+      /* verilator unroll_disable */
+      for (int attempt = 0; attempt < 2 && !taken; attempt++) begin
+        new_stressed_job(job, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+        arm_inject(int'(CL_MEM_SOFT), 0, d == 1, 1'b0, 0);
+        inject_job(job, int'(CL_MEM_SOFT), d == 1, MEM_FAULT_SOFT, 0, 0, 0, taken);
+      end
+      void'(tb_check(taken, $sformatf("%s-bit error in a soft slot taken", d == 1 ? "double" : "single")));
+    end
+
+    // XOR accumulator: the step fails with MEMORY
+    if (CL_XOR_EN) begin
+      /* verilator unroll_disable */
+      for (int d = 0; d < 2; d++) begin
+        xor_job(job, MaskXor, 1'b0, 3);
+        arm_inject(int'(CL_MEM_XOR), 0, d == 1, 1'b0, 0);
+        inject_job(job, int'(CL_MEM_XOR), d == 1, MEM_FAULT_XOR, 0, 0, 0, taken);
+        void'(tb_check(taken, $sformatf("%s-bit error in an XOR accumulator taken",
+                                        d == 1 ? "double" : "single")));
+      end
+    end
+
+    wait_done("memory");
     stop_reader();
     check_counters(1'b1);
   endtask
@@ -1415,6 +2010,10 @@
       "soft_wrong": test_soft_wrong();
       "latency": test_latency();
       "retry_exhausted": test_retry_exhausted();
+      "xor": test_xor();
+      "abort": test_abort();
+      "watchdog": test_watchdog();
+      "memory": test_memory();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

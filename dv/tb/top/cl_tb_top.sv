@@ -249,6 +249,7 @@ module cl_tb_top;
   int cfg_erased_threshold;
   int cfg_soft_step;
   int cfg_sweep_step;
+  int cfg_restart_limit;
   logic [31:0] cfg_staging_base;
   byte retry_shadow[CL_PAGE_TYPES][CL_RETRY_ENTRIES * CL_LEVELS];
   byte llr_shadow[CL_DIES][CL_PAGE_TYPES][3 * CL_SOFT_INDICES];
@@ -258,6 +259,9 @@ module cl_tb_top;
   tb_job jobs[$];
   int live_by_tag[int];
   int live_by_addr[longint unsigned];
+  int member_owner[longint unsigned];
+  int member_index[longint unsigned];
+  int list_owner[longint unsigned];
   int out_owner[longint unsigned];
   int hard_owner[longint unsigned];
   int slot_owner[int];
@@ -319,6 +323,15 @@ module cl_tb_top;
   int                               expect_log                [           16];
   int                               expect_miscorrections = 0;
   int                               expect_decodes = 0;
+  int                               expect_decodes_slack = 0;
+  int                               expect_restarts = 0;
+  int                               expect_timeouts = 0;
+  int                               expect_aborts = 0;
+  int                               expect_corrected_bits = 0;
+  int                               expect_delivered_step     [     CL_STEPS];
+  int                               expect_mem_corrected      [      CL_MEMS];
+  int                               expect_mem_uncorrected    [      CL_MEMS];
+  bit                               log_internal_free = 1'b0;
   int                               refused_writes = 0;
   int                               sense_failed_base;
   int                               sense_length_base;
@@ -398,6 +411,10 @@ module cl_tb_top;
     tb_job job;
     int n;
     key = addr_key(request.address);
+    if (!live_by_addr.exists(key) && member_owner.exists(key)) begin
+      handle_member_request(request, jobs[member_owner[key]], member_index[key]);
+      return;
+    end
     if (!live_by_addr.exists(key)) begin
       tb_fail($sformatf(
               "sense request tag %h for die %0d block %0d page %0d type %0d cw %0d: no live job",
@@ -428,7 +445,7 @@ module cl_tb_top;
       ));
     end
     if (!tb_check(
-            n < job.result[RES_SENSES],
+            n < job.result[RES_SENSES] || (job.race && n < job.alt_result[RES_SENSES]),
             $sformatf(
                 "%s issued sense %0d, model expects %0d",
                 job.describe(),
@@ -466,6 +483,51 @@ module cl_tb_top;
     end
   endtask
 
+  // A stripe member sense: role 32 + m and zero offsets, once per member, issued by the
+  // member's own job. Members may be requested in any order, so they are matched by role.
+  task automatic handle_member_request(sense_request_t request, tb_job job, int member);
+    int n;
+    bit listed;
+    job.senses_seen++;
+    if (job.ctx_index < 0) begin
+      job.ctx_index  = int'(request.req.tag.job);
+      job.generation = int'(request.req.tag.gen);
+    end
+    void'(tb_check(
+        int'(request.req.tag.job) == job.ctx_index && int'(request.req.tag.gen) == job.generation,
+        $sformatf(
+            "%s member %0d sense tag %h changes context or generation",
+            job.describe(),
+            member,
+            request.req.tag)
+    ));
+    void'(tb_check_eq(
+        int'(request.req.tag.role),
+        int'(CL_ROLE_XOR_BASE) + member,
+        $sformatf(
+            "%s member %0d sense role", job.describe(), member)
+    ));
+    void'(tb_check(
+        !job.member_seen[member], $sformatf("%s member %0d sensed twice", job.describe(), member)
+    ));
+    job.member_seen[member] = 1'b1;
+    for (int l = 0; l < CL_LEVELS; l++)
+      void'(tb_check_eq(
+          int'(request.req.offsets[l]),
+          0,
+          $sformatf(
+              "%s member %0d offset of level %0d", job.describe(), member, l)
+      ));
+    listed = 1'b0;
+    for (n = 0; n < job.result[RES_SENSES]; n++)
+      if (int'(job.sense_roles[n]) == int'(CL_ROLE_XOR_BASE) + member) listed = 1'b1;
+    void'(tb_check(
+        listed || job.aborted_check,
+        $sformatf(
+            "%s member %0d sensed, the model does not read it", job.describe(), member)
+    ));
+  endtask
+
   // A response starts streaming: arm staging and load faults for its walk position
   task automatic handle_sense_start(sense_request_t request);
     longint unsigned key;
@@ -487,9 +549,21 @@ module cl_tb_top;
     ctx_request[ctx] = request;
     ctx_faulted[ctx] = !(request.fault inside {SENSE_GOOD, SENSE_DUPLICATE});
     ctx_job[ctx] = live_by_addr.exists(key) ? live_by_addr[key] : -1;
+    lo = longint'(cfg_staging_base) + longint'(ctx) * JOB_STAGING_BYTES;
+    if (ctx_job[ctx] < 0 && member_owner.exists(key)) begin
+      int member;
+      ctx_job[ctx] = member_owner[key];
+      job = jobs[ctx_job[ctx]];
+      member = member_index[key];
+      if (job.member_stage_error[member])
+        u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
+      if (job.member_load_error[member])
+        u_mem.add_rule(1'b0, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1,
+                       rng.chance(50));
+      return;
+    end
     if (ctx_job[ctx] < 0) return;
     job = jobs[ctx_job[ctx]];
-    lo  = longint'(cfg_staging_base) + longint'(ctx) * JOB_STAGING_BYTES;
     if (request.index < 64 && job.stage_error_mask[request.index])
       u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
     // Only a read to be decoded has a decode input read of its staged copy
@@ -575,7 +649,8 @@ module cl_tb_top;
                 ));
       end
       // Sweep and soft senses are only counted and tapped, and share the job's scratch slot
-      if (ctx_request[ctx].req.tag.role != CL_ROLE_READ) begin
+      if (ctx_request[ctx].req.tag.role != CL_ROLE_READ &&
+          ctx_request[ctx].req.tag.role < CL_ROLE_XOR_BASE) begin
         int scratch;
         scratch = slot_index % CL_SLOTS_PER_JOB;
         ctx_scratch[ctx] = scratch;
@@ -603,6 +678,8 @@ module cl_tb_top;
         slot_state[slot_index] = SLOT_UNTRACKED;
         return;
       end
+      if (ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].stage_cycle == 0)
+        jobs[ctx_job[ctx]].stage_cycle = cycle;
       if (slot_state[slot_index] != SLOT_FILLING) begin
         slot_state[slot_index] = SLOT_FILLING;
         slot_written[slot_index] = '0;
@@ -635,7 +712,9 @@ module cl_tb_top;
         return;
       end
       jobs[owner].out_beats += beats;
-      if (jobs[owner].result[RES_PAYLOAD_WRITTEN] == 0) begin
+      // An abort may stop data out after some of its bursts
+      if (jobs[owner].result[RES_PAYLOAD_WRITTEN] == 0 && !jobs[owner].aborted_check &&
+          !jobs[owner].race) begin
         tb_fail($sformatf(
                 "%s: data-out write 0x%08h although the job is not delivered (model: %s)",
                 jobs[owner].describe(),
@@ -682,6 +761,8 @@ module cl_tb_top;
         end
         return;
       end
+      if (hard_owner.exists(first / 32) && jobs[hard_owner[first/32]].load_cycle == 0)
+        jobs[hard_owner[first/32]].load_cycle = cycle;
       /* verilator unroll_disable */
       for (int b = 0; b < beats; b++) begin
         if (!hard_owner.exists(first / 32 + b)) begin
@@ -690,6 +771,21 @@ module cl_tb_top;
                   burst.addr,
                   burst.len
                   ));
+          return;
+        end
+      end
+      return;
+    end
+
+    // Stripe list reads stay inside a live job's list
+    if (!burst.write && burst.id == int'(CL_RD_CLIENT_XOR) && CL_XOR_EN) begin
+      /* verilator unroll_disable */
+      for (int b = 0; b < beats; b++) begin
+        if (!list_owner.exists(first / 32 + b)) begin
+          tb_fail(
+              $sformatf(
+              "stripe list read 0x%08h len %0d outside every live job's list", burst.addr, burst.len
+              ));
           return;
         end
       end
@@ -829,6 +925,7 @@ module cl_tb_top;
     cfg_erased_threshold = 256;
     cfg_soft_step = 4;
     cfg_sweep_step = 2;
+    cfg_restart_limit = 2;
     cfg_staging_base = '0;
     foreach (retry_shadow[t, i]) retry_shadow[t][i] = 0;
     /* verilator unroll_disable */
@@ -854,6 +951,9 @@ module cl_tb_top;
     end
     live_by_tag.delete();
     live_by_addr.delete();
+    member_owner.delete();
+    member_index.delete();
+    list_owner.delete();
     out_owner.delete();
     hard_owner.delete();
     slot_owner.delete();
@@ -879,6 +979,17 @@ module cl_tb_top;
     foreach (expect_log[i]) expect_log[i] = 0;
     expect_miscorrections = 0;
     expect_decodes = 0;
+    expect_decodes_slack = 0;
+    expect_restarts = 0;
+    expect_timeouts = 0;
+    expect_aborts = 0;
+    expect_corrected_bits = 0;
+    foreach (expect_delivered_step[i]) expect_delivered_step[i] = 0;
+    foreach (expect_mem_corrected[i]) begin
+      expect_mem_corrected[i]   = 0;
+      expect_mem_uncorrected[i] = 0;
+    end
+    log_internal_free = 1'b0;
     refused_writes = 0;
     sense_failed_base = u_sense.failed_sent;
     sense_length_base = u_sense.length_errors_sent;
@@ -1016,7 +1127,29 @@ module cl_tb_top;
     byte unsigned hard_bytes[CW_BYTES];
     byte retry_flat[CL_PAGE_TYPES * CL_RETRY_ENTRIES * CL_LEVELS];
     byte llr_flat[CL_DIES * CL_PAGE_TYPES * 3 * CL_SOFT_INDICES];
+    int extra[X_WORDS];
     for (int w = 0; w < 8; w++) job.desc_words[w] = job.words[w];
+    foreach (extra[i]) extra[i] = 0;
+    extra[X_RESTART_LIMIT] = cfg_restart_limit;
+    extra[X_LIST_ERROR] = int'(job.list_error);
+    extra[X_MEMBER_SENSE_FAIL] = int'(job.member_sense_fail);
+    extra[X_MEMBER_STAGE_ERROR] = int'(job.member_stage_error);
+    extra[X_MEMBER_LOAD_ERROR] = int'(job.member_load_error);
+    extra[X_MEM_EVENTS] = job.mem_events;
+    extra[X_MEM_DECODE] = job.mem_decode;
+    extra[X_MEM_KIND] = job.mem_kind;
+    extra[X_MEM_STOP_ITERATIONS] = job.mem_stop_iterations;
+    extra[X_ABORT_AT] = job.abort_at;
+    extra[X_ABORT_INDEX] = job.abort_index;
+    extra[X_ABORT_STATUS] = job.abort_status;
+    extra[X_MEMBERS] = job.members.size();
+    foreach (job.members[m]) begin
+      extra[X_MEMBER0+5*m]   = int'(job.members[m].die);
+      extra[X_MEMBER0+5*m+1] = int'(job.members[m].block);
+      extra[X_MEMBER0+5*m+2] = int'(job.members[m].page);
+      extra[X_MEMBER0+5*m+3] = int'(job.members[m].page_type);
+      extra[X_MEMBER0+5*m+4] = int'(job.members[m].codeword);
+    end
     page_type = int'(job.words[1][7:6]);
     if (page_type > 2) page_type = 0;
     foreach (retry_shadow[t, i]) retry_flat[t*CL_RETRY_ENTRIES*CL_LEVELS+i] = retry_shadow[t][i];
@@ -1049,6 +1182,7 @@ module cl_tb_top;
             longint'(job.stage_error_mask),
             longint'(job.load_error_mask),
             int'(job.out_write_error),
+            extra,
             job.result,
             job.payload,
             job.sense_offsets,
@@ -1077,7 +1211,17 @@ module cl_tb_top;
   task automatic launch_now(tb_job job);
     longint unsigned key;
     int slot;
-    expect_job(job);
+    if (job.race) begin
+      int stopped[RES_FIELDS];
+      expect_job(job);
+      stopped = job.result;
+      job.abort_at = ABORT_NONE;
+      expect_job(job);
+      job.alt_result = job.result;
+      job.result = stopped;
+    end else begin
+      expect_job(job);
+    end
     key = addr_key(job.address);
     if (live_by_addr.exists(key))
       $fatal(1, "%s shares its NAND address with a live job", job.describe());
@@ -1093,6 +1237,25 @@ module cl_tb_top;
       for (int b = 0; b < CL_CW_BEATS; b++) hard_owner[longint'(job.hard_addr)/32+b] = job.index;
     end
     u_sense.set_plan(job.address, job.sense_faults);
+    foreach (job.members[m]) begin
+      longint unsigned member_key;
+      sense_fault_e member_plan[$];
+      member_key = addr_key(job.members[m]);
+      if (live_by_addr.exists(member_key) || member_owner.exists(member_key))
+        $fatal(1, "%s member %0d shares its NAND address with a live job", job.describe(), m);
+      member_owner[member_key] = job.index;
+      member_index[member_key] = m;
+      member_plan.delete();
+      if (job.member_sense_fail[m]) member_plan.push_back(SENSE_FAIL_MID);
+      u_sense.set_plan(job.members[m], member_plan);
+    end
+    if (job.members.size() != 0) begin
+      for (int b = 0; b < job.members.size(); b++)
+      list_owner[longint'(job.list_addr)/32+b] = job.index;
+      if (job.list_error)
+        u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_XOR), longint'(job.list_addr),
+                       longint'(job.list_addr) + 32 * job.members.size(), 0, 1, rng.chance(50));
+    end
     if (job.hard_load_error)
       u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_LOAD), longint'(job.hard_addr),
                      longint'(job.hard_addr) + CW_BYTES, rng.range(0, CwBursts - 1), 1, rng.chance(
@@ -1173,6 +1336,34 @@ module cl_tb_top;
   endtask
 
 
+  // Completion fields that an abort leaves as they stand
+  task automatic check_fields(cl_cpl_t cpl, tb_job job, string who);
+    void'(tb_check_eq(cpl.iterations, job.result[RES_ITERATIONS], {who, " iterations"}));
+    void'(tb_check(
+        int'(cpl.iterations_total) >= job.result[RES_ITERATIONS_TOTAL] &&
+            int'(cpl.iterations_total) <= job.result[RES_ITERATIONS_TOTAL] + job.total_slack,
+        $sformatf(
+            "%s iterations in total %0d, expected %0d to %0d",
+            who,
+            cpl.iterations_total,
+            job.result[RES_ITERATIONS_TOTAL],
+            job.result[RES_ITERATIONS_TOTAL] + job.total_slack)
+    ));
+
+    void'(tb_check_eq(cpl.corrected_bits, job.result[RES_CORRECTED], {who, " corrected bits"}));
+    void'(tb_check_eq(cpl.retry_reads, job.result[RES_RETRY_READS], {who, " retry reads"}));
+    void'(tb_check_eq(cpl.ones_disparity, job.result[RES_DISPARITY], {who, " ones disparity"}));
+    void'(tb_check_eq($signed(cpl.offset0), job.result[RES_OFFSET0+0], {who, " offset 0"}));
+    void'(tb_check_eq($signed(cpl.offset1), job.result[RES_OFFSET0+1], {who, " offset 1"}));
+    void'(tb_check_eq($signed(cpl.offset2), job.result[RES_OFFSET0+2], {who, " offset 2"}));
+    void'(tb_check_eq($signed(cpl.offset3), job.result[RES_OFFSET0+3], {who, " offset 3"}));
+    void'(tb_check_eq($signed(cpl.offset4), job.result[RES_OFFSET0+4], {who, " offset 4"}));
+    void'(tb_check_eq($signed(cpl.offset5), job.result[RES_OFFSET0+5], {who, " offset 5"}));
+    void'(tb_check_eq($signed(cpl.offset6), job.result[RES_OFFSET0+6], {who, " offset 6"}));
+    void'(tb_check_eq(cpl.retry_entry, job.result[RES_RETRY_ENTRY], {who, " retry entry"}));
+    void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
+  endtask
+
   // Completion checks
   task automatic check_completion(logic [31:0] words[8]);
     cl_cpl_t cpl;
@@ -1195,31 +1386,51 @@ module cl_tb_top;
     job = jobs[live_by_tag[int'(cpl.desc_tag)]];
     who = job.describe();
     completions++;
-    job.completed  = 1'b1;
+    // An abort racing the end of the job: either the job stopped, or it ended as if the
+    // abort had not come; an abort and an expiry in the same cycle may give either status
+    if (job.race) begin
+      if (cpl.status inside {CL_STATUS_TIMEOUT, CL_STATUS_ABORTED} &&
+          (job.race_any_stop || int'(cpl.status) == job.result[RES_STATUS])) begin
+        job.result[RES_STATUS] = int'(cpl.status);
+        job.aborted_check = 1'b1;
+        job.race_stopped = 1'b1;
+      end else begin
+        job.result = job.alt_result;
+        job.aborted_check = 1'b0;
+      end
+    end
+    job.completed = 1'b1;
+    job.completed_ctx = int'(cpl.job);
     job.done_cycle = cycle;
 
     void'(tb_check_eq(cpl.status, job.result[RES_STATUS], {who, " status"}));
     void'(tb_check_eq(cpl.last_step, job.result[RES_LAST_STEP], {who, " last step"}));
     void'(tb_check_eq(cpl.reason, job.result[RES_REASON], {who, " reason"}));
-    void'(tb_check_eq(cpl.iterations, job.result[RES_ITERATIONS], {who, " iterations"}));
-    void'(tb_check_eq(
-        cpl.iterations_total, job.result[RES_ITERATIONS_TOTAL], {who, " iterations in total"}
-    ));
     void'(tb_check_eq(
         cpl.miscorrections, job.result[RES_MISCORRECTIONS], {who, " miscorrections"}
     ));
-    void'(tb_check_eq(cpl.corrected_bits, job.result[RES_CORRECTED], {who, " corrected bits"}));
-    void'(tb_check_eq(cpl.retry_reads, job.result[RES_RETRY_READS], {who, " retry reads"}));
-    void'(tb_check_eq(cpl.ones_disparity, job.result[RES_DISPARITY], {who, " ones disparity"}));
-    void'(tb_check_eq($signed(cpl.offset0), job.result[RES_OFFSET0+0], {who, " offset 0"}));
-    void'(tb_check_eq($signed(cpl.offset1), job.result[RES_OFFSET0+1], {who, " offset 1"}));
-    void'(tb_check_eq($signed(cpl.offset2), job.result[RES_OFFSET0+2], {who, " offset 2"}));
-    void'(tb_check_eq($signed(cpl.offset3), job.result[RES_OFFSET0+3], {who, " offset 3"}));
-    void'(tb_check_eq($signed(cpl.offset4), job.result[RES_OFFSET0+4], {who, " offset 4"}));
-    void'(tb_check_eq($signed(cpl.offset5), job.result[RES_OFFSET0+5], {who, " offset 5"}));
-    void'(tb_check_eq($signed(cpl.offset6), job.result[RES_OFFSET0+6], {who, " offset 6"}));
-    void'(tb_check_eq(cpl.retry_entry, job.result[RES_RETRY_ENTRY], {who, " retry entry"}));
     void'(tb_check_eq(cpl.restarts, job.result[RES_RESTARTS], {who, " restarts"}));
+    if (job.aborted_check) begin
+      void'(tb_check(
+          job.senses_seen <= job.result[RES_SENSES],
+          $sformatf(
+              "%s: %0d sense requests, the model issues %0d up to the abort",
+              who,
+              job.senses_seen,
+              job.result[RES_SENSES])
+      ));
+      void'(tb_check(
+          job.out_beats < CL_PAYLOAD_BEATS || job.result[RES_PAYLOAD_WRITTEN] != 0,
+          {
+            who, " aborted job wrote its whole payload"
+          }
+      ));
+    end else begin
+      check_fields(cpl, job, who);
+    end
+    if (job.ctx_index >= 0) begin
+      void'(tb_check_eq(cpl.job, job.ctx_index, {who, " job context against its sense tags"}));
+    end
     void'(tb_check(
         {cpl.reserved0c, cpl.reserved0, cpl.reserved0a, cpl.reserved0b, cpl.reserved1, cpl.reserved5,
                     cpl.reserved6, cpl.reserved7} == '0,
@@ -1227,13 +1438,8 @@ module cl_tb_top;
           who, " reserved completion bits set"
         }
     ));
-    if (job.ctx_index >= 0) begin
-      void'(tb_check_eq(cpl.job, job.ctx_index, {who, " job context against its sense tags"}));
-    end
-    void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
-
-    // Delivered data
-    if (job.result[RES_STATUS] == int'(CL_STATUS_DELIVERED) && cpl.status == CL_STATUS_DELIVERED) begin
+    if (!job.aborted_check && job.result[RES_STATUS] == int'(CL_STATUS_DELIVERED) &&
+        cpl.status == CL_STATUS_DELIVERED) begin
       int mismatch;
       mismatch = -1;
       /* verilator unroll_disable */
@@ -1261,13 +1467,20 @@ module cl_tb_top;
             who, " delivered payload fails zlib crc32 against the encoded payload"
           }
       ));
-      void'(tb_check_eq(job.out_beats, CL_PAYLOAD_BEATS, {who, " data-out beats written"}));
-    end else if (job.result[RES_STATUS] != int'(CL_STATUS_DELIVERY_ERROR)) begin
+      // A readout stopped by a double-bit error rewrites the payload after its restart
+      if (job.mem_events != 0 && job.mem_kind == MEM_FAULT_OUT)
+        void'(tb_check(
+            job.out_beats >= CL_PAYLOAD_BEATS,
+            $sformatf(
+                "%s: %0d data-out beats written", who, job.out_beats)
+        ));
+      else void'(tb_check_eq(job.out_beats, CL_PAYLOAD_BEATS, {who, " data-out beats written"}));
+    end else if (!job.aborted_check && job.result[RES_STATUS] != int'(CL_STATUS_DELIVERY_ERROR)) begin
       void'(tb_check_eq(job.out_beats, 0,
                         {who, " data-out beats written for a job that is not delivered"}));
     end
 
-    if (checks_failed == failed_before) begin
+    if (checks_failed == failed_before && !job.aborted_check) begin
       exact_jobs++;
       for (int t = 0; t < int'(CL_STEPS); t++) exact_decodes[t] += job.result[RES_STEP_DECODES0+t];
       if (job.result[RES_STATUS] == int'(CL_STATUS_DELIVERED))
@@ -1277,7 +1490,23 @@ module cl_tb_top;
     // Bookkeeping for the block's counters and log
     expect_miscorrections += job.result[RES_MISCORRECTIONS];
     expect_decodes += job.result[RES_DECODES];
+    expect_decodes_slack += job.result[RES_DECODES_STOPPED] + int'(job.aborted_check);
     expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
+    expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
+    expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
+    expect_restarts += int'(cpl.restarts);
+    case (cpl.status)
+      CL_STATUS_TIMEOUT: begin
+        expect_timeouts++;
+        expect_log[CL_LOG_TIMEOUT]++;
+      end
+      CL_STATUS_ABORTED: expect_aborts++;
+      CL_STATUS_DELIVERED: begin
+        expect_corrected_bits += int'(cpl.corrected_bits);
+        if (cpl.last_step < CL_STEPS) expect_delivered_step[cpl.last_step]++;
+      end
+      default: ;
+    endcase
     if (job.result[RES_STATUS] == int'(CL_STATUS_ERASED)) expect_log[CL_LOG_ERASED]++;
     if (job.result[RES_STATUS] == int'(CL_STATUS_BAD_DESCRIPTOR))
       expect_log[CL_LOG_BAD_DESCRIPTOR]++;
@@ -1289,6 +1518,12 @@ module cl_tb_top;
     for (int b = 0; b < CL_PAYLOAD_BEATS; b++) out_owner.delete(longint'(job.out_addr) / 32 + b);
     for (int b = 0; b < CL_CW_BEATS; b++) hard_owner.delete(longint'(job.hard_addr) / 32 + b);
     slot_owner.delete(job.group_slot);
+    foreach (job.members[m]) begin
+      member_owner.delete(addr_key(job.members[m]));
+      member_index.delete(addr_key(job.members[m]));
+    end
+    for (int b = 0; b < job.members.size(); b++)
+      list_owner.delete(longint'(job.list_addr) / 32 + b);
     live_count--;
   endtask
 
@@ -1380,7 +1615,17 @@ module cl_tb_top;
     reg_read(CL_REG_MISCORRECTIONS, value);
     void'(tb_check_eq(value, expect_miscorrections, "MISCORRECTIONS"));
     reg_read(CL_REG_DECODES, value);
-    void'(tb_check_eq(value, expect_decodes, "DECODES"));
+    if (expect_decodes_slack == 0) void'(tb_check_eq(value, expect_decodes, "DECODES"));
+    else
+      void'(tb_check(
+          int'(value) >= expect_decodes && int'(value) <= expect_decodes + expect_decodes_slack,
+          $sformatf(
+              "DECODES %0d, expected %0d to %0d",
+              value,
+              expect_decodes,
+              expect_decodes + expect_decodes_slack)
+      ));
+    check_job_counters();
     sense_errors = (u_sense.failed_sent - sense_failed_base) + (u_sense.length_errors_sent - sense_length_base)
                  + (u_sense.spurious_sent - sense_spurious_base);
     reg_read(CL_REG_SENSE_ERRORS, value);
@@ -1410,6 +1655,8 @@ module cl_tb_top;
     if (check_log) begin
       int counts[16];
       int total_expected;
+      int total_flexible;
+      bit [15:0] flexible;
       logic [31:0] count_word;
       expect_log[CL_LOG_SENSE_FAIL] = u_sense.failed_sent - sense_failed_base;
       expect_log[CL_LOG_SENSE_LENGTH] = u_sense.length_errors_sent - sense_length_base;
@@ -1417,13 +1664,37 @@ module cl_tb_top;
       expect_log[CL_LOG_AXI_WRITE] = write_fail_bursts;
       expect_log[CL_LOG_AXI_READ] = read_fail_bursts;
       expect_log[CL_LOG_REG_REFUSED] = refused_writes;
+      expect_log[CL_LOG_MEM_CORRECTED] = 0;
+      foreach (expect_mem_corrected[m]) expect_log[CL_LOG_MEM_CORRECTED] += expect_mem_corrected[m];
+      // Corrected errors may be counted only or also logged (the contract and
+      // doc/ladder.rst differ), and stale events of aborted jobs are logged as they come
+      flexible = '0;
+      flexible[CL_LOG_MEM_CORRECTED] = 1'b1;
+      flexible[CL_LOG_INTERNAL] = log_internal_free;
       total_expected = 0;
-      foreach (expect_log[i]) total_expected += expect_log[i];
+      total_flexible = 0;
+      foreach (expect_log[i]) begin
+        if (flexible[i])
+          total_flexible += 4 * expect_log[i] + ((i == int'(CL_LOG_INTERNAL)) ? 64 : 0);
+        else total_expected += expect_log[i];
+      end
       foreach (counts[i]) counts[i] = 0;
       reg_read(CL_REG_ERRLOG_COUNT, count_word);
-      if (total_expected <= int'(CL_ERRLOG_ENTRIES)) begin
+      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES) && total_flexible != 0) begin
+        void'(tb_check(
+            int'(count_word[6:0]) >= total_expected && int'(count_word[6:0]) <=
+                       total_expected + total_flexible,
+            $sformatf(
+                "ERRLOG_COUNT %0d entries, expected %0d to %0d",
+                count_word[6:0],
+                total_expected,
+                total_expected + total_flexible)
+        ));
+      end else if (total_expected <= int'(CL_ERRLOG_ENTRIES) && total_flexible == 0) begin
         void'(tb_check_eq(count_word[6:0], total_expected, "ERRLOG_COUNT entries"));
         void'(tb_check_eq(count_word[31], 0, "ERRLOG_COUNT overflow"));
+      end else if (total_flexible != 0) begin
+        tb_note("error log may have overflowed; its count is not checked");
       end else begin
         void'(tb_check_eq(count_word[6:0], CL_ERRLOG_ENTRIES, "ERRLOG_COUNT entries when full"));
         void'(tb_check_eq(count_word[31], 1, "ERRLOG_COUNT overflow"));
@@ -1436,11 +1707,22 @@ module cl_tb_top;
       end
       reg_read(CL_REG_ERRLOG_DATA, value);
       void'(tb_check_eq(value, 0, "ERRLOG_DATA of an empty log"));
-      if (total_expected <= int'(CL_ERRLOG_ENTRIES)) begin
+      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES)) begin
         /* verilator unroll_disable */
         foreach (counts[i]) begin
-          void'(tb_check_eq(counts[i], expect_log[i],
-                            $sformatf("error log entries with code %0d", i)));
+          if (i == int'(CL_LOG_MEM_CORRECTED))
+            void'(tb_check(
+                counts[i] <= 4 * expect_log[i],
+                $sformatf(
+                    "error log entries with code %0d: %0d, expected at most %0d",
+                    i,
+                    counts[i],
+                    4 * expect_log[i])
+            ));
+          else if (!flexible[i])
+            void'(tb_check_eq(
+                counts[i], expect_log[i], $sformatf("error log entries with code %0d", i)
+            ));
         end
       end
     end
@@ -1455,6 +1737,40 @@ module cl_tb_top;
       void'(tb_check_eq(status[CL_IRQ_CPL_BIT], 0, "IRQ_STATUS.CPL with an empty completion ring"));
       repeat (8) @(posedge clk);
       void'(tb_check_eq(irq, |(status[2:0] & mask[2:0]), "irq_o against IRQ_STATUS and IRQ_MASK"));
+    end
+  endtask
+
+  // Completion and memory counters of the contract's register map
+  task automatic check_job_counters();
+    logic [31:0] value;
+    reg_read(REG_TIMEOUTS, value);
+    void'(tb_check_eq(value, expect_timeouts, "TIMEOUTS"));
+    reg_read(REG_ABORTS, value);
+    void'(tb_check_eq(value, expect_aborts, "ABORTS"));
+    reg_read(REG_CORRECTED_BITS, value);
+    void'(tb_check_eq(value, expect_corrected_bits, "CORRECTED_BITS"));
+    reg_read(REG_RESTARTS, value);
+    void'(tb_check_eq(value, expect_restarts, "RESTARTS"));
+    /* verilator unroll_disable */
+    for (int s = 0; s < int'(CL_STEPS); s++) begin
+      reg_read(REG_DELIVERED_STEP + 16'(4 * s), value);
+      void'(tb_check_eq(value, expect_delivered_step[s], $sformatf("DELIVERED_STEP %0d", s)));
+    end
+    /* verilator unroll_disable */
+    for (int m = 0; m < int'(CL_MEMS); m++) begin
+      // One flipped bit is counted each time its word is read before it is rewritten
+      reg_read(REG_MEM_CORRECTED + 16'(4 * m), value);
+      void'(tb_check(
+          int'(value) >= expect_mem_corrected[m] && int'(value) <= 4 * expect_mem_corrected[m],
+          $sformatf(
+              "MEM_CORRECTED %0d: %0d, expected %0d to %0d",
+              m,
+              value,
+              expect_mem_corrected[m],
+              4 * expect_mem_corrected[m])
+      ));
+      reg_read(REG_MEM_UNCORRECTED + 16'(4 * m), value);
+      void'(tb_check_eq(value, expect_mem_uncorrected[m], $sformatf("MEM_UNCORRECTED %0d", m)));
     end
   endtask
 
