@@ -123,6 +123,37 @@ Tests
        first sense must carry the offsets of that entry (entry 0 without the
        history table), and a zero-member stripe list is refused only when
        XOR is built
+   * - top ``xor``
+     - stripes of 2, 3, 31 and 32 codewords (1, 2, 30 and 31 members, so K
+       is added for 2 and 30), a rebuild after a failed HARD, a last member
+       that does not decode (STRIPE), fails to sense (SENSE), hits a staging
+       write error or a load error (AXI), SLVERR on the stripe list (STRIPE),
+       and three stripes started at once so that one waits for an
+       accumulator
+   * - top ``abort``
+     - an ABORT by tag with the job queued behind a sense port that takes
+       nothing, with its sense outstanding, while it is staged, while it is
+       loaded, with its bank queued behind two 20-iteration decodes, inside
+       an engine (300 to 1,500 cycles after the engine start), and eight
+       times near the end of a decode and in data out; each followed at once
+       by a new job. A delivered job waiting for ring room is aborted and
+       its watchdog expires, and it still completes DELIVERED (R2)
+   * - top ``watchdog``
+     - ``WATCHDOG`` = 1 with the job queued, with a sense withheld while
+       three rounds of 64 jobs take and free the other contexts (R4), in a
+       20-iteration decode, and twelve times near a decode result, a sense
+       result or an ABORT write
+   * - top ``memory``
+     - a single-bit error in LLR, APP, Q, SIGN, ROW, OUT, a soft slot and an
+       XOR accumulator (clean result, ``MEM_CORRECTED``), a double-bit error
+       in each of the same memories (a restart, or MEMORY for the
+       accumulator), APP at the first and the last iteration, and a
+       double-bit error in the output buffer at ``RESTART_LIMIT`` = 0, where
+       HARD fails with MEMORY and RETRY delivers
+   * - top ``random_stops``
+     - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
+       third, ABORT writes to one job in ten after a random delay, and
+       single-bit flips armed in random memories throughout
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
@@ -169,8 +200,9 @@ A few checks are specific to the soft path:
 * The soft read latency runs from the handshake of the last beat of the
   job's last SOFT3 response to the next engine start handshake. The engine
   start is taken from cl_top's internal nets ``eng_start_valid`` and
-  ``eng_start_ready`` by a hierarchical reference, the only place where the
-  testbench looks inside the block. Only the measured job decodes at that
+  ``eng_start_ready`` by a hierarchical reference. The ``abort`` test times
+  its abort inside an engine from the same nets, and these are the only
+  places where the testbench looks inside the block. Only the measured job decodes at that
   time, so the next start is its own. With both engines busy, two HARD-only
   jobs with 20-iteration decodes are launched during the SOFT3 senses, and
   the test checks that both started before the last beat.
@@ -220,16 +252,61 @@ The busy figure is the remaining time of the decode ahead of the soft one,
 because soft decodes are queued ahead of hard ones but do not stop a decode
 that has started (design review R12).
 
-Tests still to write
---------------------
+Abort, watchdog and memory checks
+---------------------------------
 
-These follow the units that are not built yet: abort and watchdog expiry at
-every stage of a job with a new job taking the context straight after, a
-watchdog expiry or abort of a delivered job waiting on a full completion
-ring, a sense withheld past the watchdog while its context is reallocated;
-double-bit errors in an LLR bank, the APP memory, a soft slot and the
-output buffer, including one at the last iteration and restarts with a
-staging slot still held; XOR rebuilds of 31 members and of an even stripe.
+The ladder model takes the same stops and errors as the block. An abort or
+expiry lands while a given sense or decode of the job is pending
+(``abort_at`` in ``cl_ladder_faults_t``), and the completion keeps the step
+reached and the reason of the last failure so far. Where a stop lands is
+set by the testbench, not measured, so an aborted completion is checked for
+its status, step, reason, restarts and miscorrections, at most the model's
+senses and no complete payload. The offsets, ones disparity and iteration
+fields are left out because they change at points inside a step that the
+ports do not show.
+
+Where an abort or expiry can come just before or just after the outcome is
+decided, the job carries both model runs and the completion must match one
+of them in full. In ``random_stops`` any job may be stopped, so a stopped
+completion is held to a step of its own mask that the whole run reaches,
+with no more restarts or miscorrections than that run.
+
+A memory error is armed through ``ERR_INJECT`` before a job that runs alone.
+Once the job's completion is in the ring, and before it is read, ``ARM``
+tells whether the flip went into that job, and only then is the model told
+of the double-bit error. If the decode ran on the other engine, another job
+is tried, four at most. A double-bit error restarts the decode, so the
+completion has restarts 1 and the clean result, with the stopped attempt's
+iterations added to the total. The iteration where the error is found
+depends on when the word is next read, so the total may exceed the model's
+by up to three iterations. For the output buffer the stopped decode had
+run all of its iterations, and the total is exact. A flipped word may be
+read more than once before it is rewritten, so ``MEM_CORRECTED`` must lie
+between one and four per flip, and ``DECODES`` may include the stopped
+decodes.
+
+The error log must hold one code 9 entry per double-bit error and one code
+10 entry per TIMEOUT. Code 8 entries are accepted but not required, because
+the contract counts corrected errors without logging them while
+:doc:`ladder` says they are logged. Code 12 entries are not counted in the
+tests with stops, since late results of a stopped job are dropped and
+logged as they come.
+
+The engine start used to time an abort inside an engine is taken from
+cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the
+soft read latency.
+
+Known gaps
+----------
+
+The abort tests do not force the new job into the aborted job's context.
+They count how often it lands there and print the count. The block's free
+list decides the order, so filling the other 63 contexts would be the only
+way to force it. An expiry on exactly the cycle of a decode result, a sense
+result or an abort cannot be placed from the ports; the ``watchdog`` test
+sweeps the expiry across those events and accepts either outcome of the
+race. A double-bit error in the output buffer is injected into its first
+write, so no burst of the payload has been written when the readout stops.
 
 Planted faults
 --------------

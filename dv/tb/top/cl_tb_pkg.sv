@@ -571,6 +571,7 @@ package cl_tb_pkg;
     bit                     race;
     bit                     race_any_stop;
     bit                     race_stopped;
+    bit                     race_loose;
     int                     alt_result          [            RES_FIELDS];
     int                     completed_ctx;
     longint unsigned        load_cycle;
@@ -623,6 +624,7 @@ package cl_tb_pkg;
       race = 1'b0;
       race_any_stop = 1'b0;
       race_stopped = 1'b0;
+      race_loose = 1'b0;
       load_cycle = 0;
       stage_cycle = 0;
     endfunction

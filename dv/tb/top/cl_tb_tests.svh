@@ -447,11 +447,38 @@
   endtask
 
   // Random mix at up to 64 jobs in flight
-  task automatic test_random();
+  // Abort of one job after a delay, from a process of its own
+  task automatic abort_later(tb_job job, int delay);
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        if (!job.completed) abort_tag(job);
+      end
+    join_none
+  endtask
+
+  // Single-bit flips, armed again each time the last one was taken
+  int flips_armed;
+  int flip_memory;
+
+  task automatic random_flip();
+    logic [31:0] value;
+    if (flips_armed > 0) begin
+      reg_read(REG_ERR_INJECT, value);
+      if (value[0]) return;
+      expect_mem_corrected[flip_memory]++;
+    end
+    flip_memory = rng.range(0, CL_XOR_EN ? int'(CL_MEMS) - 1 : int'(CL_MEMS) - 2);
+    arm_inject(flip_memory, rng.range(0, 1), 1'b0, rng.chance(50), rng.range(0, 3));
+    flips_armed++;
+  endtask
+
+  task automatic test_random(bit stops = 1'b0);
     int total;
     int max_live;
     int prefill;
-    total = (job_scale > 0) ? job_scale : 300;
+    logic [31:0] value;
+    total = (job_scale > 0) ? job_scale : (stops ? 200 : 300);
     max_live = 112;
     cycle_budget = 1_000_000 + 20_000 * longint'(total);
     reset_dut();
@@ -489,6 +516,8 @@
     for (int i = 0; i < 32; i++) set_history(rng.range(0, CL_HISTORY_GROUPS - 1), rng.range(0, 2), rng.range(0, 31));
     u_sense.spurious_pct = 1;
     u_sense.inject_spurious(rng.range(2, 6));
+    flips_armed = 0;
+    log_internal_free = stops;
 
     // The first 64 descriptors are posted with fetching off, so all contexts start at once
     prefill = (total < RING_ENTRIES) ? total : RING_ENTRIES;
@@ -503,6 +532,10 @@
       bit stressed;
       if (i == prefill) reg_write(CL_REG_CTRL, 32'h1);
       while (live_count >= max_live) @(posedge clk);
+      // Stops: a short watchdog over the middle third, single-bit flips throughout
+      if (stops && i == total / 3) reg_write(CL_REG_WATCHDOG, 32'd3);
+      if (stops && i == 2 * total / 3) reg_write(CL_REG_WATCHDOG, 32'd0);
+      if (stops && i % 8 == 0) random_flip();
       pick = rng.range(0, 99);
       kind = CW_NORMAL;
       aged = 1'b0;
@@ -555,10 +588,25 @@
           default: job.words[0][22 + rng.range(0, 9)] = 1'b1;
         endcase
       end
+      // Any job may be stopped once stops are on; a stopped job is checked against the run
+      // of the model without the stop (step reached, senses issued, nothing delivered)
+      if (stops) begin
+        job.race = 1'b1;
+        job.race_loose = 1'b1;
+        job.race_any_stop = 1'b1;
+        expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+      end
       launch(job);
+      if (stops && rng.chance(10)) abort_later(job, rng.range(0, 20000));
     end
     if (prefill == total) reg_write(CL_REG_CTRL, 32'h1);
     wait_done("random");
+    if (stops) begin
+      reg_read(REG_ERR_INJECT, value);
+      if (!value[0]) expect_mem_corrected[flip_memory]++;
+      else arm_inject(0, 0, 1'b0, 1'b0, 0);
+      $display("random: %0d single-bit flips armed", flips_armed);
+    end
     u_sense.release_stale();
     while (!u_sense.stream_idle()) @(posedge clk);
     repeat (2000) @(posedge clk);
@@ -618,10 +666,15 @@
     repeat (rng.range(1500, 4000)) @(posedge clk);
     stop_reader();
     if (u_sense.outstanding() == 0 && u_mem.idle()) tb_note("reset_mid: no traffic in flight at reset");
+    // An abort of a job whose sense is withheld is still going on when reset comes
+    abort_tag(stuck[0]);
     assert_reset();
     repeat (3) @(posedge clk);
     scoreboard_reset();
     shadow_reset();
+    // A sense response waits at the port when the reset ends; the monitor checks that
+    // tready stays low through the first cycle after the release
+    u_sense.inject_spurious(1);
     release_reset();
 
     // Access from the first moment after the release; the monitor checks the ports stay quiet
@@ -2001,6 +2054,7 @@
       "ring_full": test_ring_full();
       "retry_long_sense": test_retry_long_sense();
       "random": test_random();
+      "random_stops": test_random(1'b1);
       "reset_mid": test_reset_mid();
       "regs": test_regs();
       "soft": test_soft();

@@ -1391,6 +1391,8 @@ module cl_tb_top;
     if (job.race) begin
       if (cpl.status inside {CL_STATUS_TIMEOUT, CL_STATUS_ABORTED} &&
           (job.race_any_stop || int'(cpl.status) == job.result[RES_STATUS])) begin
+        // A stop at an unknown point is compared with the whole run of the model
+        if (job.race_loose) job.result = job.alt_result;
         job.result[RES_STATUS] = int'(cpl.status);
         job.aborted_check = 1'b1;
         job.race_stopped = 1'b1;
@@ -1404,12 +1406,31 @@ module cl_tb_top;
     job.done_cycle = cycle;
 
     void'(tb_check_eq(cpl.status, job.result[RES_STATUS], {who, " status"}));
-    void'(tb_check_eq(cpl.last_step, job.result[RES_LAST_STEP], {who, " last step"}));
-    void'(tb_check_eq(cpl.reason, job.result[RES_REASON], {who, " reason"}));
-    void'(tb_check_eq(
-        cpl.miscorrections, job.result[RES_MISCORRECTIONS], {who, " miscorrections"}
-    ));
-    void'(tb_check_eq(cpl.restarts, job.result[RES_RESTARTS], {who, " restarts"}));
+    if (job.race_loose && job.race_stopped) begin
+      void'(tb_check(
+          cpl.last_step != CL_STEP_NONE && job.words[0][16+cpl.last_step] &&
+              int'(cpl.last_step) <= job.result[RES_LAST_STEP],
+          $sformatf(
+              "%s stopped at step %0d, not a step the model reaches (%0d)",
+              who,
+              cpl.last_step,
+              job.result[RES_LAST_STEP])
+      ));
+      void'(tb_check(
+          int'(cpl.miscorrections) <= job.result[RES_MISCORRECTIONS] &&
+              int'(cpl.restarts) <= job.result[RES_RESTARTS],
+          {
+            who, " stopped with more miscorrections or restarts than the whole run"
+          }
+      ));
+    end else begin
+      void'(tb_check_eq(cpl.last_step, job.result[RES_LAST_STEP], {who, " last step"}));
+      void'(tb_check_eq(cpl.reason, job.result[RES_REASON], {who, " reason"}));
+      void'(tb_check_eq(
+          cpl.miscorrections, job.result[RES_MISCORRECTIONS], {who, " miscorrections"}
+      ));
+      void'(tb_check_eq(cpl.restarts, job.result[RES_RESTARTS], {who, " restarts"}));
+    end
     if (job.aborted_check) begin
       void'(tb_check(
           job.senses_seen <= job.result[RES_SENSES],
@@ -1827,10 +1848,10 @@ module cl_tb_top;
         "summary: %0d jobs with soft senses outstanding at once at most; %0d scratch slot writes; %0d decoder starts",
         soft_jobs_max, scratch_writes, eng_starts);
     $display(
-        "bit-exact: %0d completions equal to the model in every field; decodes behind them HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d; delivered payloads HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d",
+        "bit-exact: %0d completions equal to the model in every field; decodes behind them HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d XOR %0d; delivered payloads HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d XOR %0d",
         exact_jobs, exact_decodes[0], exact_decodes[1], exact_decodes[2], exact_decodes[3],
-        exact_decodes[4], exact_payloads[0], exact_payloads[1], exact_payloads[2],
-        exact_payloads[3], exact_payloads[4]);
+        exact_decodes[4], exact_decodes[5], exact_payloads[0], exact_payloads[1],
+        exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
         "summary: %0d slots staged, %0d loaded; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
         staged_slots, loaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,

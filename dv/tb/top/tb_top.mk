@@ -35,7 +35,8 @@ TB_TOP_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
 # CI list, test:seed; +jobs scales the job count of the larger tests
 TB_TOP_TESTS := smoke:1 regs:1 hard_retry:1 erased:1 errors:1 ring_full:1 \
   retry_long_sense:1 reset_mid:1 soft:1 valley:1 soft_errors:1 soft_slots:1 soft_wrong:1 \
-  latency:1 random:1 random:2 xor:1 abort:1 watchdog:1 memory:1
+  latency:1 random:1 random:2 xor:1 abort:1 watchdog:1 memory:1 \
+  random_stops:3
 TB_TOP_ARGS ?=
 
 TEST ?= smoke
