@@ -17,6 +17,7 @@ rtl/common/cl_ram_ecc_1r1w.sv
 rtl/common/cl_rst_sync.sv
 rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv
+rtl/regs/cl_regs_counters.sv
 rtl/regs/cl_regs_log.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
