@@ -1,10 +1,11 @@
 // Independent checks and data out for decoded codewords. cl_post takes one
-// whole codeword at a time from either engine, picked round robin whenever a
-// buffer is free, and runs the syndrome, CRC, shortened-bit and corrected-bit
-// checks on the fly while the payload columns go into one of two output
-// buffers. A codeword that passes is written out, and its bank goes back to
-// cl_dmem once the payload has left the buffer; any other codeword gives its
-// bank back when its decided result comes up for reporting.
+// whole codeword at a time from either engine or from the XOR rebuild, picked
+// round robin whenever an output buffer is free, and runs the syndrome, CRC,
+// shortened-bit and corrected-bit checks on the fly while all 72 columns go
+// into one of two output buffers. A decode that its engine stopped on a
+// double-bit error skips the checks and is answered MEMORY. An abort marks
+// every codeword of the job for dropping, including one that arrives later,
+// and is acknowledged once no buffer holds the job.
 `include "cl_assert.svh"
 
 module cl_post
@@ -18,6 +19,11 @@ module cl_post
     output logic            [CL_ENGINES-1:0] in_ready_o,
     input  cl_dec_head_t    [CL_ENGINES-1:0] in_head_i,
     input  cl_dec_beat_t    [CL_ENGINES-1:0] in_beat_i,
+    // Rebuilt codewords from cl_xor
+    input  logic                             rebuild_valid_i,
+    output logic                             rebuild_ready_o,
+    input  cl_dec_head_t                     rebuild_head_i,
+    input  cl_dec_beat_t                     rebuild_beat_i,
     // Bank release to cl_dmem
     output logic                             bank_release_valid_o,
     output cl_bank_t                         bank_release_o,
@@ -25,6 +31,10 @@ module cl_post
     output logic                             post_result_valid_o,
     input  logic                             post_result_ready_i,
     output cl_post_result_t                  post_result_o,
+    // Stripe members to cl_xor
+    output logic                             xor_beat_valid_o,
+    input  logic                             xor_beat_ready_i,
+    output cl_xor_beat_t                     xor_beat_o,
     // Data out through the write client
     output logic                             wr_req_valid_o,
     input  logic                             wr_req_ready_i,
@@ -35,6 +45,14 @@ module cl_post
     input  logic                             wr_resp_valid_i,
     output logic                             wr_resp_ready_o,
     input  logic                             wr_resp_error_i,
+    // Abort
+    input  cl_abort_t                        abort_i,
+    output logic                             abort_ack_o,
+    // Error injection and memory events
+    input  cl_inject_t                       inject_i,
+    output logic                             inject_done_o,
+    output cl_mem_events_t                   mem_corrected_o,
+    output cl_mem_events_t                   mem_uncorrected_o,
     // Events
     output logic                             miscorrection_o,
     output logic                             log_valid_o,
@@ -44,26 +62,40 @@ module cl_post
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned BufferBits = $clog2(Buffers);
-  localparam int unsigned EngineBits = (CL_ENGINES > 1) ? $clog2(CL_ENGINES) : 1;
+  localparam int unsigned Sources = CL_ENGINES + 1;
+  localparam int unsigned SourceBits = $clog2(Sources);
+  localparam int unsigned Rebuild = CL_ENGINES;
   localparam int unsigned CountBits = 16;
 
-  // Engine pick, round robin, whenever the next buffer is free
+  // Sources: the engines, then the rebuild
+  logic         [Sources-1:0] source_valid;
+  logic         [Sources-1:0] source_ready;
+  cl_dec_head_t [Sources-1:0] source_head;
+  cl_dec_beat_t [Sources-1:0] source_beat;
+
+  assign source_valid = {rebuild_valid_i, in_valid_i};
+  assign source_head = {rebuild_head_i, in_head_i};
+  assign source_beat = {rebuild_beat_i, in_beat_i};
+  assign in_ready_o = source_ready[CL_ENGINES-1:0];
+  assign rebuild_ready_o = source_ready[Rebuild];
+
+  // Source pick, round robin, whenever the next buffer is free
   logic                  active_q;
-  logic [EngineBits-1:0] grant_q;
-  logic [CL_ENGINES-1:0] pick_request;
-  logic [CL_ENGINES-1:0] pick;
-  logic [EngineBits-1:0] pick_index;
+  logic [SourceBits-1:0] grant_q;
+  logic [   Sources-1:0] pick_request;
+  logic [   Sources-1:0] pick;
+  logic [SourceBits-1:0] pick_index;
   logic                  grant;
   logic [BufferBits-1:0] write_buffer_q;
   logic [   Buffers-1:0] busy_q;
   logic                  buffer_free_valid;
   logic [BufferBits-1:0] buffer_free;
 
-  assign pick_request = (!active_q && !busy_q[write_buffer_q]) ? in_valid_i : '0;
+  assign pick_request = (!active_q && !busy_q[write_buffer_q]) ? source_valid : '0;
   assign grant = (pick != '0);
 
   cl_arb_rr #(
-      .N(CL_ENGINES)
+      .N(Sources)
   ) u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -77,16 +109,18 @@ module cl_post
   cl_dec_beat_t in_beat;
   cl_dec_head_t in_head;
   logic         in_take;
-  logic         in_first;
+  logic         in_last;
+  logic         in_stopped;
 
-  assign in_beat  = in_beat_i[grant_q];
-  assign in_head  = in_head_i[grant_q];
-  assign in_take  = active_q && in_valid_i[grant_q];
-  assign in_first = (in_beat.column == '0);
+  assign in_beat = source_beat[grant_q];
+  assign in_head = source_head[grant_q];
+  assign in_take = active_q && source_valid[grant_q];
+  assign in_last = in_take && in_beat.last;
+  assign in_stopped = in_head.mem_error;
 
   always_comb begin
-    in_ready_o = '0;
-    if (active_q) in_ready_o[grant_q] = 1'b1;
+    source_ready = '0;
+    if (active_q) source_ready[grant_q] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,7 +133,7 @@ module cl_post
       if (grant) begin
         active_q <= 1'b1;
         grant_q  <= pick_index;
-      end else if (in_take && in_beat.last) begin
+      end else if (in_last) begin
         active_q <= 1'b0;
         write_buffer_q <= write_buffer_q + 1'b1;
       end
@@ -113,17 +147,28 @@ module cl_post
     end
   end
 
-  // Registered column for the checks and the buffer
+  // Heads are taken with the grant, while the source holds them
+  cl_dec_head_t [Buffers-1:0] head_q;
+  logic         [Buffers-1:0] banked_q;
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      head_q[write_buffer_q]   <= source_head[pick_index];
+      banked_q[write_buffer_q] <= (pick_index != SourceBits'(Rebuild));
+    end
+  end
+
+  // Registered column for the checks and the buffer. A stopped decode sends
+  // a single beat, which goes to neither.
   logic                          beat_valid_q;
   cl_dec_beat_t                  beat_q;
   logic         [BufferBits-1:0] beat_buffer_q;
-  cl_dec_head_t                  head_q        [Buffers];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= in_take;
+      beat_valid_q <= in_take && !in_stopped;
     end
   end
 
@@ -131,7 +176,6 @@ module cl_post
     if (in_take) begin
       beat_q <= in_beat;
       beat_buffer_q <= write_buffer_q;
-      if (in_first) head_q[write_buffer_q] <= in_head;
     end
   end
 
@@ -176,79 +220,180 @@ module cl_post
       .count_o       (corrected)
   );
 
-  // Decision once all three checks have answered
+  // Decisions, in buffer order. A stopped decode is decided as soon as it is
+  // the oldest, because the checks never see it.
+  logic             [   Buffers-1:0] stopped_q;
   logic                              syndrome_seen_q;
   logic                              crc_seen_q;
   logic                              count_seen_q;
+  logic                              decide_checked;
+  logic                              decide_stopped;
   logic                              decide;
   logic             [BufferBits-1:0] decide_buffer_q;
   cl_dec_head_t                      decide_head;
   cl_post_outcome_e                  decide_outcome;
   logic                              decide_internal;
 
-  assign decide = syndrome_seen_q && crc_seen_q && count_seen_q;
+  assign decide_checked = syndrome_seen_q && crc_seen_q && count_seen_q;
+  assign decide_stopped = stopped_q[decide_buffer_q];
+  assign decide = decide_checked || decide_stopped;
   assign decide_head = head_q[decide_buffer_q];
 
   always_comb begin
     decide_outcome = CL_POST_ITER_LIMIT;
-    if (syndrome_zero) begin
-      decide_outcome = (crc_match && shortened_zero) ? CL_POST_DELIVERED : CL_POST_MISCORRECTION;
+    if (decide_stopped) begin
+      decide_outcome = CL_POST_MEMORY;
+    end else if (syndrome_zero) begin
+      if (decide_head.ctx.xor_member) begin
+        decide_outcome = CL_POST_ACCUMULATED;
+      end else if (crc_match && shortened_zero) begin
+        decide_outcome = CL_POST_DELIVERED;
+      end else begin
+        decide_outcome = CL_POST_MISCORRECTION;
+      end
     end
   end
 
   // A converged decode always has a zero syndrome, so a converged decode that
-  // fails here is an internal fault. It still fails the step.
-  assign decide_internal = !syndrome_zero && decide_head.converged;
+  // fails here is an internal fault. It still fails the step. The rebuild
+  // reports converged without a decode, so it is left out.
+  assign decide_internal = !decide_stopped && !syndrome_zero && decide_head.converged
+                         && banked_q[decide_buffer_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stopped_q <= '0;
       syndrome_seen_q <= 1'b0;
       crc_seen_q <= 1'b0;
       count_seen_q <= 1'b0;
       decide_buffer_q <= '0;
     end else begin
-      syndrome_seen_q <= !decide && (syndrome_seen_q || syndrome_done);
-      crc_seen_q <= !decide && (crc_seen_q || crc_done);
-      count_seen_q <= !decide && (count_seen_q || count_done);
+      syndrome_seen_q <= !decide_checked && (syndrome_seen_q || syndrome_done);
+      crc_seen_q <= !decide_checked && (crc_seen_q || crc_done);
+      count_seen_q <= !decide_checked && (count_seen_q || count_done);
       if (decide) decide_buffer_q <= decide_buffer_q + 1'b1;
+      for (int unsigned b = 0; b < Buffers; b++) begin
+        if (in_take && in_stopped && (write_buffer_q == BufferBits'(b))) begin
+          stopped_q[b] <= 1'b1;
+        end else if (decide_stopped && (decide_buffer_q == BufferBits'(b))) begin
+          stopped_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
-  // Buffers, data out and results
+  // Abort. The generation of the last abort of each job is kept, so that a
+  // codeword already in an engine's output pass is dropped when it arrives
+  // after the acknowledge. Such a job has at most one decode in flight, except
+  // for stripe members, so the entry is cleared by the dropped codeword itself
+  // unless it is a member, and otherwise by the next generation of the job.
+  logic       [CL_JOBS-1:0] killed_q;
+  cl_gen_t    [CL_JOBS-1:0] killed_gen_q;
+  logic                     granted_q;
+  cl_jobref_t               granted_owner;
+  logic                     killed_hit;
+  logic       [Buffers-1:0] dropped_q;
+  logic       [Buffers-1:0] abort_match;
+  logic       [Buffers-1:0] pending_match;
+  logic                     abort_pending_q;
+  cl_jobref_t               abort_owner_q;
+  logic                     abort_ack_q;
+  logic                     abort_done;
+
+  assign granted_owner = head_q[write_buffer_q].ctx.owner;
+  assign killed_hit = granted_q && killed_q[granted_owner.job]
+                    && (killed_gen_q[granted_owner.job] == granted_owner.gen);
+
+  for (genvar b = 0; b < Buffers; b++) begin : gen_abort_match
+    assign abort_match[b]   = abort_i.valid && busy_q[b] && (head_q[b].ctx.owner == abort_i.owner);
+    assign pending_match[b] = busy_q[b] && (head_q[b].ctx.owner == abort_owner_q);
+  end
+
+  assign abort_done = abort_pending_q && (pending_match == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= 1'b0;
+      killed_q <= '0;
+      killed_gen_q <= '0;
+      dropped_q <= '0;
+      abort_pending_q <= 1'b0;
+      abort_owner_q <= '0;
+      abort_ack_q <= 1'b0;
+    end else begin
+      granted_q <= grant;
+      if (granted_q && (killed_hit ? !head_q[write_buffer_q].ctx.xor_member
+                                   : killed_q[granted_owner.job])) begin
+        killed_q[granted_owner.job] <= 1'b0;
+      end
+      if (abort_i.valid) begin
+        killed_q[abort_i.owner.job] <= 1'b1;
+        killed_gen_q[abort_i.owner.job] <= abort_i.owner.gen;
+      end
+      for (int unsigned b = 0; b < Buffers; b++) begin
+        if ((grant && (write_buffer_q == BufferBits'(b)))
+            || (buffer_free_valid && (buffer_free == BufferBits'(b)))) begin
+          dropped_q[b] <= 1'b0;
+        end else if (abort_match[b] || (killed_hit && (write_buffer_q == BufferBits'(b)))) begin
+          dropped_q[b] <= 1'b1;
+        end
+      end
+      abort_ack_q <= abort_done;
+      if (abort_i.valid) begin
+        abort_pending_q <= 1'b1;
+        abort_owner_q   <= abort_i.owner;
+      end else if (abort_done) begin
+        abort_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  assign abort_ack_o = abort_ack_q;
+
+  // Buffers, data out, member readout and results
   cl_post_out u_out (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .column_valid_i     (beat_valid_q && (beat_q.column < cl_column_t'(CL_PAYLOAD_COLUMNS))),
-      .column_buffer_i    (beat_buffer_q),
-      .column_index_i     (beat_q.column),
-      .column_data_i      (beat_q.hard),
-      .record_valid_i     (decide),
-      .record_buffer_i    (decide_buffer_q),
-      .record_head_i      (decide_head),
-      .record_outcome_i   (decide_outcome),
-      .record_internal_i  (decide_internal),
-      .record_shortened_i (!shortened_zero),
-      .record_corrected_i (corrected),
-      .buffer_free_valid_o(buffer_free_valid),
-      .buffer_free_o      (buffer_free),
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .column_valid_i      (beat_valid_q),
+      .column_buffer_i     (beat_buffer_q),
+      .column_index_i      (beat_q.column),
+      .column_data_i       (beat_q.hard),
+      .record_valid_i      (decide),
+      .record_buffer_i     (decide_buffer_q),
+      .record_head_i       (decide_head),
+      .record_banked_i     (banked_q[decide_buffer_q]),
+      .record_outcome_i    (decide_outcome),
+      .record_internal_i   (decide_internal),
+      .record_shortened_i  (!decide_stopped && !shortened_zero),
+      .record_corrected_i  (decide_stopped ? '0 : corrected),
+      .dropped_i           (dropped_q),
+      .buffer_free_valid_o (buffer_free_valid),
+      .buffer_free_o       (buffer_free),
       .bank_release_valid_o(bank_release_valid_o),
-      .bank_release_o     (bank_release_o),
-      .post_result_valid_o(post_result_valid_o),
-      .post_result_ready_i(post_result_ready_i),
-      .post_result_o      (post_result_o),
-      .wr_req_valid_o     (wr_req_valid_o),
-      .wr_req_ready_i     (wr_req_ready_i),
-      .wr_req_o           (wr_req_o),
-      .wr_data_valid_o    (wr_data_valid_o),
-      .wr_data_ready_i    (wr_data_ready_i),
-      .wr_data_o          (wr_data_o),
-      .wr_resp_valid_i    (wr_resp_valid_i),
-      .wr_resp_ready_o    (wr_resp_ready_o),
-      .wr_resp_error_i    (wr_resp_error_i),
-      .miscorrection_o    (miscorrection_o),
-      .log_valid_o        (log_valid_o),
-      .log_ready_i        (log_ready_i),
-      .log_o              (log_o)
+      .bank_release_o      (bank_release_o),
+      .post_result_valid_o (post_result_valid_o),
+      .post_result_ready_i (post_result_ready_i),
+      .post_result_o       (post_result_o),
+      .xor_beat_valid_o    (xor_beat_valid_o),
+      .xor_beat_ready_i    (xor_beat_ready_i),
+      .xor_beat_o          (xor_beat_o),
+      .wr_req_valid_o      (wr_req_valid_o),
+      .wr_req_ready_i      (wr_req_ready_i),
+      .wr_req_o            (wr_req_o),
+      .wr_data_valid_o     (wr_data_valid_o),
+      .wr_data_ready_i     (wr_data_ready_i),
+      .wr_data_o           (wr_data_o),
+      .wr_resp_valid_i     (wr_resp_valid_i),
+      .wr_resp_ready_o     (wr_resp_ready_o),
+      .wr_resp_error_i     (wr_resp_error_i),
+      .inject_i            (inject_i),
+      .inject_done_o       (inject_done_o),
+      .mem_corrected_o     (mem_corrected_o),
+      .mem_uncorrected_o   (mem_uncorrected_o),
+      .miscorrection_o     (miscorrection_o),
+      .log_valid_o         (log_valid_o),
+      .log_ready_i         (log_ready_i),
+      .log_o               (log_o)
   );
 
   logic unused_cfg;
@@ -256,50 +401,60 @@ module cl_post
 
   // Codeword framing and bank ownership
   cl_column_t               expected_column_q;
-  logic       [Buffers-1:0] bank_held_q;
+  logic       [Buffers-1:0] filled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expected_column_q <= '0;
-      bank_held_q <= '0;
+      filled_q <= '0;
     end else begin
       if (in_take) begin
         expected_column_q <= in_beat.last ? '0 : in_beat.column + 1'b1;
       end
       for (int unsigned b = 0; b < Buffers; b++) begin
-        if (in_take && in_first && (write_buffer_q == BufferBits'(b))) begin
-          bank_held_q[b] <= 1'b1;
+        if (in_last && (write_buffer_q == BufferBits'(b))) begin
+          filled_q[b] <= 1'b1;
         end else if (buffer_free_valid && (buffer_free == BufferBits'(b))) begin
-          bank_held_q[b] <= 1'b0;
+          filled_q[b] <= 1'b0;
         end
       end
     end
   end
 
-  for (genvar e = 0; e < CL_ENGINES; e++) begin : gen_engine_checks
+  for (genvar s = 0; s < Sources; s++) begin : gen_source_checks
     `CL_ASSERT(cl_post_in_stable,
-               (in_valid_i[e] && !in_ready_o[e]) |=> (in_valid_i[e] && $stable(
-                   in_head_i[e]
+               (source_valid[s] && !source_ready[s]) |=> (source_valid[s] && $stable(
+                   source_head[s]
                ) && $stable(
-                   in_beat_i[e]
+                   source_beat[s]
                )))
   end
 
-  `CL_ASSERT_KNOWN(cl_post_in_valid_known, in_valid_i)
+  `CL_ASSERT_KNOWN(cl_post_in_valid_known, source_valid)
   `CL_ASSERT_KNOWN(cl_post_result_ready_known, post_result_ready_i)
-  `CL_ASSERT(cl_post_in_column_order, in_take |-> (in_beat.column == expected_column_q))
-  `CL_ASSERT(cl_post_in_last_column,
-             in_take |-> (in_beat.last == (in_beat.column == cl_column_t'(CL_COLUMNS - 1))))
-  `CL_ASSERT(cl_post_in_head_constant,
-             (in_take && !in_first) |-> (in_head == head_q[write_buffer_q]))
+  `CL_ASSERT_KNOWN(cl_post_abort_known, abort_i.valid)
+  `CL_ASSERT(cl_post_in_column_order,
+             (in_take && !in_stopped) |-> (in_beat.column == expected_column_q))
+  `CL_ASSERT(
+      cl_post_in_last_column,
+      (in_take && !in_stopped) |-> (in_beat.last == (in_beat.column == cl_column_t'(CL_COLUMNS - 1))))
+  `CL_ASSERT(cl_post_in_stopped_single,
+             (in_take && in_stopped) |-> (in_beat.last && (expected_column_q == '0)))
+  `CL_ASSERT(cl_post_in_head_constant, in_take |-> (in_head == head_q[write_buffer_q]))
+  `CL_ASSERT(cl_post_rebuild_no_stop,
+             (in_take && (grant_q == SourceBits'(Rebuild))) |-> !in_stopped)
   `CL_ASSERT(cl_post_grant_free_buffer, grant |-> !busy_q[write_buffer_q])
-  `CL_ASSERT(cl_post_bank_taken_once, (in_take && in_first) |-> !bank_held_q[write_buffer_q])
-  `CL_ASSERT(cl_post_bank_released_once, buffer_free_valid |-> bank_held_q[buffer_free])
+  `CL_ASSERT(cl_post_free_after_codeword, buffer_free_valid |-> filled_q[buffer_free])
   `CL_ASSERT(cl_post_release_after_codeword,
              decide |-> !(active_q && (write_buffer_q == decide_buffer_q)))
+  `CL_ASSERT(cl_post_stopped_alone,
+             decide_stopped |-> !(syndrome_seen_q || crc_seen_q || count_seen_q))
   `CL_ASSERT(cl_post_syndrome_in_step, !(syndrome_done && syndrome_seen_q))
   `CL_ASSERT(cl_post_crc_in_step, !(crc_done && crc_seen_q))
   `CL_ASSERT(cl_post_count_in_step, !(count_done && count_seen_q))
   `CL_ASSERT(cl_post_free_busy, buffer_free_valid |-> busy_q[buffer_free])
+  `CL_ASSERT(cl_post_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
+  `CL_ASSERT(cl_post_ack_once, abort_ack_q |-> !abort_pending_q)
+  `CL_ASSERT(cl_post_dropped_busy, (dropped_q & ~busy_q) == '0)
 
 endmodule
