@@ -2,7 +2,7 @@
 //
 // A load command looks up its LLR table entry and computes the keystream start
 // state of its codeword. A hard load then requests the codeword from the
-// buffer, and a soft load reads the three planes of its slot. Each 256-bit
+// buffer, and a soft load reads the planes it needs from its slot. Each 256-bit
 // word is mapped through the table by its soft index, descrambled and written
 // to the bank one column at a time, and load_done follows the last column.
 `include "cl_assert.svh"
@@ -47,7 +47,12 @@ module cl_soft
     output logic                                 rd_data_ready_o,
     input  cl_beat_t                             rd_data_i,
     input  logic                                 rd_data_last_i,
-    input  logic                                 rd_data_error_i
+    input  logic                                 rd_data_error_i,
+    // Error injection and memory events
+    input  cl_inject_t                           inject_i,
+    output logic                                 inject_done_o,
+    output cl_mem_events_t                       mem_corrected_o,
+    output cl_mem_events_t                       mem_uncorrected_o
 );
 
   localparam int unsigned LfsrBits = 32;
@@ -59,7 +64,8 @@ module cl_soft
   localparam int unsigned LoadsInFlight = 2;
   localparam int unsigned DoneDepth = 2;
   localparam int unsigned OutstandingBits = $clog2(DoneDepth + 1);
-  localparam int unsigned SlotDepth = 2;
+  localparam int unsigned SlotDepth = 3;
+  localparam int unsigned SlotLatency = 2;
   localparam int unsigned SlotCountBits = $clog2(SlotDepth + 1);
   localparam int unsigned SlotWordBits = $clog2(CL_CW_BEATS + 1);
   localparam int unsigned SlotAddrBits = $clog2(CL_CW_BEATS);
@@ -73,6 +79,12 @@ module cl_soft
 
   // Three planes of one 256-bit word: h, w1, w2
   typedef cl_beat_t [CL_SOFT_PLANES-1:0] planes_t;
+
+  // Slot word as read, error for a double-bit error or a poisoned slot
+  typedef struct packed {
+    logic    error;
+    planes_t planes;
+  } slot_word_t;
 
   typedef struct packed {
     cl_bank_t            bank;
@@ -215,41 +227,59 @@ module cl_soft
   logic                           slot_rd_req;
   logic                           slot_rd_gnt;
   logic                           slot_rd_valid;
-  planes_t                        slot_rd_planes;
+  slot_word_t                     slot_rd_word;
   logic       [ SlotWordBits-1:0] slot_word_q;
   cl_jobref_t [CL_SOFT_SLOTS-1:0] slot_owner;
 
   cl_soft_slots u_slots (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .tap_valid_i    (tap_valid_i),
-      .tap_ready_o    (tap_ready_o),
-      .tap_i          (tap_i),
-      .claim_valid_i  (soft_claim_valid_i),
-      .claim_i        (soft_claim_i),
-      .release_valid_i(soft_release_valid_i),
-      .release_i      (soft_release_i),
-      .valid_o        (soft_valid_o),
-      .owner_o        (slot_owner),
-      .rd_req_i       (slot_rd_req),
-      .rd_gnt_o       (slot_rd_gnt),
-      .rd_slot_i      (head.slot),
-      .rd_word_i      (slot_word_q[SlotAddrBits-1:0]),
-      .rd_valid_o     (slot_rd_valid),
-      .rd_planes_o    (slot_rd_planes)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tap_valid_i      (tap_valid_i),
+      .tap_ready_o      (tap_ready_o),
+      .tap_i            (tap_i),
+      .claim_valid_i    (soft_claim_valid_i),
+      .claim_i          (soft_claim_i),
+      .release_valid_i  (soft_release_valid_i),
+      .release_i        (soft_release_i),
+      .valid_o          (soft_valid_o),
+      .owner_o          (slot_owner),
+      .rd_req_i         (slot_rd_req),
+      .rd_gnt_o         (slot_rd_gnt),
+      .rd_slot_i        (head.slot),
+      .rd_word_i        (slot_word_q[SlotAddrBits-1:0]),
+      .rd_planes_i      ({head.use_w2, head.use_w1, 1'b1}),
+      .rd_valid_o       (slot_rd_valid),
+      .rd_planes_o      (slot_rd_word.planes),
+      .rd_error_o       (slot_rd_word.error),
+      .inject_i         (inject_i),
+      .inject_done_o    (inject_done_o),
+      .mem_corrected_o  (mem_corrected_o),
+      .mem_uncorrected_o(mem_uncorrected_o)
   );
 
   // Slot reads run ahead of the beat intake into a small FIFO, because the
-  // RAM data is only defined in the cycle after the read.
-  logic                        slot_pop;
-  logic                        slot_fifo_valid;
-  planes_t                     slot_fifo_data;
-  logic                        slot_push_ready;
-  logic    [SlotCountBits-1:0] slot_fifo_count;
+  // RAM data is only defined two cycles after the read.
+  logic                           slot_pop;
+  logic                           slot_fifo_valid;
+  slot_word_t                     slot_fifo_data;
+  logic                           slot_push_ready;
+  logic       [SlotCountBits-1:0] slot_fifo_count;
+  logic       [  SlotLatency-1:0] slot_issued_q;
+  logic       [  SlotCountBits:0] slot_in_flight;
 
+  assign slot_in_flight = (SlotCountBits + 1)'(slot_issued_q[0])
+                        + (SlotCountBits + 1)'(slot_issued_q[1]);
   assign slot_rd_req = head_from_slot && (slot_word_q != SlotWordBits'(CL_CW_BEATS))
-                    && ((SlotCountBits + 1)'(slot_fifo_count) + (SlotCountBits + 1)'(slot_rd_valid)
+                    && ((SlotCountBits + 1)'(slot_fifo_count) + slot_in_flight
                         <= (SlotCountBits + 1)'(SlotDepth - 1) + (SlotCountBits + 1)'(slot_pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_issued_q <= '0;
+    end else begin
+      slot_issued_q <= {slot_issued_q[0], slot_rd_gnt};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -262,14 +292,14 @@ module cl_soft
   end
 
   cl_fifo #(
-      .T    (planes_t),
+      .T    (slot_word_t),
       .DEPTH(SlotDepth)
   ) u_slot_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(slot_rd_valid),
       .push_ready_o(slot_push_ready),
-      .push_data_i (slot_rd_planes),
+      .push_data_i (slot_rd_word),
       .pop_valid_o (slot_fifo_valid),
       .pop_ready_i (slot_pop),
       .pop_data_o  (slot_fifo_data),
@@ -284,7 +314,9 @@ module cl_soft
   logic                          beat_valid;
   logic                          beat_take;
   logic                          beat_error;
+  logic                          beat_mem_error;
   logic                          load_error_q;
+  logic                          load_mem_error_q;
   logic    [OutstandingBits-1:0] outstanding_q;
   logic                          done_pop;
   planes_t                       beat_raw;
@@ -295,6 +327,7 @@ module cl_soft
   assign beat_valid = head_from_slot ? slot_fifo_valid : rd_data_valid_i;
   assign beat_take = beat_open && beat_valid;
   assign beat_error = !head_from_slot && rd_data_error_i;
+  assign beat_mem_error = head_from_slot && slot_fifo_data.error;
   assign rd_data_ready_o = beat_open && !head_from_slot;
   assign slot_pop = beat_open && head_from_slot;
   assign head_pop = beat_take && beat_last;
@@ -302,9 +335,9 @@ module cl_soft
   // Plane words of the beat, unused planes as zero
   always_comb begin
     if (head_from_slot) begin
-      beat_raw[0] = slot_fifo_data[0];
-      beat_raw[1] = head.use_w1 ? slot_fifo_data[1] : '0;
-      beat_raw[2] = head.use_w2 ? slot_fifo_data[2] : '0;
+      beat_raw[0] = slot_fifo_data.planes[0];
+      beat_raw[1] = head.use_w1 ? slot_fifo_data.planes[1] : '0;
+      beat_raw[2] = head.use_w2 ? slot_fifo_data.planes[2] : '0;
     end else begin
       beat_raw = '0;
       beat_raw[0] = rd_data_i;
@@ -315,11 +348,13 @@ module cl_soft
     if (!rst_ni) begin
       beat_q <= '0;
       load_error_q <= 1'b0;
+      load_mem_error_q <= 1'b0;
       outstanding_q <= '0;
     end else begin
       if (beat_take) begin
         beat_q <= beat_last ? '0 : beat_q + 1'b1;
         load_error_q <= beat_error || (!beat_first && load_error_q);
+        load_mem_error_q <= beat_mem_error || (!beat_first && load_mem_error_q);
       end
       outstanding_q <= outstanding_q + OutstandingBits'(beat_take && beat_first)
                      - OutstandingBits'(done_pop);
@@ -352,6 +387,7 @@ module cl_soft
   logic                            map_valid_q;
   logic                            map_last_q;
   logic                            map_error_q;
+  logic                            map_mem_error_q;
   cl_bank_t                        map_bank_q;
   llr_choice_t                     map_llr_q;
   logic        [BeatIndexBits-1:0] map_beat_q;
@@ -369,12 +405,13 @@ module cl_soft
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
-      map_last_q  <= beat_last;
+      map_last_q <= beat_last;
       map_error_q <= beat_error || (!beat_first && load_error_q);
-      map_bank_q  <= head.bank;
-      map_llr_q   <= head.llr;
-      map_beat_q  <= beat_q;
-      map_raw_q   <= beat_raw;
+      map_mem_error_q <= beat_mem_error || (!beat_first && load_mem_error_q);
+      map_bank_q <= head.bank;
+      map_llr_q <= head.llr;
+      map_beat_q <= beat_q;
+      map_raw_q <= beat_raw;
     end
   end
 
@@ -430,6 +467,7 @@ module cl_soft
   logic                                    finish_pending_q;
   cl_bank_t                                finish_bank_q;
   logic                                    finish_error_q;
+  logic                                    finish_mem_error_q;
   cl_load_done_t                           done_push_data;
   logic                                    done_push_ready;
   logic          [$clog2(DoneDepth+1)-1:0] done_count_unused;
@@ -439,10 +477,12 @@ module cl_soft
       finish_pending_q <= 1'b0;
       finish_bank_q <= '0;
       finish_error_q <= 1'b0;
+      finish_mem_error_q <= 1'b0;
     end else if (map_valid_q && map_last_q) begin
       finish_pending_q <= 1'b1;
       finish_bank_q <= map_bank_q;
       finish_error_q <= map_error_q;
+      finish_mem_error_q <= map_mem_error_q;
     end else if (count_valid) begin
       finish_pending_q <= 1'b0;
     end
@@ -450,7 +490,7 @@ module cl_soft
 
   assign done_push_data.bank = finish_bank_q;
   assign done_push_data.error = finish_error_q;
-  assign done_push_data.mem_error = 1'b0;
+  assign done_push_data.mem_error = finish_mem_error_q;
   assign done_push_data.zero_count = zero_count;
   assign done_pop = load_done_valid_o && load_done_ready_i;
 
@@ -499,6 +539,9 @@ module cl_soft
       cl_soft_slot_owner,
       (command_taken && (load_i.src == CL_SRC_SLOT)) |-> (slot_owner[load_i.soft_slot] == load_i.owner))
   `CL_ASSERT(cl_soft_slot_fifo_room, slot_rd_valid |-> slot_push_ready)
+  `CL_ASSERT(cl_soft_slot_read_lands, slot_rd_valid == slot_issued_q[SlotLatency-1])
+  `CL_ASSERT(cl_soft_mem_error_from_slot,
+             load_done_valid_o |-> !(load_done_o.mem_error && load_done_o.error))
   `CL_ASSERT(cl_soft_slot_data_has_load, slot_fifo_valid |-> head_from_slot)
   `CL_ASSERT(cl_soft_done_room, count_valid |-> done_push_ready)
   `CL_ASSERT(cl_soft_done_after_columns, count_valid |-> finish_pending_q)

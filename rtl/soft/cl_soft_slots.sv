@@ -1,11 +1,12 @@
 // Soft slots: sense planes accumulated from the sense tap
 //
 // Each of the four slots keeps three planes (h, s-1 ^ s+1, s-2 ^ s+2) in its
-// own one-port RAMs of 256-bit words. Two tap beats make one word: the first
-// sense of a plane writes the word and the second reads it at its odd beat
-// and writes back the XOR, so a pair of beats costs one read and one write.
-// The loader reads all three planes of a slot in one cycle, and the tap has
-// the port first.
+// own 1R1W RAMs of 256-bit words behind SECDED. Two tap beats make one word:
+// the first sense of a plane writes the word and the second reads it at its
+// odd beat and writes back the XOR two cycles later. A read of the second
+// sense that finds a double-bit error poisons the slot, because the merged
+// word would be stored with good check bits. The loader reads the planes it
+// needs of one word per cycle, and the tap has the read ports first.
 `include "cl_assert.svh"
 
 module cl_soft_slots
@@ -32,8 +33,15 @@ module cl_soft_slots
     output logic                                rd_gnt_o,
     input  cl_soft_slot_t                       rd_slot_i,
     input  logic           [      WordBits-1:0] rd_word_i,
+    input  logic           [CL_SOFT_PLANES-1:0] rd_planes_i,
     output logic                                rd_valid_o,
-    output cl_beat_t       [CL_SOFT_PLANES-1:0] rd_planes_o
+    output cl_beat_t       [CL_SOFT_PLANES-1:0] rd_planes_o,
+    output logic                                rd_error_o,
+    // Error injection and memory events
+    input  cl_inject_t                          inject_i,
+    output logic                                inject_done_o,
+    output cl_mem_events_t                      mem_corrected_o,
+    output cl_mem_events_t                      mem_uncorrected_o
 );
 
   localparam int unsigned Slots = CL_SOFT_SLOTS;
@@ -42,6 +50,7 @@ module cl_soft_slots
   localparam int unsigned HalfBits = CL_SENSE_DATA_BITS;
   localparam int unsigned PlaneBits = $clog2(Planes);
   localparam int unsigned SenseBits = $clog2(Senses);
+  localparam int unsigned Latency = 2;
 
   typedef logic [PlaneBits-1:0] plane_t;
   typedef logic [SenseBits-1:0] sense_t;
@@ -120,24 +129,21 @@ module cl_soft_slots
   assign tap_end_good = tap_fire && tap_soft && tap_owned && tap_i.last && tap_i.ok;
   assign tap_pair = tap_data && tap_odd && expect_odd_q;
 
-  // Word pipeline: odd beat (read for a merge), stage 1 (XOR), write
+  // Word pipeline: odd beat (read for a merge), stage 1, stage 2 (XOR and
+  // write)
   logic                    s1_valid_q;
   word_entry_t             s1_q;
-  logic                    wr_valid_q;
-  word_entry_t             wr_q;
-  logic                    wr_go;
-  cl_beat_t                s1_old;
+  logic                    s2_valid_q;
+  word_entry_t             s2_q;
   logic                    tap_merge;
   logic        [Slots-1:0] flush;
+  logic                    s2_write;
 
   assign tap_merge = (tap_sense != tap_partner) && begun_q[tap_slot][tap_partner];
   assign tap_read = tap_pair && tap_merge;
 
-  // A word from stage 1 must find the write register free in the next cycle,
-  // so an odd beat waits while both are full. The write goes out in that
-  // cycle because no read can come with it.
-  assign tap_ready_o = !(expect_odd_q && s1_valid_q && wr_valid_q);
-  assign wr_go = wr_valid_q && !tap_read;
+  // Writes have their own port, so the tap is never held back
+  assign tap_ready_o = 1'b1;
 
   // A claim or release drops the words still on their way to that slot, so
   // a stale owner never writes a plane of the next one.
@@ -146,15 +152,17 @@ module cl_soft_slots
                    || (release_valid_i && (release_i == cl_soft_slot_t'(s)));
   end
 
+  assign s2_write = s2_valid_q && !flush[s2_q.slot];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expect_odd_q <= 1'b0;
       s1_valid_q   <= 1'b0;
-      wr_valid_q   <= 1'b0;
+      s2_valid_q   <= 1'b0;
     end else begin
       if (tap_data) expect_odd_q <= !tap_odd;
       s1_valid_q <= tap_pair && !flush[tap_slot];
-      wr_valid_q <= (s1_valid_q && !flush[s1_q.slot]) || (wr_valid_q && !wr_go && !flush[wr_q.slot]);
+      s2_valid_q <= s1_valid_q && !flush[s1_q.slot];
     end
   end
 
@@ -168,75 +176,133 @@ module cl_soft_slots
       s1_q.merge <= tap_merge;
       s1_q.data  <= {tap_i.data, low_q};
     end
-    if (s1_valid_q) begin
-      wr_q <= s1_q;
-      wr_q.data <= s1_q.data ^ s1_old;
-    end
+    if (s1_valid_q) s2_q <= s1_q;
   end
 
   // Loader reads wait for a cycle in which the tap leaves the slot alone
-  logic          rd_blocked;
-  cl_soft_slot_t rd_slot_q;
-  logic          rd_valid_q;
+  logic                        rd_blocked;
+  logic          [Latency-1:0] rd_issued_q;
+  cl_soft_slot_t               rd_slot_q   [Latency];
+  logic          [ Planes-1:0] rd_planes_q [Latency];
 
-  assign rd_blocked = (tap_read && (tap_slot == rd_slot_i)) || (wr_go && (wr_q.slot == rd_slot_i));
+  assign rd_blocked = tap_read && (tap_slot == rd_slot_i);
   assign rd_gnt_o   = rd_req_i && !rd_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
+      rd_issued_q <= '0;
     end else begin
-      rd_valid_q <= rd_gnt_o;
+      rd_issued_q <= {rd_issued_q[0], rd_gnt_o};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_gnt_o) rd_slot_q <= rd_slot_i;
+    rd_slot_q[0]   <= rd_slot_i;
+    rd_planes_q[0] <= rd_planes_i;
+    rd_slot_q[1]   <= rd_slot_q[0];
+    rd_planes_q[1] <= rd_planes_q[0];
   end
+
+  // Injection takes the next plane write
+  logic       inject;
+  logic [1:0] inject_bits;
+
+  assign inject = s2_write && inject_i.armed && (inject_i.mem == CL_MEM_SOFT);
+  assign inject_bits = inject ? {inject_i.double_bit, 1'b1} : 2'b00;
+  assign inject_done_o = inject;
+
+  // The slots are not per engine and take the next write
+  logic unused_inject;
+  assign unused_inject = ^{inject_i.engine, inject_i.at_iter, inject_i.iter};
 
   // Plane RAMs
   cl_beat_t [Slots-1:0][Planes-1:0] ram_rdata;
+  logic     [Slots-1:0][Planes-1:0] ram_corrected;
+  logic     [Slots-1:0][Planes-1:0] ram_uncorrected;
+  cl_beat_t                         s2_old;
+
+  assign s2_old = s2_q.merge ? ram_rdata[s2_q.slot][s2_q.plane] : '0;
 
   for (genvar s = 0; s < Slots; s++) begin : g_slot
     for (genvar p = 0; p < Planes; p++) begin : g_plane
-      logic  tap_hit;
-      logic  write_hit;
-      logic  load_hit;
-      logic  req;
-      word_t addr;
+      logic tap_hit;
+      logic write_hit;
+      logic load_hit;
 
       assign tap_hit = tap_read && (tap_slot == cl_soft_slot_t'(s)) && (tap_plane == plane_t'(p));
-      assign write_hit = wr_go && !flush[s] && (wr_q.slot == cl_soft_slot_t'(s))
-                      && (wr_q.plane == plane_t'(p));
-      assign load_hit = rd_gnt_o && (rd_slot_i == cl_soft_slot_t'(s));
-      assign req = tap_hit || write_hit || load_hit;
+      assign write_hit = s2_write && (s2_q.slot == cl_soft_slot_t'(s))
+                      && (s2_q.plane == plane_t'(p));
+      assign load_hit = rd_gnt_o && (rd_slot_i == cl_soft_slot_t'(s)) && rd_planes_i[p];
 
-      always_comb begin
-        addr = wr_q.word;
-        if (tap_hit) addr = tap_word;
-        if (load_hit) addr = rd_word_i;
-      end
-
-      cl_ram_1p #(
+      cl_ram_ecc_1r1w #(
           .DEPTH(Words),
           .WIDTH(CL_AXI_DATA_BITS)
       ) u_ram (
-          .clk_i  (clk_i),
-          .req_i  (req),
-          .we_i   (write_hit),
-          .addr_i (addr),
-          .wdata_i(wr_q.data),
-          .rdata_o(ram_rdata[s][p])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .re_i         (tap_hit || load_hit),
+          .raddr_i      (tap_hit ? tap_word : rd_word_i),
+          .rdata_o      (ram_rdata[s][p]),
+          .we_i         (write_hit),
+          .waddr_i      (s2_q.word),
+          .wdata_i      (s2_q.data ^ s2_old),
+          .inject_i     (write_hit ? inject_bits : 2'b00),
+          .corrected_o  (ram_corrected[s][p]),
+          .uncorrected_o(ram_uncorrected[s][p])
       );
 
-      `CL_ASSERT(cl_soft_slots_one_user, $onehot0({tap_hit, write_hit, load_hit}))
+      `CL_ASSERT(cl_soft_slots_one_reader, !(tap_hit && load_hit))
     end
   end
 
-  assign s1_old = s1_q.merge ? ram_rdata[s1_q.slot][s1_q.plane] : '0;
+  // Check results of the merge reads and the loader reads
+  logic             merge_land;
+  logic             merge_corrected;
+  logic             merge_uncorrected;
+  logic             load_land;
+  logic             load_corrected;
+  logic             load_uncorrected;
+  logic [Slots-1:0] poisoned_q;
+  logic             corrected_q;
+  logic             uncorrected_q;
 
-  assign rd_valid_o = rd_valid_q;
-  assign rd_planes_o = ram_rdata[rd_slot_q];
+  assign merge_land = s2_valid_q && s2_q.merge;
+  assign merge_corrected = merge_land && ram_corrected[s2_q.slot][s2_q.plane];
+  assign merge_uncorrected = merge_land && ram_uncorrected[s2_q.slot][s2_q.plane];
+  assign load_land = rd_issued_q[Latency-1];
+  assign load_corrected = load_land
+                        && ((ram_corrected[rd_slot_q[Latency-1]] & rd_planes_q[Latency-1]) != '0);
+  assign load_uncorrected = load_land
+                          && ((ram_uncorrected[rd_slot_q[Latency-1]] & rd_planes_q[Latency-1]) != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poisoned_q <= '0;
+      corrected_q <= 1'b0;
+      uncorrected_q <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (claim_valid_i && (claim_i.slot == cl_soft_slot_t'(s))) begin
+          poisoned_q[s] <= 1'b0;
+        end else if (merge_uncorrected && s2_write && (s2_q.slot == cl_soft_slot_t'(s))) begin
+          poisoned_q[s] <= 1'b1;
+        end
+      end
+      corrected_q   <= merge_corrected || load_corrected;
+      uncorrected_q <= merge_uncorrected || load_uncorrected;
+    end
+  end
+
+  always_comb begin
+    mem_corrected_o = '0;
+    mem_uncorrected_o = '0;
+    mem_corrected_o[CL_MEM_SOFT][0] = corrected_q;
+    mem_uncorrected_o[CL_MEM_SOFT][0] = uncorrected_q;
+  end
+
+  assign rd_valid_o  = load_land;
+  assign rd_planes_o = ram_rdata[rd_slot_q[Latency-1]];
+  assign rd_error_o  = load_uncorrected || poisoned_q[rd_slot_q[Latency-1]];
 
   // Ownership
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,18 +330,26 @@ module cl_soft_slots
     end
   end
 
-  // The merge flag has done its work by the write
-  logic unused_merge;
-  assign unused_merge = wr_q.merge;
-
   assign valid_o = valid_q;
   assign owner_o = owner_q;
 
   // Checks
-  logic [WordBits-1:0] low_word_q;
+  logic          [WordBits-1:0] low_word_q;
+  logic                         wrote_q;
+  cl_soft_slot_t                wrote_slot_q;
 
   always_ff @(posedge clk_i) begin
     if (tap_data && !tap_odd) low_word_q <= tap_word;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrote_q <= 1'b0;
+      wrote_slot_q <= '0;
+    end else begin
+      wrote_q <= s2_write;
+      wrote_slot_q <= s2_q.slot;
+    end
   end
 
   `CL_ASSERT_KNOWN(cl_soft_slots_tap_valid_known, tap_valid_i)
@@ -293,13 +367,14 @@ module cl_soft_slots
              (tap_data && (tap_i.beat == '0)) |-> !begun_q[tap_slot][tap_sense])
   `CL_ASSERT(cl_soft_slots_pair_order,
              (tap_data && tap_odd) |-> (expect_odd_q && (low_word_q == tap_word)))
-  `CL_ASSERT(cl_soft_slots_stage_moves, s1_valid_q |-> (!wr_valid_q || wr_go))
-  `CL_ASSERT(
-      cl_soft_slots_owner_write,
-      (wr_go && !flush[wr_q.slot]) |-> (claimed_q[wr_q.slot] && (owner_q[wr_q.slot] == wr_q.owner)))
+  `CL_ASSERT(cl_soft_slots_owner_write,
+             s2_write |-> (claimed_q[s2_q.slot] && (owner_q[s2_q.slot] == s2_q.owner)))
+  // A loader read never meets a word on its way in, including the write that
+  // the RAM wrapper holds for one cycle
   `CL_ASSERT(
       cl_soft_slots_read_settled,
-      rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot_i)) || (wr_valid_q && (wr_q.slot == rd_slot_i))))
+      rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot_i)) || (s2_valid_q && (s2_q.slot == rd_slot_i)) || (wrote_q && (wrote_slot_q == rd_slot_i))))
+  `CL_ASSERT(cl_soft_slots_read_planes, rd_req_i |-> rd_planes_i[0])
   `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
   `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
   `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
