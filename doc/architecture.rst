@@ -444,12 +444,12 @@ buffer.
 
 Two 128-bit tap beats make one 256-bit word of a plane. The first sense of
 a plane writes its words, and the second reads each word at its odd beat and
-writes back the XOR one pair later. A pair of beats therefore costs at most
-one read and one write on a one-port RAM, so a slot keeps up with one beat
-per cycle. Which sense counts as first is decided by which one began first,
-so the order in which cl_sched issues the -1 and +1 senses does not matter.
-``tap_ready_o`` drops for a single cycle when an odd beat would find both
-word registers full, and never holds back an even beat.
+writes back the XOR two cycles later, when the checked word comes out of the
+RAM. Each plane RAM has its own read and write port, so a pair of beats costs
+one read and one write on different ports and a slot keeps up with one beat
+per cycle. ``tap_ready_o`` is always high. Which sense counts as first is
+decided by which one began first, so the order in which cl_sched issues the
+-1 and +1 senses does not matter.
 
 A tap is used only when its job and generation match the slot's owner, and
 every other tap is taken and dropped. A claim or release of a slot also
@@ -473,22 +473,134 @@ a plane of the next owner. A valid bit is set by the tap with ``last`` and
      - -2, +2 step (roles 4, 5)
      - w2
 
-A load with ``src`` = ``CL_SRC_SLOT`` reads the three planes of one word of
-its slot per cycle into a two-entry FIFO, and from there it takes the same
-path as a buffer load. The word's soft index {h, w1, w2} selects one of 16
-LLRs, the table value and its negation for the keystream bit, and the
-shortened bits are pinned as for hard loads. A SOFT2 load uses w2 = 0 and a
-SOFT3 load all three planes. A slot load fills a bank in 144 cycles at
-Z = 512 plus a few cycles of pipeline, the rate of a buffer load at full AXI
-bandwidth. The loader takes the RAM port only in cycles in which
-the tap leaves that slot alone. Its zero count is reported but not used,
-because cl_dmem checks only buffer loads for an erased page.
+A load with ``src`` = ``CL_SRC_SLOT`` reads the planes it needs of one word
+of its slot per cycle (h for every load, w1 for SOFT2 and SOFT3, w2 for
+SOFT3) into a three-entry FIFO, which covers the two cycles of read latency,
+and from there it takes the same path as a buffer load. The word's soft
+index {h, w1, w2} selects one of 16 LLRs, the table value and its negation
+for the keystream bit, and the shortened bits are pinned as for hard loads.
+A plane the load does not need is neither read nor used, so a SOFT2 load
+never reads the w2 plane, which holds nothing of the current owner. A slot
+load fills a bank in 144 cycles at Z = 512 plus a few cycles of pipeline, the
+rate of a buffer load at full AXI bandwidth. The loader takes the read ports
+of a slot only in cycles in which the tap does not read that slot. Its zero
+count is reported but not used, because cl_dmem checks only buffer loads for
+an erased page.
 
-Every plane of every slot is its own ``cl_ram_1p`` of ``CL_CW_BEATS``
-words of 256 bits (144 words at Z = 512), twelve RAMs in all. At Z = 512
-each maps to one fakeram7_256x256 macro, 12 macros, of which 144 of the 256
-words are used. At Z = 256 the wrapper picks four fakeram7_128x64 macros per
-plane, 48 macros.
+Every plane of every slot is its own ``cl_ram_ecc_1r1w`` of ``CL_CW_BEATS``
+words of 256 data bits (144 words at Z = 512), twelve RAMs in all, with
+SECDED on each 64-bit slice (288 stored bits per word). Write data is
+encoded one cycle before it reaches the RAM, and read data is checked and
+corrected one cycle after the RAM read. At Z = 512 the wrapper tiles each
+plane onto ten fakeregfile_128x64 macros (2 x 5), 120 macros. We use 1R1W
+RAMs here because the one-port wrapper gives its port to a delayed write in
+the cycle after the write, which leaves no room for the read and the write
+of a beat pair every two cycles. With the check bits, 1R1W also costs less
+than the cheapest one-port tiling of a 144 x 288 array (nine
+fakeram7_256x32 per plane). At Z = 256 a plane has 72 words and maps to five
+fakeregfile_128x64 macros, 60 in all.
+
+Memory errors in the slots are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - event
+     - effect
+   * - single-bit error on any read
+     - corrected, one ``mem_corrected_o`` event (``CL_MEM_SOFT``)
+   * - double-bit error on the read of a second sense
+     - one ``mem_uncorrected_o`` event, and the slot is marked poisoned,
+       because the merged word is written back with good check bits
+   * - double-bit error on a loader read, or a load from a poisoned slot
+     - one ``mem_uncorrected_o`` event for a double-bit error, and the load
+       still completes with ``load_done.mem_error`` set, which cl_dmem
+       turns into a ``CL_DMEM_EVT_MEMORY`` event
+   * - claim of the slot
+     - clears the poison
+
+An injection armed for ``CL_MEM_SOFT`` flips data bit 0 (and bit 1 for a
+double-bit error) of slice 0 of the next plane write, whichever slot and
+plane it goes to, and raises ``inject_done_o`` with that write. cl_soft has
+no abort port, because cl_sched releases the slot of an aborted job and the
+release drops the words on their way to it.
+
+Checks, data out and member readout
+-----------------------------------
+
+cl_post takes one whole codeword at a time from three sources, the two
+engines and the XOR rebuild of cl_xor, picked round robin whenever the next
+of its two output buffers is free. The columns pass the syndrome, CRC,
+shortened-bit and corrected-bit checks on the fly and all 72 of them go into
+the buffer, because a stripe member needs its whole codeword. Decisions are
+taken in buffer order. The rebuilt codeword is checked like any decode, but
+it holds no bank and is never logged as an internal error (it reports
+``converged`` without a decode).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - codeword
+     - what happens
+     - result
+   * - decode with ``deliver``, zero syndrome, CRC and shortened bits good
+     - data out, then the result after the last write response
+     - DELIVERED, or DELIVERY_ERROR on any error response
+   * - zero syndrome, bad CRC or shortened bits, not a member
+     - miscorrection counted and logged
+     - MISCORRECTION
+   * - stripe member (``ctx.xor_member``), zero syndrome
+     - the 72 columns go to cl_xor in order, whatever the CRC
+     - ACCUMULATED after the last column is taken
+   * - non-zero syndrome, member or not
+     - nothing is sent
+     - ITER_LIMIT
+   * - head with ``mem_error`` (the engine stopped the decode)
+     - its single beat skips the checks and the buffer, nothing is logged
+     - MEMORY with the head's memory
+
+Data out is split into requests of at most 16 beats (512 bytes), nine per
+codeword at Z = 512 (eight of 16 beats and one of 2) and five at Z = 256. The
+readout reads the payload columns two cycles ahead into a column queue of 12
+columns at Z = 512 (24 at Z = 256). A request is made only once all of its
+beats are in the queue and not promised to an earlier request, so every
+request that is made can be completed from the queue. A member is read out
+the same way, one column per beat on ``xor_beat_*``.
+
+The output buffers are two ``cl_ram_ecc_1p`` of 72 words of Z data bits with
+SECDED on each 64-bit slice (576 stored bits per word at Z = 512). At Z = 512
+each maps to nine fakeram7_128x64 macros (18 in all), at Z = 256 to five (10
+in all). A column never reaches the queue with a double-bit error. The first
+such column stops the readout, so no request or member beat is made after
+it. Data out then waits for the beats and responses of the requests already
+made and answers MEMORY with ``CL_MEM_OUT``, so the output address may hold
+part of the codeword, which the restart overwrites. A member readout sends
+that column's beat with ``error`` and ``last`` set and answers MEMORY. A
+single-bit error is corrected and counted only. An injection armed for
+``CL_MEM_OUT`` takes the next column write.
+
+The bank of a decode stays held until it is no longer needed for a restart:
+for data out until every payload column has been read out without a
+double-bit error, and otherwise until the codeword moves on to its result.
+So DELIVERED is reported only after a clean readout, and a MEMORY result
+from the buffer always finds the bank still loaded with the decode input.
+
+An abort (``abort_i``, one at a time) marks every buffer whose codeword
+belongs to the job. A marked codeword is still taken to its last beat from
+its source, and is then dropped without a result, a log entry or data out,
+and gives its bank back. In data out or a member readout the mark stops the
+readout before the next request or beat, and the codeword is dropped once
+the beats and responses of the requests already made are through. A result
+that is already on ``post_result_valid_o`` stays there until it is taken.
+``abort_ack_o`` is raised for one cycle when no buffer holds the job any
+more. cl_post also keeps the generation of the last abort of each job (64
+entries), because a codeword whose output pass had begun in an engine is
+not stopped there and can reach cl_post after the acknowledge. Such a
+codeword is dropped when it arrives. The entry is cleared by that codeword,
+unless it is a stripe member (two engines can hold members of one job), and
+otherwise by the first codeword of a later generation of the job.
 
 Decoder engine
 --------------
