@@ -565,6 +565,19 @@ def test_codewords(base, z):
     return words
 
 
+def xor_constant(base, z):
+    """Codeword of an all-zero payload with its CRC, added to an even XOR rebuild."""
+    shape = layout(z)
+    return build_codeword(base, z, np.zeros(shape["data_bytes"], np.uint8),
+                          np.zeros(shape["metadata_bytes"], np.uint8))
+
+
+def column_values(codeword_bits, z):
+    """Column c as an integer whose bit i is codeword bit c Z + i."""
+    columns = codeword_bits.reshape(COLUMNS, z)
+    return [int.from_bytes(np.packbits(column, bitorder="little").tobytes(), "little") for column in columns]
+
+
 def check_codeword(base, z, codeword_bytes, codeword_bits):
     shape = layout(z)
     failures = []
@@ -797,7 +810,7 @@ def sv_layered_array(declaration, edges, field, literal):
     return lines
 
 
-def generate_sv(z, base, edges, output, step, jump):
+def generate_sv(z, base, edges, output, step, jump, constant):
     z_bits = z.bit_length() - 1
     layer_edges = [sum(1 for e in edges if e["layer"] == k) for k in range(LAYERS)]
     layer_start = [sum(layer_edges[:k]) for k in range(LAYERS)]
@@ -852,7 +865,11 @@ def generate_sv(z, base, edges, output, step, jump):
             tail = "," if i < len(groups) - 1 else ""
             lines.append("      " + ", ".join(group) + tail)
         lines.append("    }" + ("," if c < len(jump) - 1 else ""))
-    lines += ["  };", "  // verilog_format: on", "", "endpackage", ""]
+    lines += ["  };", "", "  // XOR rebuild constant: codeword of an all-zero payload, column c"]
+    digits = z // 4
+    lines += sv_array("localparam logic [CL_Z-1:0] CL_XOR_K [CL_COLUMNS]",
+                      [f"{z}'h{value:0{digits}x}" for value in column_values(constant[1], z)], 1)
+    lines += ["  // verilog_format: on", "", "endpackage", ""]
     return "\n".join(lines)
 
 
@@ -864,7 +881,7 @@ def c_array(declaration, values, per_line):
     return lines
 
 
-def generate_c(z, base, edges, output, step, jump):
+def generate_c(z, base, edges, output, step, jump, constant):
     z_bits = z.bit_length() - 1
     guard = f"CL_CODE_Z{z}_H"
     layer_edges = [sum(1 for e in edges if e["layer"] == k) for k in range(LAYERS)]
@@ -919,7 +936,10 @@ def generate_c(z, base, edges, output, step, jump):
         for group in chunks([str(int(v)) for v in base[k]], 18):
             lines.append("        " + ", ".join(group) + ",")
         lines.append("    },")
-    lines += ["};", "", f"#endif  // {guard}", ""]
+    lines += ["};", "", "// XOR rebuild constant: codeword of an all-zero payload, in bytes"]
+    lines += c_array(f"static const uint8_t CL_XOR_K[{len(constant[0])}]",
+                     [f"0x{v:02x}" for v in constant[0].tolist()], 16)
+    lines += ["", f"#endif  // {guard}", ""]
     return "\n".join(lines)
 
 
@@ -1034,6 +1054,13 @@ def main():
     for index, (codeword_bytes, codeword_bits) in enumerate(words):
         failures += [f"codeword {index}: {f}" for f in check_codeword(base, z, codeword_bytes, codeword_bits)]
     print(f"encoder: 8 random words and {len(words)} test codewords checked with H c = 0")
+    constant = xor_constant(base, z)
+    constant_failures = check_codeword(base, z, constant[0], constant[1])
+    if np.any(constant[1][:65 * z]):
+        constant_failures.append("payload not zero")
+    failures += [f"XOR constant: {f}" for f in constant_failures]
+    print("XOR constant: zero payload, CRC of zeros, H c = 0"
+          if not constant_failures else "XOR constant: FAILED")
 
     # Descrambler
     output, step, jump = lfsr_tables(z)
@@ -1050,8 +1077,8 @@ def main():
     # Generated files
     _, edges = edge_list(base)
     outputs = {
-        args.out_sv: generate_sv(z, base, edges, output, step, jump),
-        args.out_c: generate_c(z, base, edges, output, step, jump),
+        args.out_sv: generate_sv(z, base, edges, output, step, jump, constant),
+        args.out_c: generate_c(z, base, edges, output, step, jump, constant),
         args.cases: generate_cases(words),
     }
     for path, text in outputs.items():
