@@ -64,4 +64,7 @@ rtl/post/cl_post_count.sv
 rtl/post/cl_post_crc.sv
 rtl/post/cl_post_out.sv
 rtl/post/cl_post_syndrome.sv
+rtl/xor/cl_xor_list.sv
+rtl/xor/cl_xor_acc.sv
+rtl/xor/cl_xor.sv
 rtl/top/cl_top.sv

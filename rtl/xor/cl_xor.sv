@@ -1,0 +1,523 @@
+// XOR rebuild engine. cl_sched starts a stripe on one of two accumulators,
+// and we read its member list and return one MEMBER event per record while
+// cl_post streams the decoded members into the accumulator. REBUILD checks
+// the whole accumulator for double-bit errors and then sends it, with K added
+// for an even member count, to cl_post as a decode result of its own.
+// A double-bit error in the accumulator gives one MEMORY event and silences
+// the job; an abort frees the job's accumulator and drains its list reads.
+`include "cl_assert.svh"
+
+module cl_xor
+  import cl_pkg::*, cl_code_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Commands and events to cl_sched
+    input  logic        xor_cmd_valid_i,
+    output logic        xor_cmd_ready_o,
+    input  cl_xor_cmd_t xor_cmd_i,
+    output logic        xor_evt_valid_o,
+    input  logic        xor_evt_ready_i,
+    output cl_xor_evt_t xor_evt_o,
+
+    // Member columns from cl_post
+    input  logic         xor_beat_valid_i,
+    output logic         xor_beat_ready_o,
+    input  cl_xor_beat_t xor_beat_i,
+
+    // Rebuilt codeword to cl_post
+    output logic         rebuild_valid_o,
+    input  logic         rebuild_ready_i,
+    output cl_dec_head_t rebuild_head_o,
+    output cl_dec_beat_t rebuild_beat_o,
+
+    // Stripe list reads
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output cl_axi_req_t rd_req_o,
+    input  logic        rd_data_valid_i,
+    output logic        rd_data_ready_o,
+    input  cl_beat_t    rd_data_i,
+    input  logic        rd_data_last_i,
+    input  logic        rd_data_error_i,
+
+    // Abort
+    input  cl_abort_t abort_i,
+    output logic      abort_ack_o,
+
+    // Memory protection
+    input  cl_inject_t     inject_i,
+    output logic           inject_done_o,
+    output cl_mem_events_t mem_corrected_o,
+    output cl_mem_events_t mem_uncorrected_o
+);
+
+  localparam int unsigned Accs = 2;
+  localparam int unsigned AccBits = 1;
+  localparam cl_column_t LastColumn = cl_column_t'(CL_COLUMNS - 1);
+
+  typedef logic [AccBits-1:0] acc_t;
+
+  // COLLECT: list read and member columns. WAIT: REBUILD taken, waiting for
+  // the pass unit and the last member writes. CHECK and STREAM: the two
+  // rebuild passes. REPORT: a MEMORY event to send before the accumulator
+  // is freed.
+  typedef enum logic [2:0] {
+    ACC_FREE    = 3'd0,
+    ACC_COLLECT = 3'd1,
+    ACC_WAIT    = 3'd2,
+    ACC_CHECK   = 3'd3,
+    ACC_STREAM  = 3'd4,
+    ACC_REPORT  = 3'd5
+  } acc_state_e;
+
+  // Accumulator table
+  acc_state_e  [Accs-1:0]       state_q;
+  acc_state_e  [Accs-1:0]       state_d;
+  cl_jobref_t  [Accs-1:0]       owner_q;
+  logic        [Accs-1:0][31:0] out_addr_q;
+  logic        [Accs-1:0]       even_q;
+  logic        [Accs-1:0]       failed_q;
+  logic        [Accs-1:0]       failed_d;
+  logic        [Accs-1:0]       memory_q;
+  logic        [Accs-1:0]       memory_d;
+  logic        [Accs-1:0]       streaming_q;
+  logic        [Accs-1:0]       held;
+  logic        [Accs-1:0]       quiet;
+
+  // Commands
+  logic                         cmd_take;
+  logic        [Accs-1:0]       cmd_match;
+  logic                         start_stale;
+  logic                         start_room;
+  acc_t                         start_acc;
+  logic                         start;
+  logic                         aborted_valid_q;
+  cl_jobref_t                   aborted_owner_q;
+
+  // Abort
+  logic        [Accs-1:0]       abort_match;
+  logic                         abort_pending_q;
+  cl_jobref_t                   abort_owner_q;
+  logic                         abort_held_q;
+  acc_t                         abort_acc_q;
+
+  // Members
+  logic        [Accs-1:0]       beat_match;
+  acc_t                         beat_acc;
+  logic                         beat_live;
+  logic                         acc_beat_ready;
+  logic        [Accs-1:0]       rmw_busy;
+  logic                         rmw_error;
+  acc_t                         rmw_error_acc;
+
+  // Passes
+  logic                         pass_start;
+  acc_t                         pass_start_acc;
+  logic                         pass_start_stream;
+  logic                         pass_cancel;
+  logic                         pass_busy;
+  logic                         pass_done;
+  logic                         pass_error;
+  acc_t                         pass_acc_q;
+  logic                         pass_stream_q;
+  logic        [Accs-1:0]       stream_due;
+  logic        [Accs-1:0]       check_due;
+  logic                         out_valid;
+  cl_column_t                   out_column;
+  logic                         out_last;
+  logic        [CL_Z-1:0]       out_data;
+
+  // List reader and events
+  logic        [Accs-1:0]       list_stop;
+  logic        [Accs-1:0]       list_idle;
+  logic                         list_evt_valid;
+  logic                         list_evt_ready;
+  acc_t                         list_evt_acc;
+  cl_xor_evt_t                  list_evt;
+  logic                         list_evt_keep;
+  logic                         evt_valid_q;
+  cl_xor_evt_t                  evt_q;
+  logic                         evt_load;
+  logic                         memory_send;
+  acc_t                         memory_acc;
+  logic                         corrected;
+  logic                         uncorrected;
+  logic                         inject_armed;
+  logic        [Accs-1:0]       clear;
+
+  for (genvar a = 0; a < Accs; a++) begin : g_match
+    assign held[a] = (state_q[a] != ACC_FREE);
+    assign cmd_match[a] = held[a] && (owner_q[a] == xor_cmd_i.owner);
+    assign abort_match[a] = abort_i.valid && held[a] && (owner_q[a] == abort_i.owner);
+    assign beat_match[a] = held[a] && (owner_q[a] == xor_beat_i.owner);
+    assign quiet[a] = !held[a] && !rmw_busy[a] && list_idle[a]
+        && !(pass_busy && (pass_acc_q == acc_t'(a)));
+  end
+
+  // Commands. START waits for a quiet accumulator; a START still on the
+  // channel when its job was aborted is taken and dropped.
+  assign start_stale = aborted_valid_q && (xor_cmd_i.owner == aborted_owner_q);
+  assign start_room = |quiet;
+  assign start_acc = quiet[0] ? acc_t'(0) : acc_t'(1);
+  assign xor_cmd_ready_o = (xor_cmd_i.kind != CL_XOR_START) || start_room || start_stale;
+  assign cmd_take = xor_cmd_valid_i && xor_cmd_ready_o;
+  assign start = cmd_take && (xor_cmd_i.kind == CL_XOR_START) && !start_stale;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_valid_q <= 1'b0;
+      aborted_owner_q <= '0;
+    end else if (abort_i.valid) begin
+      aborted_valid_q <= 1'b1;
+      aborted_owner_q <= abort_i.owner;
+    end else if (cmd_take) begin
+      aborted_valid_q <= 1'b0;
+    end
+  end
+
+  // Rebuild passes: a due stream goes first, then the oldest-index check
+  // whose member writes have all landed
+  for (genvar a = 0; a < Accs; a++) begin : g_due
+    assign stream_due[a] = (state_q[a] == ACC_STREAM) && !streaming_q[a];
+    assign check_due[a]  = (state_q[a] == ACC_WAIT) && !rmw_busy[a] && !failed_q[a];
+  end
+
+  always_comb begin
+    pass_start = 1'b0;
+    pass_start_acc = '0;
+    pass_start_stream = 1'b0;
+    if (!pass_busy) begin
+      if (stream_due != '0) begin
+        pass_start = 1'b1;
+        pass_start_acc = stream_due[0] ? acc_t'(0) : acc_t'(1);
+        pass_start_stream = 1'b1;
+      end else if (check_due != '0) begin
+        pass_start = 1'b1;
+        pass_start_acc = check_due[0] ? acc_t'(0) : acc_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_acc_q <= '0;
+      pass_stream_q <= 1'b0;
+    end else if (pass_start) begin
+      pass_acc_q <= pass_start_acc;
+      pass_stream_q <= pass_start_stream;
+    end
+  end
+
+  // A check pass stops when its accumulator was released or aborted; a
+  // stream pass always runs to its last column
+  assign pass_cancel = pass_busy && !pass_stream_q && (state_q[pass_acc_q] != ACC_CHECK);
+
+  // Events: MEMORY first, then the list reader's events of live lists
+  assign evt_load = !evt_valid_q || xor_evt_ready_i;
+  assign memory_send = evt_load && (memory_q != '0);
+  assign memory_acc = memory_q[0] ? acc_t'(0) : acc_t'(1);
+  assign list_evt_keep = held[list_evt_acc] && !failed_q[list_evt_acc];
+  assign list_evt_ready = !list_evt_keep || (evt_load && (memory_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_q <= '0;
+    end else if (evt_load) begin
+      evt_valid_q <= 1'b0;
+      if (memory_send) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= '0;
+        evt_q.kind <= CL_XOR_EVT_MEMORY;
+        evt_q.owner <= owner_q[memory_acc];
+      end else if (list_evt_valid && list_evt_keep) begin
+        evt_valid_q <= 1'b1;
+        evt_q <= list_evt;
+        evt_q.owner <= owner_q[list_evt_acc];
+      end
+    end
+  end
+
+  assign xor_evt_valid_o = evt_valid_q;
+  assign xor_evt_o = evt_q;
+
+  // Accumulator table
+  always_comb begin
+    state_d  = state_q;
+    failed_d = failed_q;
+    memory_d = memory_q;
+    for (int unsigned a = 0; a < Accs; a++) begin
+      // Internal progress
+      if (pass_start && (pass_start_acc == acc_t'(a)) && !pass_start_stream) begin
+        state_d[a] = ACC_CHECK;
+      end
+      if (pass_done && (pass_acc_q == acc_t'(a))) begin
+        if (pass_stream_q) begin
+          state_d[a] = ACC_FREE;
+        end else if (pass_error) begin
+          state_d[a]  = ACC_REPORT;
+          failed_d[a] = 1'b1;
+          memory_d[a] = 1'b1;
+        end else begin
+          state_d[a] = ACC_STREAM;
+        end
+      end
+      if (rmw_error && (rmw_error_acc == acc_t'(a)) && !failed_q[a]
+          && ((state_q[a] == ACC_COLLECT) || (state_q[a] == ACC_WAIT))) begin
+        failed_d[a] = 1'b1;
+        memory_d[a] = 1'b1;
+      end
+      if (list_evt_valid && list_evt_ready && list_evt_keep && (list_evt_acc == acc_t'(a))
+          && (list_evt.kind == CL_XOR_EVT_LIST_ERROR)) begin
+        failed_d[a] = 1'b1;
+      end
+      if (memory_send && (memory_acc == acc_t'(a))) memory_d[a] = 1'b0;
+      if ((state_q[a] == ACC_REPORT) && !memory_q[a]) state_d[a] = ACC_FREE;
+
+      // A rebuild of a failed accumulator is dropped once the last member
+      // writes have landed, after its MEMORY event if that is still pending
+      if ((state_q[a] == ACC_WAIT) && failed_q[a] && !rmw_busy[a]) begin
+        state_d[a] = memory_q[a] ? ACC_REPORT : ACC_FREE;
+      end
+
+      // Commands
+      if (start && (start_acc == acc_t'(a))) begin
+        state_d[a]  = ACC_COLLECT;
+        failed_d[a] = 1'b0;
+        memory_d[a] = 1'b0;
+      end
+      if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_REBUILD)
+          && (state_q[a] == ACC_COLLECT)) begin
+        state_d[a] = ACC_WAIT;
+      end
+      if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_RELEASE)
+          && (state_q[a] != ACC_STREAM)) begin
+        state_d[a] = ACC_FREE;
+      end
+
+      // Abort: a stream already on its way to cl_post is finished first
+      if (abort_match[a]) begin
+        failed_d[a] = 1'b1;
+        if (state_q[a] != ACC_STREAM) state_d[a] = ACC_FREE;
+      end
+      if (state_d[a] == ACC_FREE) memory_d[a] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {Accs{ACC_FREE}};
+      failed_q <= '0;
+      memory_q <= '0;
+      owner_q <= '0;
+      out_addr_q <= '0;
+      even_q <= '0;
+      streaming_q <= '0;
+    end else begin
+      state_q  <= state_d;
+      failed_q <= failed_d;
+      memory_q <= memory_d;
+      for (int unsigned a = 0; a < Accs; a++) begin
+        if (start && (start_acc == acc_t'(a))) begin
+          owner_q[a] <= xor_cmd_i.owner;
+          out_addr_q[a] <= xor_cmd_i.out_addr;
+        end
+        if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_REBUILD)
+            && (state_q[a] == ACC_COLLECT)) begin
+          even_q[a] <= xor_cmd_i.even;
+        end
+        if (pass_start && (pass_start_acc == acc_t'(a)) && pass_start_stream) begin
+          streaming_q[a] <= 1'b1;
+        end else if (state_q[a] != ACC_STREAM) begin
+          streaming_q[a] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Member columns: beats of a job without a live accumulator, and the
+  // error beat that ends a member, are taken and dropped
+  assign beat_acc = beat_match[1] ? acc_t'(1) : acc_t'(0);
+  assign beat_live = beat_match[beat_acc] && (state_q[beat_acc] == ACC_COLLECT)
+      && !failed_q[beat_acc] && !xor_beat_i.error;
+  assign xor_beat_ready_o = !beat_live || acc_beat_ready;
+
+  // Storage
+  for (genvar a = 0; a < Accs; a++) begin : g_list_stop
+    assign list_stop[a] = !held[a] || failed_q[a];
+  end
+
+  assign inject_armed = inject_i.armed && (inject_i.mem == CL_MEM_XOR);
+
+  for (genvar a = 0; a < Accs; a++) begin : g_clear
+    assign clear[a] = start && (start_acc == acc_t'(a));
+  end
+
+  cl_xor_acc u_acc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .beat_valid_i   (xor_beat_valid_i && beat_live),
+      .beat_ready_o   (acc_beat_ready),
+      .beat_acc_i     (beat_acc),
+      .beat_column_i  (xor_beat_i.column),
+      .beat_data_i    (xor_beat_i.data),
+      .rmw_busy_o     (rmw_busy),
+      .rmw_error_o    (rmw_error),
+      .rmw_error_acc_o(rmw_error_acc),
+      .pass_start_i   (pass_start),
+      .pass_acc_i     (pass_start_acc),
+      .pass_stream_i  (pass_start_stream),
+      .pass_even_i    (even_q[pass_start_acc]),
+      .pass_cancel_i  (pass_cancel),
+      .pass_busy_o    (pass_busy),
+      .pass_done_o    (pass_done),
+      .pass_error_o   (pass_error),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (rebuild_ready_i),
+      .out_column_o   (out_column),
+      .out_last_o     (out_last),
+      .out_data_o     (out_data),
+      .inject_armed_i (inject_armed),
+      .inject_double_i(inject_i.double_bit),
+      .inject_done_o  (inject_done_o),
+      .corrected_o    (corrected),
+      .uncorrected_o  (uncorrected)
+  );
+
+  cl_xor_list u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start),
+      .start_acc_i    (start_acc),
+      .start_addr_i   (xor_cmd_i.list_addr),
+      .start_members_i(xor_cmd_i.members),
+      .stop_i         (list_stop),
+      .idle_o         (list_idle),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_ready_o(rd_data_ready_o),
+      .rd_data_i      (rd_data_i),
+      .rd_data_last_i (rd_data_last_i),
+      .rd_data_error_i(rd_data_error_i),
+      .evt_valid_o    (list_evt_valid),
+      .evt_ready_i    (list_evt_ready),
+      .evt_acc_o      (list_evt_acc),
+      .evt_o          (list_evt)
+  );
+
+  // Rebuilt codeword
+  assign rebuild_valid_o = out_valid;
+  always_comb begin
+    rebuild_head_o = '0;
+    rebuild_head_o.ctx.owner = owner_q[pass_acc_q];
+    rebuild_head_o.ctx.step = CL_STEP_XOR;
+    rebuild_head_o.ctx.out_addr = out_addr_q[pass_acc_q];
+    rebuild_head_o.ctx.deliver = 1'b1;
+    rebuild_head_o.ctx.xor_member = 1'b0;
+    rebuild_head_o.converged = 1'b1;
+    rebuild_beat_o = '0;
+    rebuild_beat_o.column = out_column;
+    rebuild_beat_o.last = out_last;
+    rebuild_beat_o.hard = out_data;
+    rebuild_beat_o.channel = out_data;
+  end
+
+  // Abort: acknowledged once the job's accumulator is quiet and no event of
+  // the job waits in the output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_pending_q <= 1'b0;
+      abort_owner_q <= '0;
+      abort_held_q <= 1'b0;
+      abort_acc_q <= '0;
+    end else if (abort_i.valid) begin
+      abort_pending_q <= 1'b1;
+      abort_owner_q <= abort_i.owner;
+      abort_held_q <= |abort_match;
+      abort_acc_q <= abort_match[1] ? acc_t'(1) : acc_t'(0);
+    end else if (abort_ack_o) begin
+      abort_pending_q <= 1'b0;
+    end
+  end
+
+  assign abort_ack_o = abort_pending_q && (!abort_held_q || quiet[abort_acc_q])
+      && !(evt_valid_q && (evt_q.owner == abort_owner_q));
+
+  // Read events
+  always_comb begin
+    mem_corrected_o = '0;
+    mem_uncorrected_o = '0;
+    mem_corrected_o[CL_MEM_XOR][0] = corrected;
+    mem_uncorrected_o[CL_MEM_XOR][0] = uncorrected;
+  end
+
+  logic unused_inject;
+  assign unused_inject = ^{inject_i.engine, inject_i.at_iter, inject_i.iter};
+
+  // Checks
+`ifndef CL_NO_ASSERT
+  cl_column_t [Accs-1:0] next_column_q;
+  logic                  last_abort_valid_q;
+  cl_jobref_t            last_abort_owner_q;
+
+  // cl_post can still present one beat of a job in the cycle after its abort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_abort_valid_q <= 1'b0;
+      last_abort_owner_q <= '0;
+    end else if (abort_i.valid) begin
+      last_abort_valid_q <= 1'b1;
+      last_abort_owner_q <= abort_i.owner;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_column_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < Accs; a++) begin
+        if (start && (start_acc == acc_t'(a))) begin
+          next_column_q[a] <= '0;
+        end else if (xor_beat_valid_i && xor_beat_ready_o && beat_match[a]) begin
+          next_column_q[a] <= xor_beat_i.last ? '0 : xor_beat_i.column + 1'b1;
+        end
+      end
+    end
+  end
+
+  `CL_ASSERT(
+      cl_xor_beat_column_order,
+      (xor_beat_valid_i && beat_match[beat_acc] && (state_q[beat_acc] == ACC_COLLECT)) |-> (xor_beat_i.column == next_column_q[beat_acc]))
+  `CL_ASSERT(
+      cl_xor_beat_held,
+      xor_beat_valid_i |-> ((owner_q[0] == xor_beat_i.owner) || (owner_q[1] == xor_beat_i.owner) || (last_abort_valid_q && (last_abort_owner_q == xor_beat_i.owner))))
+  `CL_ASSERT(
+      cl_xor_beat_not_after_rebuild,
+      (xor_beat_valid_i && beat_match[beat_acc]) |-> ((state_q[beat_acc] == ACC_COLLECT) || failed_q[beat_acc]))
+`endif
+
+  `CL_ASSERT_KNOWN(cl_xor_handshakes_known, {xor_cmd_valid_i, xor_evt_ready_i, xor_beat_valid_i,
+                                             rebuild_ready_i, abort_i.valid, abort_ack_o})
+  `CL_ASSERT_STABLE(cl_xor_evt_stable, xor_evt_valid_o, xor_evt_ready_i, xor_evt_o)
+  `CL_ASSERT_STABLE(cl_xor_rebuild_stable, rebuild_valid_o, rebuild_ready_i, {rebuild_head_o,
+                                                                              rebuild_beat_o})
+  `CL_ASSERT(cl_xor_one_holder, (held[0] && held[1]) |-> (owner_q[0] != owner_q[1]))
+  `CL_ASSERT(cl_xor_start_new_owner, start |-> (cmd_match == '0))
+  `CL_ASSERT(cl_xor_start_members, start |-> (xor_cmd_i.members != '0))
+  `CL_ASSERT(cl_xor_error_beat_last, (xor_beat_valid_i && xor_beat_i.error) |-> xor_beat_i.last)
+  `CL_ASSERT(
+      cl_xor_beat_last_column,
+      (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == (xor_beat_i.column == LastColumn)))
+  `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
+  `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
+  `CL_ASSERT(
+      cl_xor_rebuild_column_order,
+      (rebuild_valid_o && rebuild_ready_i && !rebuild_beat_o.last) |=> (!rebuild_valid_o || (rebuild_beat_o.column == $past
+      (rebuild_beat_o.column) + 1'b1)))
+
+endmodule
