@@ -1,0 +1,937 @@
+// Unit testbench of cl_xor
+`timescale 1ns / 100ps
+
+module cl_tb_xor;
+
+  import cl_pkg::*;
+  import cl_code_pkg::*;
+
+  localparam int unsigned Columns = CL_COLUMNS;
+  localparam longint unsigned CycleLimit = 2_000_000;
+  localparam int unsigned Wait = 20_000;
+
+  typedef bit [CL_Z-1:0] column_t;
+  typedef bit [Columns-1:0][CL_Z-1:0] codeword_t;
+  typedef bit [9:0] key_t;
+
+  // Clock and reset
+  logic            clk;
+  logic            rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.3 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Seeded generator (xorshift64)
+  longint unsigned rng_state;
+
+  function automatic int unsigned random32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return random32() % n;
+  endfunction
+
+  function automatic column_t random_column();
+    column_t value;
+    for (int unsigned w = 0; w < CL_Z / 32; w++) value[w*32+:32] = random32();
+    return value;
+  endfunction
+
+  // Design under test
+  logic           cmd_valid;
+  logic           cmd_ready;
+  cl_xor_cmd_t    cmd;
+  logic           evt_valid;
+  logic           evt_ready;
+  cl_xor_evt_t    evt;
+  logic           beat_valid;
+  logic           beat_ready;
+  cl_xor_beat_t   beat;
+  logic           rebuild_valid;
+  logic           rebuild_ready;
+  cl_dec_head_t   rebuild_head;
+  cl_dec_beat_t   rebuild_beat;
+  logic           rd_req_valid;
+  logic           rd_req_ready;
+  cl_axi_req_t    rd_req;
+  logic           rd_data_valid;
+  logic           rd_data_ready;
+  cl_beat_t       rd_data;
+  logic           rd_data_last;
+  logic           rd_data_error;
+  cl_abort_t      abort;
+  logic           abort_ack;
+  cl_inject_t     inject;
+  logic           inject_done;
+  cl_mem_events_t mem_corrected;
+  cl_mem_events_t mem_uncorrected;
+
+  cl_xor u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .xor_cmd_valid_i  (cmd_valid),
+      .xor_cmd_ready_o  (cmd_ready),
+      .xor_cmd_i        (cmd),
+      .xor_evt_valid_o  (evt_valid),
+      .xor_evt_ready_i  (evt_ready),
+      .xor_evt_o        (evt),
+      .xor_beat_valid_i (beat_valid),
+      .xor_beat_ready_o (beat_ready),
+      .xor_beat_i       (beat),
+      .rebuild_valid_o  (rebuild_valid),
+      .rebuild_ready_i  (rebuild_ready),
+      .rebuild_head_o   (rebuild_head),
+      .rebuild_beat_o   (rebuild_beat),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .rd_data_valid_i  (rd_data_valid),
+      .rd_data_ready_o  (rd_data_ready),
+      .rd_data_i        (rd_data),
+      .rd_data_last_i   (rd_data_last),
+      .rd_data_error_i  (rd_data_error),
+      .abort_i          (abort),
+      .abort_ack_o      (abort_ack),
+      .inject_i         (inject),
+      .inject_done_o    (inject_done),
+      .mem_corrected_o  (mem_corrected),
+      .mem_uncorrected_o(mem_uncorrected)
+  );
+
+  // Results
+  int unsigned failures;
+  int unsigned checks;
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      failures++;
+      $display("FAIL [%0d] %s", cycle, message);
+    end
+  endtask
+
+  // Back-pressure of the bench's receivers, in percent of cycles ready
+  int unsigned evt_ready_pct;
+  int unsigned rebuild_ready_pct;
+  int unsigned rd_req_ready_pct;
+  int unsigned beat_gap_pct;
+
+  always @(negedge clk) begin
+    evt_ready <= (below(100) < evt_ready_pct);
+    rebuild_ready <= (below(100) < rebuild_ready_pct);
+    rd_req_ready <= (below(100) < rd_req_ready_pct);
+  end
+
+  // Stripe lists in memory: one 256-bit word per 32-byte record, and the
+  // record addresses whose read returns SLVERR
+  bit [255:0] list_mem[int unsigned];
+  bit list_bad[int unsigned];
+
+  // Read client: requests queue up, and each returns after a random delay
+  cl_axi_req_t read_q[$];
+  int unsigned read_requests;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      read_q.push_back(rd_req);
+      read_requests++;
+      check(rd_req.addr[4:0] == 0, "list request aligned");
+      check(rd_req.beats >= 1 && rd_req.beats <= 16, $sformatf(
+            "list burst of %0d beats", rd_req.beats));
+      check((rd_req.addr % 4096) + rd_req.beats * 32 <= 4096, $sformatf(
+            "list burst at %h of %0d beats crosses 4 KB", rd_req.addr, rd_req.beats));
+    end
+  end
+
+  initial begin
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    rd_data_last = 1'b0;
+    rd_data_error = 1'b0;
+    forever begin
+      cl_axi_req_t request;
+      bit error;
+      @(negedge clk);
+      if (read_q.size() == 0) continue;
+      request = read_q.pop_front();
+      repeat (below(12)) @(negedge clk);
+      error = 1'b0;
+      for (int unsigned b = 0; b < request.beats; b++) begin
+        if (list_bad.exists((request.addr >> 5) + b)) error = 1'b1;
+      end
+      for (int unsigned b = 0; b < request.beats; b++) begin
+        int unsigned index;
+        index = (request.addr >> 5) + b;
+        while (below(100) < 20) @(negedge clk);
+        rd_data_valid = 1'b1;
+        rd_data = list_mem.exists(index) ? list_mem[index] : {8{32'hdead_beef}};
+        rd_data_last = (b == request.beats - 1);
+        rd_data_error = error;
+        #0.5;
+        while (!rd_data_ready) begin
+          @(negedge clk);
+          #0.5;
+        end
+        @(negedge clk);
+        rd_data_valid = 1'b0;
+      end
+    end
+  end
+
+  // Events in arrival order
+  cl_xor_evt_t event_q[$];
+  bit aborted[key_t];
+
+  function automatic int unsigned event_count(key_t owner);
+    int unsigned count;
+    count = 0;
+    foreach (event_q[i]) if (event_q[i].owner == owner) count++;
+    return count;
+  endfunction
+
+  function automatic cl_xor_evt_t event_pop(key_t owner);
+    cl_xor_evt_t found;
+    found = '0;
+    foreach (event_q[i]) begin
+      if (event_q[i].owner == owner) begin
+        found = event_q[i];
+        event_q.delete(i);
+        break;
+      end
+    end
+    return found;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && evt_valid && evt_ready) begin
+      event_q.push_back(evt);
+      if ($test$plusargs("trace"))
+        $display("[%0d] event %h kind %0d member %0d", cycle, evt.owner, evt.kind, evt.member);
+      check(!aborted.exists(evt.owner), $sformatf("event for %h after its abort ack", evt.owner));
+    end
+  end
+
+  // Rebuilt codewords, the last of each owner
+  codeword_t rebuilt_data[key_t];
+  int unsigned rebuilt_count[key_t];
+  codeword_t rebuild_now;
+  cl_dec_head_t rebuild_head_first;
+  int unsigned rebuild_column;
+  longint unsigned rebuild_start_cycle;
+  longint unsigned rebuild_cycles;
+
+  initial rebuild_column = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rebuild_valid && rebuild_ready) begin
+      if (rebuild_column == 0) begin
+        rebuild_head_first  = rebuild_head;
+        rebuild_start_cycle = cycle;
+        check(
+            rebuild_head.ctx.step == CL_STEP_XOR && rebuild_head.ctx.deliver
+              && !rebuild_head.ctx.xor_member && rebuild_head.converged && !rebuild_head.mem_error
+              && rebuild_head.bank == 0 && rebuild_head.iterations == 0
+              && rebuild_head.zero_count == 0,
+            "rebuild head fields");
+        check(!aborted.exists(rebuild_head.ctx.owner), "rebuild of an aborted job");
+      end
+      check(rebuild_head == rebuild_head_first, "rebuild head constant over the codeword");
+      check(rebuild_beat.column == rebuild_column, "rebuild column order");
+      check(rebuild_beat.last == (rebuild_column == Columns - 1), "rebuild last beat");
+      check(rebuild_beat.channel == rebuild_beat.hard, "rebuild channel equals hard");
+      rebuild_now[rebuild_column] = rebuild_beat.hard;
+      if (rebuild_beat.last) begin
+        rebuilt_data[rebuild_head_first.ctx.owner] = rebuild_now;
+        if ($test$plusargs("trace"))
+          $display("[%0d] rebuilt %h", cycle, rebuild_head_first.ctx.owner);
+        if (rebuilt_count.exists(rebuild_head_first.ctx.owner)) begin
+          rebuilt_count[rebuild_head_first.ctx.owner]++;
+        end else begin
+          rebuilt_count[rebuild_head_first.ctx.owner] = 1;
+        end
+        rebuild_cycles = cycle - rebuild_start_cycle + 1;
+        rebuild_column = 0;
+      end else begin
+        rebuild_column++;
+      end
+    end
+  end
+
+  // Abort acknowledges, memory events and injection
+  int unsigned acks;
+  int unsigned corrected_count;
+  int unsigned uncorrected_count;
+  int unsigned inject_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (abort_ack) acks++;
+      if (mem_corrected[CL_MEM_XOR][0]) corrected_count++;
+      if (mem_uncorrected[CL_MEM_XOR][0]) uncorrected_count++;
+      check((mem_corrected & ~(cl_mem_events_t'(1) << (2 * CL_MEM_XOR))) == '0,
+            "corrected events of other memories");
+      check((mem_uncorrected & ~(cl_mem_events_t'(1) << (2 * CL_MEM_XOR))) == '0,
+            "uncorrected events of other memories");
+      if (inject_done) begin
+        check(inject.armed && inject.mem == CL_MEM_XOR, "inject done while not armed for XOR");
+        inject_count++;
+        inject.armed <= 1'b0;
+      end
+    end
+  end
+
+  // Drivers
+  task automatic send_cmd(cl_xor_cmd_e kind, key_t owner, int unsigned list_addr,
+                          int unsigned members, bit even, int unsigned out_addr);
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd = '0;
+    cmd.kind = kind;
+    cmd.owner = owner;
+    cmd.list_addr = list_addr;
+    cmd.members = 5'(members);
+    cmd.even = even;
+    cmd.out_addr = out_addr;
+    #0.5;
+    while (!cmd_ready) begin
+      @(negedge clk);
+      #0.5;
+    end
+    @(negedge clk);
+    cmd_valid = 1'b0;
+  endtask
+
+  // One member column by column; error_column stops it with an error beat
+  int unsigned beat_stalls;
+  int unsigned beats_sent;
+
+  task automatic send_member(key_t owner, codeword_t data, int error_column = -1);
+    for (int unsigned c = 0; c < Columns; c++) begin
+      bit error;
+      error = (error_column == int'(c));
+      while (below(100) < beat_gap_pct) @(negedge clk);
+      beat_valid  = 1'b1;
+      beat.owner  = owner;
+      beat.column = 7'(c);
+      beat.error  = error;
+      beat.last   = error || (c == Columns - 1);
+      beat.data   = error ? ~data[c] : data[c];
+      #0.5;
+      while (!beat_ready) begin
+        beat_stalls++;
+        @(negedge clk);
+        #0.5;
+      end
+      beats_sent++;
+      @(negedge clk);
+      beat_valid = 1'b0;
+      if (error) break;
+    end
+  endtask
+
+  task automatic send_abort(key_t owner);
+    int unsigned acks_before;
+    int unsigned waited;
+    acks_before = acks;
+    @(negedge clk);
+    abort.valid = 1'b1;
+    abort.owner = owner;
+    @(negedge clk);
+    abort.valid = 1'b0;
+    waited = 0;
+    while (acks == acks_before && waited < Wait) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(acks == acks_before + 1, $sformatf("one abort ack for %h", owner));
+    aborted[owner] = 1'b1;
+    repeat (30) @(negedge clk);
+    check(acks == acks_before + 1, $sformatf("no second abort ack for %h", owner));
+  endtask
+
+  // Stripe list of random members; returns the records written
+  task automatic write_list(int unsigned list_addr, int unsigned members,
+                            output bit [255:0] records[$]);
+    records = {};
+    for (int unsigned m = 0; m < members; m++) begin
+      bit [255:0] record;
+      for (int unsigned w = 0; w < 8; w++) record[w*32+:32] = random32();
+      list_mem[(list_addr>>5)+m] = record;
+      records.push_back(record);
+    end
+  endtask
+
+  task automatic wait_events(key_t owner, int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (event_count(
+        owner
+    ) < count && waited < Wait) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(event_count(owner) >= count, $sformatf("%0d events for %h", count, owner));
+  endtask
+
+  task automatic check_members(key_t owner, bit [255:0] records[$]);
+    wait_events(owner, records.size());
+    for (int unsigned m = 0; m < records.size(); m++) begin
+      cl_xor_evt_t e;
+      if (event_count(owner) == 0) break;
+      e = event_pop(owner);
+      check(
+          e.kind == CL_XOR_EVT_MEMBER && e.member == m && e.last == (m == records.size() - 1)
+            && e.die == records[m][5:0] && e.page_type == cl_page_type_e'(records[m][7:6])
+            && e.codeword == records[m][9:8] && e.block == records[m][47:32]
+            && e.page == records[m][59:48],
+          $sformatf("member event %0d of %h", m, owner));
+    end
+  endtask
+
+  function automatic int unsigned rebuilds(key_t owner);
+    return rebuilt_count.exists(owner) ? rebuilt_count[owner] : 0;
+  endfunction
+
+  task automatic wait_rebuild(key_t owner, output codeword_t result, output bit found);
+    int unsigned waited;
+    waited = 0;
+    while (rebuilds(
+        owner
+    ) == 0 && waited < Wait) begin
+      @(negedge clk);
+      waited++;
+    end
+    found = (rebuilds(owner) != 0);
+    if (found) begin
+      result = rebuilt_data[owner];
+      rebuilt_count[owner]--;
+    end
+  endtask
+
+  function automatic codeword_t random_codeword();
+    codeword_t value;
+    for (int unsigned c = 0; c < Columns; c++) value[c] = random_column();
+    return value;
+  endfunction
+
+  function automatic void add_to(ref codeword_t sum, input codeword_t value, input int columns);
+    for (int c = 0; c < columns; c++) sum[c] ^= value[c];
+  endfunction
+
+  // A whole stripe: START, member events, members, REBUILD and the check of
+  // the rebuilt codeword against the XOR of the members and K
+  task automatic run_stripe(key_t owner, int unsigned members, int unsigned list_addr, string name);
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    bit found;
+    bit even;
+    even = (members % 2 == 0);
+    write_list(list_addr, members, records);
+    send_cmd(CL_XOR_START, owner, list_addr, members, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = even ? CL_XOR_K[c] : '0;
+    for (int unsigned m = 0; m < members; m++) begin
+      codeword_t data;
+      data = random_codeword();
+      add_to(expected, data, Columns);
+      send_member(owner, data);
+    end
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, even, 0);
+    wait_rebuild(owner, result, found);
+    check(found, $sformatf("%s: rebuilt codeword", name));
+    if (found) begin
+      int unsigned wrong;
+      wrong = 0;
+      for (int c = 0; c < Columns; c++) if (result[c] != expected[c]) wrong++;
+      check(wrong == 0, $sformatf("%s: rebuilt codeword, %0d columns wrong", name, wrong));
+      check(rebuild_head_first.ctx.out_addr == 32'h1000_0000 + owner, $sformatf("%s: out_addr", name
+            ));
+    end
+    check(event_count(owner) == 0, $sformatf("%s: no extra events", name));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Tests
+  task automatic test_small();
+    run_stripe(10'h041, 2, 32'h0002_0000, "two members, K added");
+    run_stripe(10'h052, 3, 32'h0002_1000, "three members");
+    run_stripe(10'h063, 1, 32'h0002_2000, "one member");
+  endtask
+
+  // 31 records from 4 KB - 5 x 32, so the list crosses a 4 KB boundary
+  task automatic test_31();
+    int unsigned acks_before;
+    acks_before = read_requests;
+    run_stripe(10'h074, 31, 32'h0003_1000 - 5 * 32, "31 members across 4 KB");
+    check(read_requests - acks_before == 3, $sformatf(
+          "31 records in %0d requests", read_requests - acks_before));
+    run_stripe(10'h085, 30, 32'h0003_4000, "30 members, K added");
+  endtask
+
+  task automatic test_full_rate();
+    longint unsigned start;
+    int unsigned stalls;
+    evt_ready_pct = 100;
+    rebuild_ready_pct = 100;
+    beat_gap_pct = 0;
+    stalls = beat_stalls;
+    start = cycle;
+    run_stripe(10'h096, 4, 32'h0004_0000, "full rate");
+    check(beat_stalls == stalls, $sformatf(
+          "member columns at one per cycle, %0d stalls", beat_stalls - stalls));
+    check(rebuild_cycles == Columns, $sformatf("rebuild stream in %0d cycles", rebuild_cycles));
+    $display("full rate: %0d member stalls, rebuild stream %0d cycles, stripe of 4 in %0d cycles",
+             beat_stalls - stalls, rebuild_cycles, cycle - start);
+    evt_ready_pct = 70;
+    rebuild_ready_pct = 70;
+    beat_gap_pct = 20;
+  endtask
+
+  task automatic test_list_error();
+    bit [255:0] records[$];
+    cl_xor_evt_t e;
+    key_t owner;
+    owner = 10'h0a7;
+    write_list(32'h0005_0000, 20, records);
+    list_bad[(32'h0005_0000>>5)+17] = 1'b1;
+    send_cmd(CL_XOR_START, owner, 32'h0005_0000, 20, 1'b0, 0);
+    wait_events(owner, 17);
+    idle(200);
+    check(event_count(owner) == 17, $sformatf(
+          "list error: %0d events, 16 members and one error", event_count(owner)));
+    for (int unsigned m = 0; m < 16 && event_count(owner) > 0; m++) begin
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_MEMBER && e.member == m && !e.last,
+            "list error: member acks_before");
+    end
+    if (event_count(owner) > 0) begin
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_LIST_ERROR, "list error: LIST_ERROR event");
+    end
+    send_cmd(CL_XOR_RELEASE, owner, 0, 0, 1'b0, 0);
+    run_stripe(10'h0b8, 5, 32'h0005_2000, "after a list error");
+  endtask
+
+  // Member read out with an error beat at column 40: its first 40 columns
+  // are in the accumulator, the rest is not
+  task automatic test_member_error();
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    codeword_t data;
+    bit found;
+    key_t owner;
+    owner = 10'h0c9;
+    write_list(32'h0006_0000, 3, records);
+    send_cmd(CL_XOR_START, owner, 32'h0006_0000, 3, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = CL_XOR_K[c];
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    send_member(owner, data);
+    data = random_codeword();
+    add_to(expected, data, 40);
+    send_member(owner, data, 40);
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    send_member(owner, data);
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+    wait_rebuild(owner, result, found);
+    check(found, "member error: rebuilt codeword");
+    if (found) begin
+      int unsigned wrong;
+      wrong = 0;
+      for (int c = 0; c < Columns; c++) if (result[c] != expected[c]) wrong++;
+      check(wrong == 0, $sformatf("member error: %0d columns wrong", wrong));
+    end
+  endtask
+
+  // Two stripes at once with their members interleaved, and a third START
+  // that waits while the second stripe's rebuild is held up by cl_post
+  task automatic test_two_and_waiting();
+    bit [255:0] records_a[$];
+    bit [255:0] records_b[$];
+    bit [255:0] records_c[$];
+    codeword_t expected_a;
+    codeword_t expected_b;
+    codeword_t expected_c;
+    codeword_t result;
+    bit found;
+    bit third_taken;
+    key_t a;
+    key_t b;
+    key_t c;
+    a = 10'h111;
+    b = 10'h122;
+    c = 10'h133;
+    third_taken = 1'b0;
+    write_list(32'h0007_0000, 4, records_a);
+    write_list(32'h0007_1000, 3, records_b);
+    write_list(32'h0007_2000, 2, records_c);
+    send_cmd(CL_XOR_START, a, 32'h0007_0000, 4, 1'b0, 32'h1000_0000 + a);
+    send_cmd(CL_XOR_START, b, 32'h0007_1000, 3, 1'b0, 32'h1000_0000 + b);
+    check_members(a, records_a);
+    check_members(b, records_b);
+    for (int col = 0; col < Columns; col++) begin
+      expected_a[col] = CL_XOR_K[col];
+      expected_b[col] = '0;
+      expected_c[col] = CL_XOR_K[col];
+    end
+    for (int unsigned m = 0; m < 4; m++) begin
+      codeword_t data;
+      data = random_codeword();
+      add_to(expected_a, data, Columns);
+      send_member(a, data);
+      if (m < 3) begin
+        data = random_codeword();
+        add_to(expected_b, data, Columns);
+        send_member(b, data);
+      end
+    end
+    rebuild_ready_pct = 0;
+    send_cmd(CL_XOR_REBUILD, b, 0, 0, 1'b0, 0);
+    fork
+      begin
+        send_cmd(CL_XOR_START, c, 32'h0007_2000, 2, 1'b0, 32'h1000_0000 + c);
+        third_taken = 1'b1;
+      end
+      begin
+        idle(300);
+        check(!third_taken, "third START waits while two stripes hold the accumulators");
+        rebuild_ready_pct = 70;
+        wait_rebuild(b, result, found);
+        check(found && result == expected_b, "two stripes: second rebuilt");
+      end
+    join
+    check(third_taken, "third START taken once the second stripe is rebuilt");
+    send_cmd(CL_XOR_REBUILD, a, 0, 0, 1'b1, 0);
+    wait_rebuild(a, result, found);
+    check(found && result == expected_a, "two stripes: first rebuilt");
+
+    check_members(c, records_c);
+    for (int unsigned m = 0; m < 2; m++) begin
+      codeword_t data;
+      data = random_codeword();
+      add_to(expected_c, data, Columns);
+      send_member(c, data);
+    end
+    send_cmd(CL_XOR_REBUILD, c, 0, 0, 1'b1, 0);
+    wait_rebuild(c, result, found);
+    check(found && result == expected_c, "third stripe rebuilt");
+  endtask
+
+  // Aborts: during the list read, after some members, during the rebuild
+  // stream, and of a job that holds nothing
+  task automatic test_abort();
+    bit [255:0] records[$];
+    codeword_t data;
+    codeword_t result;
+    bit found;
+    key_t owner;
+
+    // While the list is still being read
+    owner = 10'h144;
+    write_list(32'h0008_0000, 31, records);
+    rd_req_ready_pct = 10;
+    send_cmd(CL_XOR_START, owner, 32'h0008_0000, 31, 1'b0, 0);
+    idle(15);
+    send_abort(owner);
+    rd_req_ready_pct = 80;
+    idle(300);
+
+    // After two members
+    owner = 10'h155;
+    write_list(32'h0008_1000, 5, records);
+    send_cmd(CL_XOR_START, owner, 32'h0008_1000, 5, 1'b0, 0);
+    check_members(owner, records);
+    for (int m = 0; m < 2; m++) begin
+      data = random_codeword();
+      send_member(owner, data);
+    end
+    send_abort(owner);
+    // A late member of the aborted job is taken and dropped
+    send_member(owner, random_codeword());
+
+    // During the rebuild stream, which is finished acks_before the ack
+    owner = 10'h166;
+    rebuild_ready_pct = 30;
+    write_list(32'h0008_2000, 1, records);
+    send_cmd(CL_XOR_START, owner, 32'h0008_2000, 1, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    data = random_codeword();
+    send_member(owner, data);
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b0, 0);
+    while (!(rebuild_valid && rebuild_ready)) @(negedge clk);
+    idle(5);
+    begin
+      int unsigned acks_before;
+      acks_before = acks;
+      abort.valid = 1'b1;
+      abort.owner = owner;
+      @(negedge clk);
+      abort.valid = 1'b0;
+      while (acks == acks_before) @(negedge clk);
+      check(rebuild_column == 0, "abort during the rebuild: stream finished acks_before the ack");
+      aborted[owner] = 1'b1;
+      idle(30);
+      check(acks == acks_before + 1, "abort during the rebuild: one ack");
+    end
+    rebuild_ready_pct = 70;
+    if (rebuilds(owner) != 0) rebuilt_count[owner]--;
+
+    // A job with no accumulator
+    send_abort(10'h177);
+
+    // Both accumulators are free again
+    run_stripe(10'h188, 2, 32'h0008_3000, "after aborts, first");
+    run_stripe(10'h199, 3, 32'h0008_4000, "after aborts, second");
+  endtask
+
+  // Injected errors: a single-bit error is corrected and counted once, a
+  // double-bit error ends the job with one MEMORY event
+  task automatic test_inject();
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    codeword_t data;
+    cl_xor_evt_t e;
+    bit found;
+    key_t owner;
+    int unsigned corrected_before;
+    int unsigned uncorrected_before;
+    int unsigned wrong;
+
+    // Single, during the first of three members
+    owner = 10'h1a1;
+    corrected_before = corrected_count;
+    write_list(32'h0009_0000, 3, records);
+    send_cmd(CL_XOR_START, owner, 32'h0009_0000, 3, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = '0;
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_XOR,
+        engine: 1'b0,
+        double_bit: 1'b0,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    for (int m = 0; m < 3; m++) begin
+      data = random_codeword();
+      add_to(expected, data, Columns);
+      send_member(owner, data);
+    end
+    check(!inject.armed, "single: injection applied");
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b0, 0);
+    wait_rebuild(owner, result, found);
+    wrong = 0;
+    for (int c = 0; c < Columns; c++) if (!found || result[c] != expected[c]) wrong++;
+    check(found && wrong == 0, $sformatf("single: rebuilt codeword corrected, %0d wrong", wrong));
+    idle(10);
+    check(corrected_count == corrected_before + 1, $sformatf(
+          "single: %0d corrected events", corrected_count - corrected_before));
+
+    // Single, during the last member, found by the check pass
+    owner = 10'h1a2;
+    corrected_before = corrected_count;
+    write_list(32'h0009_1000, 2, records);
+    send_cmd(CL_XOR_START, owner, 32'h0009_1000, 2, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = CL_XOR_K[c];
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    send_member(owner, data);
+    idle(5);
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_XOR,
+        engine: 1'b0,
+        double_bit: 1'b0,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    send_member(owner, data);
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+    wait_rebuild(owner, result, found);
+    wrong = 0;
+    for (int c = 0; c < Columns; c++) if (!found || result[c] != expected[c]) wrong++;
+    check(found && wrong == 0, $sformatf("single at the end: %0d wrong", wrong));
+    idle(10);
+    check(corrected_count == corrected_before + 1, $sformatf(
+          "single at the end: %0d corrected events", corrected_count - corrected_before));
+
+    // Double, during the first member: MEMORY while members still come
+    owner = 10'h1a3;
+    uncorrected_before = uncorrected_count;
+    write_list(32'h0009_2000, 3, records);
+    send_cmd(CL_XOR_START, owner, 32'h0009_2000, 3, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_XOR,
+        engine: 1'b0,
+        double_bit: 1'b1,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    for (int m = 0; m < 3; m++) send_member(owner, random_codeword());
+    wait_events(owner, 1);
+    idle(20);
+    check(event_count(owner) == 1, $sformatf("double: %0d events", event_count(owner)));
+    if (event_count(owner) > 0) begin
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_MEMORY, "double: MEMORY event");
+    end
+    check(uncorrected_count == uncorrected_before + 1, $sformatf(
+          "double: %0d uncorrected events", uncorrected_count - uncorrected_before));
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+    idle(200);
+    check(rebuilds(owner) == 0, "double: no rebuild");
+    check(event_count(owner) == 0, "double: nothing after MEMORY");
+
+    // Double, during the last member: found by the check pass
+    owner = 10'h1a4;
+    uncorrected_before = uncorrected_count;
+    write_list(32'h0009_3000, 2, records);
+    send_cmd(CL_XOR_START, owner, 32'h0009_3000, 2, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    send_member(owner, random_codeword());
+    idle(5);
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_XOR,
+        engine: 1'b0,
+        double_bit: 1'b1,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    send_member(owner, random_codeword());
+    idle(5);
+    check(event_count(owner) == 0, "double at the end: no event before REBUILD");
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+    wait_events(owner, 1);
+    idle(200);
+    if (event_count(owner) > 0) begin
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_MEMORY, "double at the end: MEMORY event");
+    end
+    check(event_count(owner) == 0, "double at the end: one event");
+    check(rebuilds(owner) == 0, "double at the end: no rebuild");
+    check(uncorrected_count == uncorrected_before + 1, $sformatf(
+          "double at the end: %0d uncorrected events", uncorrected_count - uncorrected_before));
+
+    // Double in the last columns of a member, found by the next member's
+    // last reads while REBUILD follows right behind
+    owner = 10'h1a6;
+    uncorrected_before = uncorrected_count;
+    write_list(32'h0009_5000, 2, records);
+    send_cmd(CL_XOR_START, owner, 32'h0009_5000, 2, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    beat_gap_pct  = 0;
+    evt_ready_pct = 0;
+    for (int m = 0; m < 2; m++) begin
+      send_member(owner, random_codeword());
+      if (m == 0) begin
+        inject = '{
+            armed: 1'b1,
+            mem: CL_MEM_XOR,
+            engine: 1'b0,
+            double_bit: 1'b1,
+            at_iter: 1'b0,
+            iter: '0
+        };
+      end
+    end
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+    idle(20);
+    evt_ready_pct = 70;
+    beat_gap_pct  = 20;
+    wait_events(owner, 1);
+    idle(200);
+    if (event_count(owner) > 0) begin
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_MEMORY, "double before REBUILD: MEMORY event");
+    end
+    check(event_count(owner) == 0, "double before REBUILD: one event");
+    check(rebuilds(owner) == 0, "double before REBUILD: no rebuild");
+    check(uncorrected_count == uncorrected_before + 1, $sformatf(
+          "double before REBUILD: %0d uncorrected events", uncorrected_count - uncorrected_before));
+
+    // Injection armed for another memory is left alone
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_OUT,
+        engine: 1'b0,
+        double_bit: 1'b1,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    run_stripe(10'h1a5, 2, 32'h0009_4000, "injection armed for another memory");
+    check(inject.armed, "injection for another memory stays armed");
+    inject.armed = 1'b0;
+  endtask
+
+  // Main sequence
+  initial begin
+    int unsigned seed;
+    string test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "all";
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
+    failures = 0;
+    checks = 0;
+    evt_ready_pct = 70;
+    rebuild_ready_pct = 70;
+    rd_req_ready_pct = 80;
+    beat_gap_pct = 20;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    beat_valid = 1'b0;
+    beat = '0;
+    abort = '0;
+    inject = '0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    if (test == "all" || test == "small") test_small();
+    if (test == "all" || test == "31") test_31();
+    if (test == "all" || test == "rate") test_full_rate();
+    if (test == "all" || test == "list_error") test_list_error();
+    if (test == "all" || test == "member_error") test_member_error();
+    if (test == "all" || test == "two") test_two_and_waiting();
+    if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "inject") test_inject();
+
+    idle(50);
+    if (test == "all") check(inject_count == 5, $sformatf("%0d injections applied", inject_count));
+    $display("tb_xor: test %s, seed %0d, %0d checks, %0d failures", test, seed, checks, failures);
+    if (failures != 0) $fatal(1, "FAIL");
+    $display("PASS");
+    $finish;
+  end
+
+  initial begin
+    wait (cycle == CycleLimit);
+    $display("FAIL time-out at cycle %0d", cycle);
+    $fatal(1, "time-out");
+  end
+
+endmodule

@@ -1,0 +1,19 @@
+`verilator_config
+// Lint waivers for the cl_xor testbench only; the RTL keeps the full -Wall set
+
+// The players keep their bookkeeping in blocking assignments
+lint_off -rule BLKSEQ -file "*dv/tb/xor/*"
+
+// Helpers take int arguments and use the low bits
+lint_off -rule WIDTHEXPAND -file "*dv/tb/xor/*"
+lint_off -rule WIDTHTRUNC -file "*dv/tb/xor/*"
+lint_off -rule UNUSEDSIGNAL -file "*dv/tb/xor/*"
+
+// The reset is driven by the main sequence and sampled by the assertions
+lint_off -rule SYNCASYNCNET -file "*dv/tb/xor/cl_tb_xor.sv"
+
+// A unit build uses part of the shared packages, and the generated code
+// package is named after its circulant size
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+lint_off -rule UNUSEDPARAM -file "*cl_code_pkg_z*"
+lint_off -rule DECLFILENAME -file "*cl_code_pkg_z*"

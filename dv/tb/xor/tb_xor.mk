@@ -1,0 +1,52 @@
+# Unit testbench of cl_xor (Verilator), and the check of the generated K
+# against the C model's encoder
+BUILD ?= build
+Z ?= 512
+
+TB_XOR_DIR := dv/tb/xor
+TB_XOR_Z ?= $(Z)
+TB_XOR_OUT := $(BUILD)/tb_xor/z$(TB_XOR_Z)
+TB_XOR_BIN := $(TB_XOR_OUT)/obj/cl_tb_xor
+TB_XOR_SEEDS ?= 1 2 3
+
+TB_XOR_RTL := \
+  rtl/pkg/cl_code_pkg_z$(TB_XOR_Z).sv \
+  rtl/pkg/cl_pkg.sv \
+  rtl/common/cl_fifo.sv \
+  rtl/common/cl_ram_1p.sv \
+  rtl/common/cl_secded_enc.sv \
+  rtl/common/cl_secded_dec.sv \
+  rtl/common/cl_ram_ecc_1p.sv \
+  $(sort $(wildcard rtl/xor/*.sv))
+
+TB_XOR_SV := $(TB_XOR_DIR)/cl_tb_xor.vlt $(TB_XOR_DIR)/cl_tb_xor.sv
+TB_XOR_DEPS := $(TB_XOR_SV) $(TB_XOR_RTL)
+
+TB_XOR_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
+  --top-module cl_tb_xor --build-jobs 2 +incdir+rtl/common -CFLAGS -O1
+
+TB_XOR_K_CHECK := $(TB_XOR_OUT)/cl_xor_k_check
+
+.PHONY: tb-xor tb-xor-build
+
+tb-xor-build: $(TB_XOR_BIN)
+
+$(TB_XOR_BIN): $(TB_XOR_DEPS)
+	mkdir -p $(TB_XOR_OUT)
+	verilator $(TB_XOR_VFLAGS) --Mdir $(TB_XOR_OUT)/obj -o cl_tb_xor \
+	  $(TB_XOR_RTL) $(TB_XOR_SV) > $(TB_XOR_OUT)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_XOR_OUT)/build.log; exit 1; }
+
+$(TB_XOR_K_CHECK): $(TB_XOR_DIR)/cl_xor_k_check.c $(MODEL_LIB_SRCS) $(MODEL_HEADERS)
+	mkdir -p $(TB_XOR_OUT)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(TB_XOR_Z) -o $@ $< $(MODEL_LIB_SRCS) $(MODEL_LIBS)
+
+tb-xor: $(TB_XOR_BIN) $(TB_XOR_K_CHECK)
+	$(TB_XOR_K_CHECK)
+	mkdir -p $(TB_XOR_OUT)/run
+	for seed in $(TB_XOR_SEEDS); do \
+	  log=$(TB_XOR_OUT)/run/seed$$seed.log; \
+	  $(TB_XOR_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 \
+	    || { tail -n 40 $$log; echo "tb-xor: seed $$seed failed"; exit 1; }; \
+	  grep -h "full rate\|tb_xor:" $$log; \
+	done
