@@ -76,6 +76,8 @@ module cl_xor_list
   logic                                     burst_end;
   member_t                                  beat_member;
   logic                                     beat_final;
+  logic         [           Accs-1:0]       issued;
+  logic         [           Accs-1:0]       ended;
 
   // Requests: accumulator 0 first, which is enough for lists this short. A
   // request is held in a register until taken, even when its list stops.
@@ -148,6 +150,11 @@ module cl_xor_list
   end
 
   // List state
+  for (genvar a = 0; a < Accs; a++) begin : g_count
+    assign issued[a] = load && (pick_acc == AccBits'(a));
+    assign ended[a]  = burst_end && (order_head == AccBits'(a));
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
@@ -158,11 +165,7 @@ module cl_xor_list
       outstanding_q <= '0;
     end else begin
       for (int unsigned a = 0; a < Accs; a++) begin
-        logic issued;
-        logic ended;
-        issued = load && (pick_acc == AccBits'(a));
-        ended  = burst_end && (order_head == AccBits'(a));
-        outstanding_q[a] <= outstanding_q[a] + outstanding_t'(issued) - outstanding_t'(ended);
+        outstanding_q[a] <= outstanding_q[a] + outstanding_t'(issued[a]) - outstanding_t'(ended[a]);
 
         if (start_i && (start_acc_i == AccBits'(a))) begin
           live_q[a] <= 1'b1;
@@ -174,7 +177,7 @@ module cl_xor_list
           live_q[a] <= 1'b0;
           left_q[a] <= '0;
         end else begin
-          if (issued) begin
+          if (issued[a]) begin
             addr_q[a] <= addr_q[a] + 32'({pick_beats, 5'd0});
             left_q[a] <= left_q[a] - member_t'(pick_beats);
           end
