@@ -156,9 +156,11 @@ module cl_xor
         && !(pass_busy && (pass_acc_q == acc_t'(a)));
   end
 
-  // Commands. START waits for a quiet accumulator; a START still on the
-  // channel when its job was aborted is taken and dropped.
-  assign start_stale = aborted_valid_q && (xor_cmd_i.owner == aborted_owner_q);
+  // Commands. START waits for a quiet accumulator. A START still on the
+  // channel when its job is aborted, or in the abort cycle, is taken and
+  // dropped, so an aborted job can never hold an accumulator.
+  assign start_stale = (aborted_valid_q && (xor_cmd_i.owner == aborted_owner_q))
+      || (abort_i.valid && (xor_cmd_i.owner == abort_i.owner));
   assign start_room = |quiet;
   assign start_acc = quiet[0] ? acc_t'(0) : acc_t'(1);
   assign xor_cmd_ready_o = (xor_cmd_i.kind != CL_XOR_START) || start_room || start_stale;
