@@ -701,6 +701,75 @@ module cl_tb_xor;
     run_stripe(10'h199, 3, 32'h0008_4000, "after aborts, second");
   endtask
 
+  // Aborts that meet a START of the same job: one waiting on the channel
+  // while both accumulators are held, and one presented in the abort cycle.
+  // Neither may leave an accumulator held.
+  task automatic test_abort_start();
+    bit [255:0] records[$];
+    longint unsigned taken;
+    key_t a;
+    key_t b;
+    key_t x;
+    a = 10'h201;
+    b = 10'h202;
+    x = 10'h203;
+    write_list(32'h000a_0000, 2, records);
+    write_list(32'h000a_1000, 2, records);
+    write_list(32'h000a_2000, 2, records);
+    send_cmd(CL_XOR_START, a, 32'h000a_0000, 2, 1'b0, 0);
+    send_cmd(CL_XOR_START, b, 32'h000a_1000, 2, 1'b0, 0);
+    wait_events(a, 2);
+    wait_events(b, 2);
+    fork
+      send_cmd(CL_XOR_START, x, 32'h000a_2000, 2, 1'b0, 0);
+      begin
+        idle(20);
+        check(cmd_valid && !cmd_ready, "START of a third job waits");
+        send_abort(x);
+      end
+    join
+    send_cmd(CL_XOR_RELEASE, a, 0, 0, 1'b0, 0);
+    send_cmd(CL_XOR_RELEASE, b, 0, 0, 1'b0, 0);
+    idle(50);
+    check(event_count(x) == 0, "no event for a START taken after its abort");
+    void'(event_pop(a));
+    void'(event_pop(a));
+    void'(event_pop(b));
+    void'(event_pop(b));
+
+    // START and abort of the same job in one cycle
+    x = 10'h204;
+    fork
+      send_cmd(CL_XOR_START, x, 32'h000a_2000, 2, 1'b0, 0);
+      begin
+        int unsigned acks_before;
+        acks_before = acks;
+        @(negedge clk);
+        abort.valid = 1'b1;
+        abort.owner = x;
+        @(negedge clk);
+        abort.valid = 1'b0;
+        idle(30);
+        check(acks == acks_before + 1, "abort in the cycle of its START: one ack");
+        aborted[x] = 1'b1;
+      end
+    join
+    idle(100);
+    check(event_count(x) == 0, "no event for a START taken in its abort cycle");
+
+    // Both accumulators are free: two STARTs are taken at once
+    taken = cycle;
+    send_cmd(CL_XOR_START, 10'h205, 32'h000a_0000, 2, 1'b0, 0);
+    send_cmd(CL_XOR_START, 10'h206, 32'h000a_1000, 2, 1'b0, 0);
+    check(cycle - taken < 10, $sformatf("two STARTs after the aborts took %0d cycles", cycle - taken
+          ));
+    send_cmd(CL_XOR_RELEASE, 10'h205, 0, 0, 1'b0, 0);
+    send_cmd(CL_XOR_RELEASE, 10'h206, 0, 0, 1'b0, 0);
+    idle(100);
+    while (event_count(10'h205) != 0) void'(event_pop(10'h205));
+    while (event_count(10'h206) != 0) void'(event_pop(10'h206));
+  endtask
+
   // Injected errors: a single-bit error is corrected and counted once, a
   // double-bit error ends the job with one MEMORY event
   task automatic test_inject();
@@ -918,6 +987,7 @@ module cl_tb_xor;
     if (test == "all" || test == "member_error") test_member_error();
     if (test == "all" || test == "two") test_two_and_waiting();
     if (test == "all" || test == "abort") test_abort();
+    if (test == "all" || test == "abort_start") test_abort_start();
     if (test == "all" || test == "inject") test_inject();
 
     idle(50);
