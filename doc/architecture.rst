@@ -703,6 +703,134 @@ Differences from the plan
   decode is kept.
 * Restart after a memory error is not built.
 
+XOR rebuild engine
+------------------
+
+cl_xor rebuilds a codeword from the other members of its stripe. It has two
+accumulators, so two jobs can be in their XOR step at once, and each one
+goes through the same sequence. START takes a free accumulator for the job
+and reads its stripe list, and we return one MEMBER event per record.
+cl_sched senses and decodes each member, and cl_post streams every member
+with a zero syndrome into the accumulator, one column per beat. REBUILD
+then sends the accumulator, XORed with the constant codeword K when the
+number of members is even, back through cl_post as a decode result of its
+own. The accumulator is free again once the last rebuilt column has been
+taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - accepted
+     - effect
+   * - START
+     - when an accumulator is free and drained, otherwise ready stays low
+     - takes the accumulator, marks every column empty, starts the list read
+   * - REBUILD
+     - always
+     - check pass, then the stream to cl_post, then the accumulator is free
+   * - RELEASE
+     - always
+     - frees the accumulator (a stream already started is finished)
+
+REBUILD and RELEASE of a job that holds no accumulator are ignored. The
+command channel is shared, so a START that waits also holds back any
+command behind it. cl_sched therefore counts the accumulators it holds and
+presents START only when one is free.
+
+Stripe list
+^^^^^^^^^^^
+
+Record m is the 32-byte word at the list address plus 32 m. Only its first
+two 32-bit words are used, in the layout of descriptor words 1 and 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - [5:0], [7:6], [9:8]
+     - die, page type, codeword in the page
+   * - 1
+     - [15:0], [27:16]
+     - block, page
+
+The reader splits a list into requests of at most 16 records that never
+cross a 4 KB boundary, so every request is exactly one AXI burst on read
+client 1. A list of 31 records starting five records below a 4 KB boundary
+takes three bursts (5, 16 and 10 records). Both accumulators can have a list
+in flight, and a small queue records which accumulator each burst belongs
+to. The first error beat gives one LIST_ERROR and ends the list. The events
+of both accumulators share one output register, so an event that cl_sched
+holds back also holds back the events of the other job.
+
+Accumulator storage
+^^^^^^^^^^^^^^^^^^^
+
+Both accumulators live in four ``cl_ram_ecc_1p`` banks, one per column
+mod 4, each 36 words of Z bits (rows 0 to 17 for accumulator 0 and 18 to 35
+for accumulator 1). A member column is read in the cycle its beat is taken,
+XORed with the beat two cycles later when the checked word comes out of the
+wrapper, and written back in that cycle. The wrapper writes the RAM one
+cycle after the request, so a bank takes no read in the cycle of a write or
+the cycle after it. Consecutive columns go to different banks, so member
+columns are taken at one per cycle without a stall, and each bank still has
+one free cycle in four for the rebuild reads.
+
+Instead of clearing 72 words at START we keep a valid bit per column and
+accumulator. A column whose bit is clear reads as zero, and its RAM data and
+SECDED flags are ignored. ``xor_beat_ready_o`` is low only in the rare
+cycle where the beat's bank is still busy, for example when a member ended
+early with an error beat and the next member starts at once. An error beat
+ends the member without being accumulated, and beats of a job that holds
+no live accumulator are taken and dropped.
+
+Rebuild
+^^^^^^^
+
+A rebuild makes two passes over the accumulator, each reading one column
+per cycle when its bank is free. The check pass only looks for double-bit
+errors. It exists because cl_post takes a codeword whole from its first
+beat, so an error found halfway through the stream could no longer stop the
+result. When the check pass is clean, the stream pass reads the columns
+again, adds K, and pushes them into a four-entry output queue. A read is
+issued only when the queue has room for every read in flight, so the stream
+runs at one column per cycle while cl_post is ready. The head carries the
+job, step XOR, the output address and ``deliver`` = 1, with
+``converged`` = 1 and every count zero, and ``channel`` equals ``hard``.
+K is the generated constant ``CL_XOR_K`` of ``cl_code_pkg``, one Z-bit
+column per entry.
+
+Memory errors and abort
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Single-bit errors are corrected and counted on ``mem_corrected_o``. The
+stream pass rereads words the check pass has already counted, so only its
+double-bit errors are counted. Two reads can report in one cycle, and the
+events then leave one per cycle. A double-bit error in a member read or in
+the check pass sends one MEMORY event for the job and stops its list read.
+After that the job gets no further event and no rebuild, its member beats
+are dropped, and the accumulator stays held until RELEASE, REBUILD or
+abort. A REBUILD of such an accumulator frees it without a stream. Error
+injection (``CL_MEM_XOR``) flips the next accumulator write, which is
+always a member write.
+
+An abort frees the job's accumulator, stops its list read and drops the
+data of the bursts still outstanding. A rebuild stream already started is
+finished, because cl_post drops a codeword of an aborted job only at its
+end. We acknowledge once the accumulator is drained (no list burst, member
+write or pass read of it left) and no event of the job waits in the output
+register. An abort of a job that holds no accumulator is acknowledged in
+the next cycle.
+
+``make tb-xor`` (unit testbench, Z = 256 and 512) measures zero stalls for
+four members sent at one column per cycle and a 72-cycle rebuild stream.
+At Z = 512 each bank is 36 x 576 bits with its check bits, which the
+wrapper puts on 21 fakeram7_64x28 macros, 84 for the four banks (at
+Z = 256, 36 x 288 bits on 14 fakeram7_64x21 macros per bank).
+
 Memories
 --------
 
