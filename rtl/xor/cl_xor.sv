@@ -458,6 +458,9 @@ module cl_xor
     mem_uncorrected_o[CL_MEM_XOR][0] = uncorrected;
   end
 
+  logic beat_last_column;
+  assign beat_last_column = (xor_beat_i.column == LastColumn);
+
   logic unused_inject;
   assign unused_inject = ^{inject_i.engine, inject_i.at_iter, inject_i.iter};
 
@@ -492,15 +495,32 @@ module cl_xor
     end
   end
 
-  `CL_ASSERT(
-      cl_xor_beat_column_order,
-      (xor_beat_valid_i && beat_match[beat_acc] && (state_q[beat_acc] == ACC_COLLECT)) |-> (xor_beat_i.column == next_column_q[beat_acc]))
-  `CL_ASSERT(
-      cl_xor_beat_held,
-      xor_beat_valid_i |-> ((owner_q[0] == xor_beat_i.owner) || (owner_q[1] == xor_beat_i.owner) || (last_abort_valid_q && (last_abort_owner_q == xor_beat_i.owner))))
-  `CL_ASSERT(
-      cl_xor_beat_not_after_rebuild,
-      (xor_beat_valid_i && beat_match[beat_acc]) |-> ((state_q[beat_acc] == ACC_COLLECT) || failed_q[beat_acc]))
+  logic beat_checked;
+  logic beat_in_order;
+  logic beat_owner_known;
+  logic beat_before_rebuild;
+  logic rebuild_next_column;
+  cl_column_t rebuild_column_q;
+
+  assign beat_checked = xor_beat_valid_i && beat_match[beat_acc]
+      && (state_q[beat_acc] == ACC_COLLECT);
+  assign beat_in_order = (xor_beat_i.column == next_column_q[beat_acc]);
+  assign beat_owner_known = (owner_q[0] == xor_beat_i.owner) || (owner_q[1] == xor_beat_i.owner)
+      || (last_abort_valid_q && (last_abort_owner_q == xor_beat_i.owner));
+  assign beat_before_rebuild = (state_q[beat_acc] == ACC_COLLECT) || failed_q[beat_acc];
+  assign rebuild_next_column = !rebuild_valid_o
+      || (rebuild_beat_o.column == rebuild_column_q + 1'b1);
+
+  always_ff @(posedge clk_i) begin
+    if (rebuild_valid_o && rebuild_ready_i) rebuild_column_q <= rebuild_beat_o.column;
+  end
+
+  `CL_ASSERT(cl_xor_beat_column_order, beat_checked |-> beat_in_order)
+  `CL_ASSERT(cl_xor_beat_held, xor_beat_valid_i |-> beat_owner_known)
+  `CL_ASSERT(cl_xor_beat_not_after_rebuild,
+             (xor_beat_valid_i && beat_match[beat_acc]) |-> beat_before_rebuild)
+  `CL_ASSERT(cl_xor_rebuild_column_order,
+             (rebuild_valid_o && rebuild_ready_i && !rebuild_beat_o.last) |=> rebuild_next_column)
 `endif
 
   `CL_ASSERT_KNOWN(cl_xor_handshakes_known, {xor_cmd_valid_i, xor_evt_ready_i, xor_beat_valid_i,
@@ -512,14 +532,9 @@ module cl_xor
   `CL_ASSERT(cl_xor_start_new_owner, start |-> (cmd_match == '0))
   `CL_ASSERT(cl_xor_start_members, start |-> (xor_cmd_i.members != '0))
   `CL_ASSERT(cl_xor_error_beat_last, (xor_beat_valid_i && xor_beat_i.error) |-> xor_beat_i.last)
-  `CL_ASSERT(
-      cl_xor_beat_last_column,
-      (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == (xor_beat_i.column == LastColumn)))
+  `CL_ASSERT(cl_xor_beat_last_column,
+             (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))
   `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
-  `CL_ASSERT(
-      cl_xor_rebuild_column_order,
-      (rebuild_valid_o && rebuild_ready_i && !rebuild_beat_o.last) |=> (!rebuild_valid_o || (rebuild_beat_o.column == $past
-      (rebuild_beat_o.column) + 1'b1)))
 
 endmodule

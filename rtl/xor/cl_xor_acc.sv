@@ -344,11 +344,15 @@ module cl_xor_acc
   logic [PendingBits-1:0] corrected_pending_q;
   logic [PendingBits-1:0] uncorrected_pending_q;
 
-  assign corrected_now = 2'(rmw2_valid_q && rmw2_q.written && bank_corrected[rmw2_q.column[BankBits-1:0]])
-      + 2'(pass2_q.valid && pass2_q.written && !pass_stream_q
-           && bank_corrected[pass2_q.column[BankBits-1:0]]);
+  logic rmw_read_checked;
+  logic pass_read_checked;
+
+  assign rmw_read_checked = rmw2_valid_q && rmw2_q.written;
+  assign pass_read_checked = pass2_q.valid && pass2_q.written;
+  assign corrected_now = 2'(rmw_read_checked && bank_corrected[rmw2_q.column[BankBits-1:0]])
+      + 2'(pass_read_checked && !pass_stream_q && bank_corrected[pass2_q.column[BankBits-1:0]]);
   assign uncorrected_now = 2'(rmw_error_o)
-      + 2'(pass2_q.valid && pass2_q.written && bank_uncorrected[pass2_q.column[BankBits-1:0]]);
+      + 2'(pass_read_checked && bank_uncorrected[pass2_q.column[BankBits-1:0]]);
 
   function automatic logic [PendingBits-1:0] pending_next(logic [PendingBits-1:0] pending,
                                                           logic [1:0] now);

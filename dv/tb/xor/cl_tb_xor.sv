@@ -956,6 +956,36 @@ module cl_tb_xor;
     inject.armed = 1'b0;
   endtask
 
+  // Protocol errors that the assertions must catch; these runs must fail
+  task automatic test_bad_order();
+    bit [255:0] records[$];
+    codeword_t data;
+    write_list(32'h000b_0000, 2, records);
+    send_cmd(CL_XOR_START, 10'h301, 32'h000b_0000, 2, 1'b0, 0);
+    wait_events(10'h301, 2);
+    data = random_codeword();
+    @(negedge clk);
+    beat_valid  = 1'b1;
+    beat.owner  = 10'h301;
+    beat.error  = 1'b0;
+    beat.last   = 1'b0;
+    beat.column = 7'd0;
+    beat.data   = data[0];
+    @(negedge clk);
+    beat.column = 7'd2;
+    beat.data   = data[2];
+    @(negedge clk);
+    beat_valid = 1'b0;
+    idle(10);
+  endtask
+
+  task automatic test_bad_owner();
+    codeword_t data;
+    data = random_codeword();
+    send_member(10'h302, data);
+    idle(10);
+  endtask
+
   // Main sequence
   initial begin
     int unsigned seed;
@@ -989,6 +1019,8 @@ module cl_tb_xor;
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "abort_start") test_abort_start();
     if (test == "all" || test == "inject") test_inject();
+    if (test == "bad_order") test_bad_order();
+    if (test == "bad_owner") test_bad_owner();
 
     idle(50);
     if (test == "all") check(inject_count == 5, $sformatf("%0d injections applied", inject_count));

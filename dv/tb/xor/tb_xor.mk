@@ -27,6 +27,9 @@ TB_XOR_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
 
 TB_XOR_K_CHECK := $(TB_XOR_OUT)/cl_xor_k_check
 
+# Runs that break the member protocol and must fail the named assertion
+TB_XOR_FAIL_RUNS := bad_order:cl_xor_beat_column_order bad_owner:cl_xor_beat_held
+
 .PHONY: tb-xor tb-xor-build
 
 tb-xor-build: $(TB_XOR_BIN)
@@ -49,4 +52,14 @@ tb-xor: $(TB_XOR_BIN) $(TB_XOR_K_CHECK)
 	  $(TB_XOR_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 \
 	    || { tail -n 40 $$log; echo "tb-xor: seed $$seed failed"; exit 1; }; \
 	  grep -h "full rate\|tb_xor:" $$log; \
+	done
+	for run in $(TB_XOR_FAIL_RUNS); do \
+	  test=$${run%%:*}; name=$${run#*:}; log=$(TB_XOR_OUT)/run/$$test.log; \
+	  if $(TB_XOR_BIN) +verilator+rand+reset+2 +verilator+seed+1 \
+	    +test=$$test +seed=1 > $$log 2>&1; then \
+	    tail -n 5 $$log; echo "tb-xor: $$test run ended without failing"; exit 1; \
+	  fi; \
+	  grep -q "assertion $$name failed" $$log \
+	    || { tail -n 5 $$log; echo "tb-xor: $$test run did not fail $$name"; exit 1; }; \
+	  echo "tb-xor: $$test caught by $$name"; \
 	done
