@@ -30,8 +30,10 @@ rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
+rtl/sched/cl_sched_xor.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv

@@ -20,6 +20,7 @@ package cl_job_pkg;
   localparam int unsigned CL_XOR_POSITIONS = CL_SLOTS_PER_JOB - 1;
 
   typedef logic [CL_BEAT_ADDR_BITS-1:0] cl_beat_addr_t;
+  typedef logic [CL_XOR_LANE_BITS-1:0] cl_xor_lane_t;
 
   // Info of an internal error log entry for an event dropped by its
   // generation: the flag below and the event kind
@@ -94,7 +95,7 @@ package cl_job_pkg;
     logic [CL_RESTART_BITS-1:0]     restarts;
     cl_beat_addr_t                  stripe_addr;
     logic [CL_MEMBER_BITS-1:0]      stripe_members;
-    logic [CL_XOR_LANE_BITS-1:0]    xor_lane;
+    cl_xor_lane_t                   xor_lane;
     logic                           slot_held;
   } cl_job_ctx_t;
 
@@ -120,10 +121,31 @@ package cl_job_pkg;
 
   localparam int unsigned CL_EVENT_KINDS = 16;
 
+  // Job queues
+  localparam int unsigned CL_QUEUES = 6;
+  localparam int unsigned CL_QUEUE_DECODE = 0;
+  localparam int unsigned CL_QUEUE_SENSE = 1;
+  localparam int unsigned CL_QUEUE_CPL = 2;
+  localparam int unsigned CL_QUEUE_VALLEY = 3;
+  localparam int unsigned CL_QUEUE_SOFT = 4;
+  localparam int unsigned CL_QUEUE_XOR = 5;
+
   typedef struct packed {
     cl_job_evt_e kind;
     cl_jobref_t  owner;
   } cl_job_evt_t;
+
+  // What the member sequencing made of an event of a job in the XOR step
+  typedef struct packed {
+    logic         stale;
+    logic         sense;
+    logic         fail;
+    cl_reason_e   reason;
+    logic         rebuild;
+    logic         finish;
+    logic         start;
+    cl_xor_lane_t lane;
+  } cl_xor_verdict_t;
 
   // Descriptor check results, one bit per rule, also the log info
   typedef struct packed {

@@ -54,6 +54,12 @@ module cl_sched
     input  logic            [                 15:0] abort_req_tag_i,
     output cl_abort_t                               abort_o,
     input  cl_abort_ack_t                           abort_ack_i,
+    output logic                                    xor_cmd_valid_o,
+    input  logic                                    xor_cmd_ready_i,
+    output cl_xor_cmd_t                             xor_cmd_o,
+    input  logic                                    xor_evt_valid_i,
+    output logic                                    xor_evt_ready_o,
+    input  cl_xor_evt_t                             xor_evt_i,
     output logic                                    soft_claim_valid_o,
     output cl_soft_claim_t                          soft_claim_o,
     output logic                                    soft_release_valid_o,
@@ -72,7 +78,6 @@ module cl_sched
   localparam int unsigned InputDepth = 2;
   localparam int unsigned SideDepth = 4;
   localparam int unsigned SideCountBits = $clog2(SideDepth + 1);
-  localparam int unsigned JobQueueCountBits = $clog2(CL_JOBS + 1);
   localparam int unsigned InputCountBits = $clog2(InputDepth + 1);
 
   // Reset release
@@ -107,6 +112,11 @@ module cl_sched
   logic                                 valley_in_push_ready;
   cl_valley_rsp_t                       valley_in;
   logic            [InputCountBits-1:0] valley_in_count;
+  logic                                 xor_in_valid;
+  logic                                 xor_in_ready;
+  logic                                 xor_in_push_ready;
+  cl_xor_evt_t                          xor_in;
+  logic            [InputCountBits-1:0] xor_in_count;
 
   cl_fifo #(
       .T    (cl_sense_done_t),
@@ -168,6 +178,22 @@ module cl_sched
       .count_o     (valley_in_count)
   );
 
+  cl_fifo #(
+      .T    (cl_xor_evt_t),
+      .DEPTH(InputDepth)
+  ) u_xor_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(xor_evt_valid_i && up_q),
+      .push_ready_o(xor_in_push_ready),
+      .push_data_i (xor_evt_i),
+      .pop_valid_o (xor_in_valid),
+      .pop_ready_i (xor_in_ready),
+      .pop_data_o  (xor_in),
+      .count_o     (xor_in_count)
+  );
+
+  assign xor_evt_ready_o = xor_in_push_ready && up_q;
   assign sense_done_ready_o = sense_in_push_ready && up_q;
   assign valley_rsp_ready_o = valley_in_push_ready && up_q;
   assign dmem_evt_ready_o = dmem_in_push_ready && up_q;
@@ -193,116 +219,24 @@ module cl_sched
   );
 
   // Generation and allocation per context
-  cl_gen_t     [          CL_JOBS-1:0] gen_q;
-  logic        [          CL_JOBS-1:0] allocated_q;
+  cl_gen_t     [  CL_JOBS-1:0] gen_q;
+  logic        [  CL_JOBS-1:0] allocated_q;
 
   // Job queues, one entry per job at most
-  logic                                dec_queue_push;
-  logic                                dec_queue_push_ready;
-  logic                                dec_queue_valid;
-  logic                                dec_queue_pop;
-  cl_jobref_t                          dec_queue_head;
-  logic        [JobQueueCountBits-1:0] dec_queue_count;
-  logic                                sense_queue_push;
-  logic                                sense_queue_push_ready;
-  logic                                sense_queue_valid;
-  logic                                sense_queue_pop;
-  cl_jobref_t                          sense_queue_head;
-  logic        [JobQueueCountBits-1:0] sense_queue_count;
-  logic                                cpl_queue_push;
-  logic                                cpl_queue_push_ready;
-  logic                                cpl_queue_valid;
-  logic                                cpl_queue_pop;
-  cl_jobref_t                          cpl_queue_head;
-  logic        [JobQueueCountBits-1:0] cpl_queue_count;
-  logic                                valley_queue_push;
-  logic                                valley_queue_push_ready;
-  logic                                valley_queue_valid;
-  logic                                valley_queue_pop;
-  cl_jobref_t                          valley_queue_head;
-  logic        [JobQueueCountBits-1:0] valley_queue_count;
-  logic                                soft_queue_push;
-  logic                                soft_queue_push_ready;
-  logic                                soft_queue_valid;
-  logic                                soft_queue_pop;
-  cl_jobref_t                          soft_queue_head;
-  logic        [JobQueueCountBits-1:0] soft_queue_count;
-  cl_job_evt_t                         e1_evt_q;
+  logic        [CL_QUEUES-1:0] queue_push;
+  logic        [CL_QUEUES-1:0] queue_valid;
+  logic        [CL_QUEUES-1:0] queue_pop;
+  cl_jobref_t  [CL_QUEUES-1:0] queue_head;
+  cl_job_evt_t                 e1_evt_q;
 
-  cl_fifo #(
-      .T    (cl_jobref_t),
-      .DEPTH(CL_JOBS)
-  ) u_dec_queue (
+  cl_sched_queues u_queues (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(dec_queue_push),
-      .push_ready_o(dec_queue_push_ready),
-      .push_data_i (e1_evt_q.owner),
-      .pop_valid_o (dec_queue_valid),
-      .pop_ready_i (dec_queue_pop),
-      .pop_data_o  (dec_queue_head),
-      .count_o     (dec_queue_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_jobref_t),
-      .DEPTH(CL_JOBS)
-  ) u_sense_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(sense_queue_push),
-      .push_ready_o(sense_queue_push_ready),
-      .push_data_i (e1_evt_q.owner),
-      .pop_valid_o (sense_queue_valid),
-      .pop_ready_i (sense_queue_pop),
-      .pop_data_o  (sense_queue_head),
-      .count_o     (sense_queue_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_jobref_t),
-      .DEPTH(CL_JOBS)
-  ) u_cpl_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(cpl_queue_push),
-      .push_ready_o(cpl_queue_push_ready),
-      .push_data_i (e1_evt_q.owner),
-      .pop_valid_o (cpl_queue_valid),
-      .pop_ready_i (cpl_queue_pop),
-      .pop_data_o  (cpl_queue_head),
-      .count_o     (cpl_queue_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_jobref_t),
-      .DEPTH(CL_JOBS)
-  ) u_valley_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(valley_queue_push),
-      .push_ready_o(valley_queue_push_ready),
-      .push_data_i (e1_evt_q.owner),
-      .pop_valid_o (valley_queue_valid),
-      .pop_ready_i (valley_queue_pop),
-      .pop_data_o  (valley_queue_head),
-      .count_o     (valley_queue_count)
-  );
-
-  // Jobs waiting for a soft slot, served in arrival order so none starves
-  cl_fifo #(
-      .T    (cl_jobref_t),
-      .DEPTH(CL_JOBS)
-  ) u_soft_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(soft_queue_push),
-      .push_ready_o(soft_queue_push_ready),
-      .push_data_i (e1_evt_q.owner),
-      .pop_valid_o (soft_queue_valid),
-      .pop_ready_i (soft_queue_pop),
-      .pop_data_o  (soft_queue_head),
-      .count_o     (soft_queue_count)
+      .push_i      (queue_push),
+      .push_owner_i(e1_evt_q.owner),
+      .valid_o     (queue_valid),
+      .pop_i       (queue_pop),
+      .head_o      (queue_head)
   );
 
   // Side outputs
@@ -373,6 +307,8 @@ module cl_sched
   cl_valley_req_t                      valley_out_q;
   logic                                cpl_out_valid_q;
   cl_cpl_t                             cpl_out_q;
+  logic                                xor_out_valid_q;
+  cl_xor_cmd_t                         xor_out_q;
   cl_gen_t                             cpl_out_gen_q;
   logic                                written_valid_q;
   cl_jobref_t                          written_owner_q;
@@ -434,6 +370,25 @@ module cl_sched
   logic       job_open;
   logic       job_close;
 
+  // XOR member sequencing
+  logic       xor_take;
+  logic       xor_lane_request;
+  cl_jobref_t xor_lane_owner;
+  logic       xor_lane_free;
+  logic       e1_xor;
+  logic       e1_xor_start;
+  logic       e1_xor_lane;
+  logic       xor_sense_room;
+  logic       xor_dec_room;
+  logic       xor_cmd_room;
+
+  assign e1_xor = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR);
+  assign e1_xor_start = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_START);
+  assign e1_xor_lane = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_LANE);
+  assign xor_sense_room = !sense_out_valid_q && !e1_issue_sense;
+  assign xor_dec_room = !dec_out_valid_q && !e1_issue_decode;
+  assign xor_cmd_room = !xor_out_valid_q && !e1_xor_start;
+
   always_comb begin
     request = '0;
     request[CL_EVT_WRITTEN] = written_valid_q;
@@ -441,13 +396,17 @@ module cl_sched
     request[CL_EVT_ABORT] = abort_request && side_room;
     request[CL_EVT_POST] = post_in_valid && side_room;
     request[CL_EVT_DMEM] = dmem_in_valid && side_room;
+    request[CL_EVT_XOR] = xor_in_valid && xor_take && side_room && !e1_xor;
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
-    request[CL_EVT_SOFT_GRANT] = soft_queue_valid && soft_available;
-    request[CL_EVT_ISSUE_CPL] = cpl_queue_valid && !cpl_out_valid_q && !e1_issue_cpl;
-    request[CL_EVT_ISSUE_DECODE] = dec_queue_valid && !dec_out_valid_q && !e1_issue_decode;
-    request[CL_EVT_ISSUE_VALLEY] = valley_queue_valid && !valley_out_valid_q && !e1_issue_valley;
-    request[CL_EVT_ISSUE_SENSE] = sense_queue_valid && !sense_out_valid_q && !e1_issue_sense;
+    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && soft_available;
+    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_out_valid_q && !e1_issue_cpl;
+    request[CL_EVT_XOR_LANE] = xor_lane_request && side_room && !e1_xor_lane;
+    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && xor_lane_free && xor_cmd_room
+        && !e1_xor_lane;
+    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_out_valid_q && !e1_issue_decode;
+    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_out_valid_q && !e1_issue_valley;
+    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_out_valid_q && !e1_issue_sense;
     request[CL_EVT_DESC] = desc_valid_i && up_q && cfg_i.enable && free_valid && side_room;
   end
 
@@ -463,13 +422,22 @@ module cl_sched
       e0_evt = '{kind: CL_EVT_ABORT, owner: '{job: abort_job, gen: gen_q[abort_job]}};
       grant[CL_EVT_POST]: e0_evt = '{kind: CL_EVT_POST, owner: post_in.owner};
       grant[CL_EVT_DMEM]: e0_evt = '{kind: CL_EVT_DMEM, owner: dmem_in.owner};
+      grant[CL_EVT_XOR]: e0_evt = '{kind: CL_EVT_XOR, owner: xor_in.owner};
+      grant[CL_EVT_XOR_LANE]: e0_evt = '{kind: CL_EVT_XOR_LANE, owner: xor_lane_owner};
+      grant[CL_EVT_XOR_START]:
+      e0_evt = '{kind: CL_EVT_XOR_START, owner: queue_head[CL_QUEUE_XOR]};
       grant[CL_EVT_VALLEY]: e0_evt = '{kind: CL_EVT_VALLEY, owner: valley_in.owner};
       grant[CL_EVT_SENSE]: e0_evt = '{kind: CL_EVT_SENSE, owner: sense_in.owner};
-      grant[CL_EVT_SOFT_GRANT]: e0_evt = '{kind: CL_EVT_SOFT_GRANT, owner: soft_queue_head};
-      grant[CL_EVT_ISSUE_CPL]: e0_evt = '{kind: CL_EVT_ISSUE_CPL, owner: cpl_queue_head};
-      grant[CL_EVT_ISSUE_DECODE]: e0_evt = '{kind: CL_EVT_ISSUE_DECODE, owner: dec_queue_head};
-      grant[CL_EVT_ISSUE_VALLEY]: e0_evt = '{kind: CL_EVT_ISSUE_VALLEY, owner: valley_queue_head};
-      grant[CL_EVT_ISSUE_SENSE]: e0_evt = '{kind: CL_EVT_ISSUE_SENSE, owner: sense_queue_head};
+      grant[CL_EVT_SOFT_GRANT]:
+      e0_evt = '{kind: CL_EVT_SOFT_GRANT, owner: queue_head[CL_QUEUE_SOFT]};
+      grant[CL_EVT_ISSUE_CPL]:
+      e0_evt = '{kind: CL_EVT_ISSUE_CPL, owner: queue_head[CL_QUEUE_CPL]};
+      grant[CL_EVT_ISSUE_DECODE]:
+      e0_evt = '{kind: CL_EVT_ISSUE_DECODE, owner: queue_head[CL_QUEUE_DECODE]};
+      grant[CL_EVT_ISSUE_VALLEY]:
+      e0_evt = '{kind: CL_EVT_ISSUE_VALLEY, owner: queue_head[CL_QUEUE_VALLEY]};
+      grant[CL_EVT_ISSUE_SENSE]:
+      e0_evt = '{kind: CL_EVT_ISSUE_SENSE, owner: queue_head[CL_QUEUE_SENSE]};
       grant[CL_EVT_DESC]:
       e0_evt = '{kind: CL_EVT_DESC, owner: '{job: free_job, gen: gen_q[free_job] + 1'b1}};
       default: ;
@@ -480,11 +448,13 @@ module cl_sched
   assign dmem_in_ready = grant[CL_EVT_DMEM];
   assign sense_in_ready = grant[CL_EVT_SENSE];
   assign valley_in_ready = grant[CL_EVT_VALLEY];
-  assign soft_queue_pop = grant[CL_EVT_SOFT_GRANT];
-  assign valley_queue_pop = grant[CL_EVT_ISSUE_VALLEY];
-  assign cpl_queue_pop = grant[CL_EVT_ISSUE_CPL];
-  assign dec_queue_pop = grant[CL_EVT_ISSUE_DECODE];
-  assign sense_queue_pop = grant[CL_EVT_ISSUE_SENSE];
+  assign xor_in_ready = grant[CL_EVT_XOR];
+  assign queue_pop[CL_QUEUE_XOR] = grant[CL_EVT_XOR_START];
+  assign queue_pop[CL_QUEUE_SOFT] = grant[CL_EVT_SOFT_GRANT];
+  assign queue_pop[CL_QUEUE_VALLEY] = grant[CL_EVT_ISSUE_VALLEY];
+  assign queue_pop[CL_QUEUE_CPL] = grant[CL_EVT_ISSUE_CPL];
+  assign queue_pop[CL_QUEUE_DECODE] = grant[CL_EVT_ISSUE_DECODE];
+  assign queue_pop[CL_QUEUE_SENSE] = grant[CL_EVT_ISSUE_SENSE];
   assign desc_ready_o = grant[CL_EVT_DESC];
   assign free_pop = grant[CL_EVT_DESC];
 
@@ -494,6 +464,7 @@ module cl_sched
   cl_dmem_evt_t    e1_dmem_q;
   cl_post_result_t e1_post_q;
   cl_valley_rsp_t  e1_valley_q;
+  cl_xor_evt_t     e1_xor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,6 +482,7 @@ module cl_sched
     if (grant[CL_EVT_DMEM]) e1_dmem_q <= dmem_in;
     if (grant[CL_EVT_POST]) e1_post_q <= post_in;
     if (grant[CL_EVT_VALLEY]) e1_valley_q <= valley_in;
+    if (grant[CL_EVT_XOR]) e1_xor_q <= xor_in;
     if (grant[CL_EVT_SOFT_GRANT]) e1_soft_q <= soft_pick;
   end
 
@@ -552,6 +524,76 @@ module cl_sched
   assign e1_job = e1_evt_q.owner.job;
   assign live   = allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen);
 
+  // Commands and side outputs of the step stage and of the member sequencing
+  logic            step_dec_load;
+  cl_dec_req_t     step_dec_req;
+  logic            step_sense_load;
+  cl_sense_cmd_t   step_sense_cmd;
+  logic            step_slot_free;
+  cl_slot_free_t   step_slot_free_data;
+  logic            step_log;
+  cl_log_t         step_log_data;
+  logic            xor_dec_load;
+  cl_dec_req_t     xor_dec_req;
+  logic            xor_sense_load;
+  cl_sense_cmd_t   xor_sense_cmd;
+  logic            xor_cmd_load;
+  cl_xor_cmd_t     xor_cmd;
+  logic            xor_slot_free;
+  cl_slot_free_t   xor_slot_free_data;
+  logic            xor_log;
+  cl_log_t         xor_log_data;
+  logic            xor_has_lane;
+  cl_xor_verdict_t xor_verdict;
+
+  cl_sched_xor u_xor (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .staging_base_i   (cfg_i.staging_base),
+      .evt_head_i       (xor_in),
+      .evt_take_o       (xor_take),
+      .sense_room_i     (xor_sense_room),
+      .dec_room_i       (xor_dec_room),
+      .cmd_room_i       (xor_cmd_room),
+      .side_room_i      (side_room),
+      .sense_free_i     (!sense_out_valid_q),
+      .dec_free_i       (!dec_out_valid_q),
+      .cmd_free_i       (!xor_out_valid_q),
+      .lane_request_o   (xor_lane_request),
+      .lane_owner_o     (xor_lane_owner),
+      .lane_grant_i     (grant[CL_EVT_XOR_LANE]),
+      .lane_free_o      (xor_lane_free),
+      .evt_valid_i      (e1_valid_q),
+      .evt_i            (e1_evt_q),
+      .live_i           (live),
+      .ctx_i            (ctx_rd),
+      .sense_done_i     (e1_sense_q),
+      .dmem_evt_i       (e1_dmem_q),
+      .post_result_i    (e1_post_q),
+      .xor_evt_i        (e1_xor_q),
+      .has_lane_o       (xor_has_lane),
+      .verdict_o        (xor_verdict),
+      .sense_load_o     (xor_sense_load),
+      .sense_cmd_o      (xor_sense_cmd),
+      .dec_load_o       (xor_dec_load),
+      .dec_req_o        (xor_dec_req),
+      .cmd_load_o       (xor_cmd_load),
+      .cmd_o            (xor_cmd),
+      .slot_free_valid_o(xor_slot_free),
+      .slot_free_o      (xor_slot_free_data),
+      .log_valid_o      (xor_log),
+      .log_o            (xor_log_data)
+  );
+
+  assign dec_load = step_dec_load || xor_dec_load;
+  assign dec_load_data = xor_dec_load ? xor_dec_req : step_dec_req;
+  assign sense_load = step_sense_load || xor_sense_load;
+  assign sense_load_data = xor_sense_load ? xor_sense_cmd : step_sense_cmd;
+  assign slot_free_push = step_slot_free || xor_slot_free;
+  assign slot_free_push_data = xor_slot_free ? xor_slot_free_data : step_slot_free_data;
+  assign log_push = step_log || xor_log;
+  assign log_push_data = xor_log ? xor_log_data : step_log_data;
+
   cl_sched_step u_step (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -564,8 +606,11 @@ module cl_sched
       .dmem_evt_i          (e1_dmem_q),
       .post_result_i       (e1_post_q),
       .valley_rsp_i        (e1_valley_q),
+      .xor_evt_i           (e1_xor_q),
       .soft_grant_i        (e1_soft_q),
       .abort_timeout_i     (abort_timeout),
+      .xor_verdict_i       (xor_verdict),
+      .xor_has_lane_i      (xor_has_lane),
       .ctx_i               (ctx_rd),
       .ctx_we_o            (ctx_we),
       .ctx_o               (ctx_wr),
@@ -574,19 +619,20 @@ module cl_sched
       .active_dec_o        (active_dec),
       .quarantine_inc_o    (quarantine_inc),
       .quarantine_dec_o    (quarantine_dec),
-      .dec_push_o          (dec_queue_push),
-      .sense_push_o        (sense_queue_push),
-      .valley_push_o       (valley_queue_push),
-      .soft_wait_push_o    (soft_queue_push),
-      .cpl_push_o          (cpl_queue_push),
+      .dec_push_o          (queue_push[CL_QUEUE_DECODE]),
+      .sense_push_o        (queue_push[CL_QUEUE_SENSE]),
+      .valley_push_o       (queue_push[CL_QUEUE_VALLEY]),
+      .soft_wait_push_o    (queue_push[CL_QUEUE_SOFT]),
+      .cpl_push_o          (queue_push[CL_QUEUE_CPL]),
+      .xor_start_push_o    (queue_push[CL_QUEUE_XOR]),
       .open_o              (job_open),
       .close_o             (job_close),
       .abort_take_o        (abort_take),
       .abort_drop_o        (abort_drop),
-      .dec_load_o          (dec_load),
-      .dec_req_o           (dec_load_data),
-      .sense_load_o        (sense_load),
-      .sense_cmd_o         (sense_load_data),
+      .dec_load_o          (step_dec_load),
+      .dec_req_o           (step_dec_req),
+      .sense_load_o        (step_sense_load),
+      .sense_cmd_o         (step_sense_cmd),
       .valley_load_o       (valley_load),
       .valley_req_o        (valley_load_data),
       .cpl_load_o          (cpl_load),
@@ -595,19 +641,20 @@ module cl_sched
       .soft_claim_o        (soft_claim_o),
       .soft_release_valid_o(soft_release),
       .soft_release_o      (soft_release_o),
-      .slot_free_valid_o   (slot_free_push),
-      .slot_free_o         (slot_free_push_data),
+      .slot_free_valid_o   (step_slot_free),
+      .slot_free_o         (step_slot_free_data),
       .hist_upd_valid_o    (hist_push),
       .hist_upd_o          (hist_push_data),
-      .log_valid_o         (log_push),
-      .log_o               (log_push_data)
+      .log_valid_o         (step_log),
+      .log_o               (step_log_data)
   );
 
   assign free_push_job = e1_job;
 
   // The abort goes out only once no output register holds a command of the job
   assign abort_hold = (dec_out_valid_q && (dec_out_q.ctx.owner == abort_owner))
-      || (sense_out_valid_q && (sense_out_q.owner == abort_owner));
+      || (sense_out_valid_q && (sense_out_q.owner == abort_owner))
+      || (xor_out_valid_q && (xor_out_q.owner == abort_owner));
 
   cl_sched_abort u_abort (
       .clk_i            (clk_i),
@@ -665,6 +712,7 @@ module cl_sched
       sense_out_valid_q <= 1'b0;
       valley_out_valid_q <= 1'b0;
       cpl_out_valid_q <= 1'b0;
+      xor_out_valid_q <= 1'b0;
       written_valid_q <= 1'b0;
       written_owner_q <= '0;
     end else begin
@@ -688,6 +736,11 @@ module cl_sched
       end else if (cpl_ready_i) begin
         cpl_out_valid_q <= 1'b0;
       end
+      if (xor_cmd_load) begin
+        xor_out_valid_q <= 1'b1;
+      end else if (xor_cmd_ready_i) begin
+        xor_out_valid_q <= 1'b0;
+      end
       written_valid_q <= cpl_out_valid_q && cpl_ready_i;
       if (cpl_out_valid_q && cpl_ready_i) begin
         written_owner_q <= '{job: cpl_out_q.job, gen: cpl_out_gen_q};
@@ -699,6 +752,7 @@ module cl_sched
     if (dec_load) dec_out_q <= dec_load_data;
     if (sense_load) sense_out_q <= sense_load_data;
     if (valley_load) valley_out_q <= valley_load_data;
+    if (xor_cmd_load) xor_out_q <= xor_cmd;
     if (cpl_load) begin
       cpl_out_q <= cpl_load_data;
       cpl_out_gen_q <= e1_evt_q.owner.gen;
@@ -711,6 +765,8 @@ module cl_sched
   assign sense_cmd_o = sense_out_q;
   assign valley_req_valid_o = valley_out_valid_q;
   assign valley_req_o = valley_out_q;
+  assign xor_cmd_valid_o = xor_out_valid_q;
+  assign xor_cmd_o = xor_out_q;
   assign cpl_valid_o = cpl_out_valid_q;
   assign cpl_o = cpl_out_q;
 
@@ -733,12 +789,13 @@ module cl_sched
   assign quarantined_o = quarantined_q;
   assign idle_o = up_q && free_filled && (active_q == '0) && (quarantined_q == '0) && !e1_valid_q
       && (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
-      && (valley_in_count == '0);
+      && (valley_in_count == '0) && (xor_in_count == '0);
 
   // Handshakes
   `CL_ASSERT_STABLE(cl_sched_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o)
   `CL_ASSERT_STABLE(cl_sched_sense_cmd_stable, sense_cmd_valid_o, sense_cmd_ready_i, sense_cmd_o)
   `CL_ASSERT_STABLE(cl_sched_dec_req_stable, dec_req_valid_o, dec_req_ready_i, dec_req_o)
+  `CL_ASSERT_STABLE(cl_sched_xor_cmd_stable, xor_cmd_valid_o, xor_cmd_ready_i, xor_cmd_o)
   `CL_ASSERT_STABLE(cl_sched_valley_req_stable, valley_req_valid_o, valley_req_ready_i,
                     valley_req_o)
   `CL_ASSERT_STABLE(cl_sched_slot_free_stable, slot_free_valid_o, slot_free_ready_i, slot_free_o)
@@ -756,11 +813,11 @@ module cl_sched
   // verilog_format: on
 
   // Queues never overflow and output registers are loaded only when empty
-  `CL_ASSERT(cl_sched_dec_queue_room, dec_queue_push |-> dec_queue_push_ready)
-  `CL_ASSERT(cl_sched_sense_queue_room, sense_queue_push |-> sense_queue_push_ready)
-  `CL_ASSERT(cl_sched_cpl_queue_room, cpl_queue_push |-> cpl_queue_push_ready)
-  `CL_ASSERT(cl_sched_valley_queue_room, valley_queue_push |-> valley_queue_push_ready)
-  `CL_ASSERT(cl_sched_soft_queue_room, soft_queue_push |-> soft_queue_push_ready)
+  `CL_ASSERT(cl_sched_xor_load_empty, xor_cmd_load |-> !xor_out_valid_q)
+  `CL_ASSERT(cl_sched_one_dec_load, !(step_dec_load && xor_dec_load))
+  `CL_ASSERT(cl_sched_one_sense_load, !(step_sense_load && xor_sense_load))
+  `CL_ASSERT(cl_sched_one_slot_free, !(step_slot_free && xor_slot_free))
+  `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
   `CL_ASSERT(cl_sched_valley_load_empty, valley_load |-> !valley_out_valid_q)
   `CL_ASSERT(cl_sched_slot_free_room, slot_free_push |-> slot_free_push_ready)
   `CL_ASSERT(cl_sched_hist_room, hist_push |-> hist_push_ready)
@@ -788,9 +845,6 @@ module cl_sched
   `CL_ASSERT(cl_sched_quarantine_no_underflow, quarantine_dec |-> (quarantined_q != '0))
   `CL_ASSERT(cl_sched_one_grant, $onehot0(grant))
   // verilog_format: off
-  `CL_ASSERT(cl_sched_one_queue_entry_per_job,
-             (32'(dec_queue_count) + 32'(sense_queue_count) + 32'(cpl_queue_count)
-              + 32'(valley_queue_count) + 32'(soft_queue_count)) <= 32'(active_q))
   // verilog_format: on
 
 `ifndef CL_NO_ASSERT

@@ -26,9 +26,12 @@ module cl_sched_step
     input  cl_dmem_evt_t    dmem_evt_i,
     input  cl_post_result_t post_result_i,
     input  cl_valley_rsp_t  valley_rsp_i,
+    input  cl_xor_evt_t     xor_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  cl_soft_slot_t   soft_grant_i,
     input  logic            abort_timeout_i,
+    input  cl_xor_verdict_t xor_verdict_i,
+    input  logic            xor_has_lane_i,
     input  cl_job_ctx_t     ctx_i,
     output logic            ctx_we_o,
     output cl_job_ctx_t     ctx_o,
@@ -42,6 +45,7 @@ module cl_sched_step
     output logic            valley_push_o,
     output logic            soft_wait_push_o,
     output logic            cpl_push_o,
+    output logic            xor_start_push_o,
     output logic            open_o,
     output logic            close_o,
     output logic            abort_take_o,
@@ -74,6 +78,7 @@ module cl_sched_step
   localparam int unsigned StepXor = int'(CL_STEP_XOR);
   localparam cl_step_mask_t BuiltSteps = cl_step_mask_t'(
       (1 << StepHard) | (1 << StepRetry) | (1 << StepValley) | (1 << StepSoft2) | (1 << StepSoft3)
+      | (int'(CL_XOR_EN) << StepXor)
   );
   localparam logic [CL_ITER_TOTAL_BITS-1:0] IterTotalMax = '1;
   localparam logic [7:0] MiscorrectionsMax = '1;
@@ -145,6 +150,9 @@ module cl_sched_step
   logic           [CL_WALK_BITS-1:0] walk_next;
   logic                              restart;
   logic                              ended;
+  logic                              member_decode;
+  logic                              rebuild_wait;
+  logic                              member_sense;
   logic                              staged_sense;
   cl_offsets_t                       soft_center;
 
@@ -172,6 +180,9 @@ module cl_sched_step
   assign walk_next = ctx_i.walk + 1'b1;
   assign restart = (ctx_i.restarts < cfg_i.restart_limit);
   assign ended = (ctx_i.state == CL_JOB_DONE) || (ctx_i.state == CL_JOB_QUARANTINE);
+  assign member_decode = (ctx_i.state == CL_JOB_XOR_RUN);
+  assign rebuild_wait = (ctx_i.state == CL_JOB_XOR_REBUILD);
+  assign member_sense = member_decode && (sense_done_i.role >= CL_ROLE_XOR_BASE);
   assign staged_sense = (sense_done_i.role == CL_ROLE_READ)
       || (sense_done_i.role >= CL_ROLE_XOR_BASE);
   assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
@@ -211,6 +222,7 @@ module cl_sched_step
     valley_push_o = 1'b0;
     soft_wait_push_o = 1'b0;
     cpl_push_o = 1'b0;
+    xor_start_push_o = 1'b0;
     open_o = 1'b0;
     close_o = 1'b0;
     abort_take_o = 1'b0;
@@ -253,6 +265,8 @@ module cl_sched_step
         ctx_o.page = desc_i.page;
         ctx_o.hard_addr = desc_i.hard_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
         ctx_o.out_addr = desc_i.out_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
+        ctx_o.stripe_addr = desc_i.stripe_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
+        ctx_o.stripe_members = desc_i.stripe_members;
         ctx_o.first_read = 1'b1;
         ctx_o.step = CL_STEP_NONE;
         if (bad) begin
@@ -269,6 +283,52 @@ module cl_sched_step
           finish = 1'b1;
           finish_status = CL_STATUS_UNCORRECTABLE;
           finish_reason = CL_REASON_NO_STEP;
+        end
+      end
+
+      // Stripe started in cl_xor on a lane of its own
+      CL_EVT_XOR_START: begin
+        if (xor_verdict_i.start) begin
+          ctx_o.xor_lane = xor_verdict_i.lane;
+          ctx_o.state = CL_JOB_XOR_RUN;
+        end else begin
+          drop = 1'b1;
+        end
+      end
+
+      // Member sense or decode sent, or the lane has ended
+      CL_EVT_XOR_LANE: begin
+        if (xor_verdict_i.stale) begin
+          drop = 1'b1;
+        end else begin
+          if (xor_verdict_i.sense) begin
+            ctx_o.senses = ctx_i.senses + 1'b1;
+          end
+          if (xor_verdict_i.rebuild) begin
+            ctx_o.state = CL_JOB_XOR_REBUILD;
+          end
+          if (xor_verdict_i.fail) begin
+            fail = 1'b1;
+            fail_reason = xor_verdict_i.reason;
+          end
+          if (xor_verdict_i.finish) begin
+            finish = 1'b1;
+            finish_status = ctx_i.status;
+            finish_reason = ctx_i.reason;
+          end
+        end
+      end
+
+      // Member records and accumulator errors
+      CL_EVT_XOR: begin
+        if (live_i && rebuild_wait && (xor_evt_i.kind == CL_XOR_EVT_MEMORY)) begin
+          log_valid_o = 1'b1;
+          log_o.code = CL_LOG_MEM_UNCORRECTED;
+          log_o.info = 17'(CL_MEM_XOR);
+          fail = 1'b1;
+          fail_reason = CL_REASON_MEMORY;
+        end else if (!live_i || !member_decode || xor_verdict_i.stale) begin
+          stale = 1'b1;
         end
       end
 
@@ -334,6 +394,7 @@ module cl_sched_step
           if (abort_timeout_i) begin
             log_valid_o = 1'b1;
             log_o.code  = CL_LOG_TIMEOUT;
+            log_o.info  = 17'(ctx_i.step);
           end
         end else begin
           abort_drop_o = 1'b1;
@@ -345,10 +406,12 @@ module cl_sched_step
       // is freed here, and the soft slot once no sense of the job is out.
       CL_EVT_ABORT_DONE: begin
         slot_free_valid_o = ctx_i.slot_held;
-        ctx_o.slot_held = 1'b0;
-        finish = 1'b1;
-        finish_status = ctx_i.status;
-        finish_reason = ctx_i.reason;
+        ctx_o.slot_held   = 1'b0;
+        if (!xor_has_lane_i) begin
+          finish = 1'b1;
+          finish_status = ctx_i.status;
+          finish_reason = ctx_i.reason;
+        end
       end
 
       // Soft slot for a waiting job; cl_sched takes the slot back when the
@@ -385,7 +448,10 @@ module cl_sched_step
         end else begin
           ctx_o.senses = ctx_i.senses - 1'b1;
           slot_free_o.slot = sense_done_i.slot;
-          if (read_sense) begin
+          if (member_sense) begin
+            // Slots of members are the lane's, and the lane fails the step
+            // once its member in decode has ended
+          end else if (read_sense) begin
             if (sense_done_i.ok) begin
               if ((ctx_i.state == CL_JOB_RETRY_SENSE) && closer) begin
                 ctx_o.center_known = 1'b1;
@@ -448,7 +514,9 @@ module cl_sched_step
 
       // Load results from cl_dmem
       CL_EVT_DMEM: begin
-        if (!live_i || !decoding) begin
+        if (live_i && member_decode) begin
+          stale = xor_verdict_i.stale;
+        end else if (!live_i || !decoding) begin
           stale = 1'b1;
         end else begin
           slot_free_valid_o = staged_decode;
@@ -497,7 +565,49 @@ module cl_sched_step
 
       // Decode results from cl_post
       CL_EVT_POST: begin
-        if (!live_i || !decoding) begin
+        if (live_i && member_decode && !xor_verdict_i.stale) begin
+          // Member decode: its fields stand until a later member's
+          ctx_o.iterations = post_result_i.iterations;
+          ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
+                                 : iter_sum[CL_ITER_TOTAL_BITS-1:0];
+          if (post_result_i.outcome != CL_POST_MEMORY) begin
+            ctx_o.corrected_bits = post_result_i.corrected_bits;
+          end
+          ctx_o.loaded = 1'b1;
+          ctx_o.zero_count = post_result_i.zero_count;
+          ctx_o.entry = '0;
+          ctx_o.offsets = '0;
+        end else if (live_i && rebuild_wait) begin
+          // The rebuilt target has no decode of its own
+          unique case (post_result_i.outcome)
+            CL_POST_DELIVERED: begin
+              finish = 1'b1;
+            end
+            CL_POST_DELIVERY_ERROR: begin
+              finish = 1'b1;
+              finish_status = CL_STATUS_DELIVERY_ERROR;
+              finish_reason = CL_REASON_AXI;
+            end
+            CL_POST_MISCORRECTION: begin
+              if (ctx_i.miscorrections != MiscorrectionsMax) begin
+                ctx_o.miscorrections = ctx_i.miscorrections + 1'b1;
+              end
+              fail = 1'b1;
+              fail_reason = CL_REASON_MISCORRECTION;
+            end
+            CL_POST_MEMORY: begin
+              log_valid_o = 1'b1;
+              log_o.code = CL_LOG_MEM_UNCORRECTED;
+              log_o.info = 17'(post_result_i.mem);
+              fail = 1'b1;
+              fail_reason = CL_REASON_MEMORY;
+            end
+            default: begin
+              fail = 1'b1;
+              fail_reason = CL_REASON_ITER_LIMIT;
+            end
+          endcase
+        end else if (!live_i || !decoding) begin
           stale = 1'b1;
         end else begin
           slot_free_valid_o = staged_decode;
@@ -606,6 +716,12 @@ module cl_sched_step
           ctx_o.state  = CL_JOB_VALLEY_SWEEP;
           sense_push_o = 1'b1;
         end
+        CL_STEP_XOR: begin
+          ctx_o.read_entry = '0;
+          ctx_o.read_offsets = '0;
+          ctx_o.state = CL_JOB_XOR_WAIT;
+          xor_start_push_o = 1'b1;
+        end
         CL_STEP_SOFT2: begin
           ctx_o.soft_added = 1'b0;
           ctx_o.state = CL_JOB_SOFT_WAIT;
@@ -664,6 +780,7 @@ module cl_sched_step
       valley_push_o = 1'b0;
       soft_wait_push_o = 1'b0;
       cpl_push_o = 1'b0;
+      xor_start_push_o = 1'b0;
       open_o = 1'b0;
       close_o = 1'b0;
       abort_take_o = 1'b0;
@@ -710,7 +827,8 @@ module cl_sched_step
              (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i) |-> (ctx_i.senses != '0))
   `CL_ASSERT(cl_sched_step_result_expected,
              (evt_valid_i && ((evt_i.kind == CL_EVT_DMEM) || (evt_i.kind == CL_EVT_POST)) && live_i)
-             |-> decoding)
+             |-> (decoding || member_decode || rebuild_wait || ended
+                  || (ctx_i.state == CL_JOB_ABORTING)))
   `CL_ASSERT(cl_sched_step_erased_checked,
              (evt_valid_i && (evt_i.kind == CL_EVT_DMEM) && live_i
               && (dmem_evt_i.kind == CL_DMEM_EVT_ERASED)) |-> (ctx_i.first_read && !soft_decode))
@@ -738,7 +856,7 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_group_sense_expected,
              (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i
               && (sense_done_i.role != CL_ROLE_READ))
-             |-> (group_sense || (ctx_i.state == CL_JOB_QUARANTINE)))
+             |-> (group_sense || member_sense || ended || (ctx_i.state == CL_JOB_ABORTING)))
   // verilog_format: on
 
 endmodule

@@ -339,10 +339,13 @@ module cl_top
     .irq_o               (irq_o)
   );
 
-  // Abort requests and unit acknowledges are wired when the units take them
+  // Abort requests, unit acknowledges and cl_xor are wired when the units take them
   /* verilator lint_off UNUSEDSIGNAL */
   cl_abort_t     sched_abort;
   logic          sched_abort_req_ready;
+  logic          sched_xor_cmd_valid;
+  cl_xor_cmd_t   sched_xor_cmd;
+  logic          sched_xor_evt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   cl_abort_ack_t sched_abort_ack;
 
@@ -390,6 +393,12 @@ module cl_top
     .abort_req_tag_i    ('0),
     .abort_o            (sched_abort),
     .abort_ack_i        (sched_abort_ack),
+    .xor_cmd_valid_o    (sched_xor_cmd_valid),
+    .xor_cmd_ready_i    (1'b0),
+    .xor_cmd_o          (sched_xor_cmd),
+    .xor_evt_valid_i    (1'b0),
+    .xor_evt_ready_o    (sched_xor_evt_ready),
+    .xor_evt_i          ('0),
     .soft_claim_valid_o (soft_claim_valid),
     .soft_claim_o       (soft_claim),
     .soft_release_valid_o(soft_release_valid),
