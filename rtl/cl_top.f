@@ -35,8 +35,10 @@ rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
+rtl/sched/cl_sched_xor.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv
@@ -64,6 +66,7 @@ rtl/ldpc/cl_ldpc_shifter.sv
 rtl/post/cl_post.sv
 rtl/post/cl_post_count.sv
 rtl/post/cl_post_crc.sv
+rtl/post/cl_post_buffer.sv
 rtl/post/cl_post_out.sv
 rtl/post/cl_post_syndrome.sv
 rtl/xor/cl_xor_list.sv
