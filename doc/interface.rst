@@ -76,8 +76,9 @@ Register interface
 Registers are 32 bits wide at word addresses. Only full-word writes
 (``wstrb`` = 1111) take effect; a partial write and an access to an unmapped
 address complete with SLVERR and change nothing. Fields not listed read as
-zero. A write to a read-only register is ignored with OKAY. Accesses are
-served one at a time, reads and writes alternate when both wait.
+zero. A write to a read-only register is ignored with OKAY, and a
+write-only register reads zero. Accesses are served one at a time, reads
+and writes alternate when both wait.
 
 .. list-table::
    :header-rows: 1
@@ -106,26 +107,32 @@ served one at a time, reads and writes alternate when both wait.
      - ``STATUS``
      - RO
      - 0
-     - [6:0] active jobs, [14:8] quarantined contexts, [16] idle: no job active or quarantined and the free context list refilled, which takes about 64 cycles after reset
+     - [6:0] active jobs, [14:8] quarantined contexts, [16] idle: no job
+       active or quarantined and the free context list refilled, which
+       takes about 64 cycles after reset, [17] ABORT_WAITING: an ``ABORT``
+       request waits for the scheduler
    * - 0x010
      - ``IRQ_STATUS``
      - RO, W1C
      - 0
-     - [0] CPL: completion ring not empty (level), [1] ERRLOG: error log not
-       empty (level), [2] REG_ERROR: any ``REG_ERROR`` bit set (level)
+     - levels: [0] CPL: completion ring not empty, [1] ERRLOG: error log
+       not empty, [2] REG_ERROR: any ``REG_ERROR`` bit set; sticky, write 1
+       to clear: [3] TIMEOUT: a completion with status TIMEOUT was written,
+       [4] MEMORY: a memory reported a double-bit error, [5] INJECTED: the
+       armed error injection was applied
    * - 0x014
      - ``IRQ_MASK``
      - RW
      - 0
-     - enables for the ``IRQ_STATUS`` bits; ``irq_o`` is the OR of the enabled
-       status bits
+     - [5:0] enables for the ``IRQ_STATUS`` bits
    * - 0x018
      - ``REG_ERROR``
      - RW1C
      - 0
      - sticky: [0] descriptor entry write refused, [1] ``DESC_TAIL`` write
        refused, [2] ``CPL_HEAD`` write refused, [3] LLR table write refused,
-       [4] configuration write out of range refused
+       [4] configuration or ``ERR_INJECT`` write out of range refused,
+       [5] ``ABORT`` write refused
    * - 0x020
      - ``DESC_HEAD``
      - RO
@@ -187,6 +194,18 @@ served one at a time, reads and writes alternate when both wait.
      - 0x010101
      - [5:0] lower, [13:8] middle, [21:16] upper page retry table length,
        each 1 to 32
+   * - 0x060
+     - ``ABORT``
+     - WO
+     - 
+     - [15:0] descriptor tag of the jobs to abort
+   * - 0x064
+     - ``ERR_INJECT``
+     - RW
+     - 0
+     - [0] ARM: write 1 to arm, reads 1 until applied, [3:1] memory
+       (``cl_mem_e``), [4] engine, [5] DOUBLE: flip two bits, [6] AT_ITER,
+       [12:8] iteration, 0 to 19
    * - 0x080
      - ``JOBS_DONE``
      - RO
@@ -217,6 +236,16 @@ served one at a time, reads and writes alternate when both wait.
      - RO
      - 0
      - engine hazard stall cycles, both engines
+   * - 0x098
+     - ``TIMEOUTS``
+     - RO
+     - 0
+     - completions with status TIMEOUT
+   * - 0x09C
+     - ``ABORTS``
+     - RO
+     - 0
+     - completions with status ABORTED
    * - 0x0A0
      - ``ERRLOG_COUNT``
      - RO, W1C
@@ -228,6 +257,31 @@ served one at a time, reads and writes alternate when both wait.
      - 0
      - reading pops the oldest entry: [31] valid, [30:14] info, [13:10]
        generation, [9:4] job, [3:0] code; an empty log reads 0
+   * - 0x0A8
+     - ``CORRECTED_BITS``
+     - RO
+     - 0
+     - sum of the corrected bits of DELIVERED completions
+   * - 0x0AC
+     - ``RESTARTS``
+     - RO
+     - 0
+     - sum of the restarts field of all completions
+   * - 0x0C0 + 4m
+     - ``MEM_CORRECTED``
+     - RO
+     - 0
+     - memory m (``cl_mem_e``, 0 to 7): single-bit errors corrected
+   * - 0x0E0 + 4m
+     - ``MEM_UNCORRECTED``
+     - RO
+     - 0
+     - memory m: double-bit errors detected
+   * - 0x100 + 4s
+     - ``DELIVERED_STEP``
+     - RO
+     - 0
+     - step s (0 HARD to 5 XOR): DELIVERED completions whose last step is s
    * - 0x1000 + 32e + 4w
      - ``DESC_RING``
      - RW
@@ -257,44 +311,202 @@ served one at a time, reads and writes alternate when both wait.
      - block group g (0 to 255), page type t: [4:0] retry entry of the last
        successful retry
 
-Counters wrap. A configuration write outside its range (``RETRY_LIMIT``,
-``ITER_LIMIT``, ``RETRY_LENGTH``) is refused whole and sets ``REG_ERROR[4]``.
-A write to the retry table's word 0 is held and takes effect together with
-the next write of word 1 of the same entry, so a job never sees half an
-entry. An ``LLR_TABLE`` write with -8 in any nibble is refused and sets
-``REG_ERROR[3]``. In a build without the history table the ``HISTORY``
-window reads zero and ignores writes.
+A configuration write outside its range (``RETRY_LIMIT``, ``ITER_LIMIT``,
+``RETRY_LENGTH``, ``ERR_INJECT``) is refused whole and sets
+``REG_ERROR[4]``. A write to the retry table's word 0 is held and takes
+effect together with the next write of word 1 of the same entry, so a job
+never sees half an entry. An ``LLR_TABLE`` write with -8 in any nibble is
+refused and sets ``REG_ERROR[3]``. In a build without the history table
+the ``HISTORY`` window reads zero and ignores writes. Every refused write
+also logs a code 11 entry.
 
-Error log codes (``cl_log_code_e``): 0 sense failure, 1 sense length error,
-2 unknown sense tag, 3 AXI write error, 4 AXI read error, 5 miscorrection,
-6 erased page, 7 bad descriptor, 8 corrected memory error, 9 uncorrected
-memory error, 10 watchdog expiry, 11 register write refused, 12 internal
-error (a converged decode that cl_post finds with a non-zero syndrome, or
-an event of an ended job that cl_sched drops). The log holds
-64 entries; further entries are dropped and set the overflow bit. Each of
-the events below gives one entry, with this info field:
+Counters
+^^^^^^^^
+
+Every counter is 32 bits wide, starts from 0 at reset and wraps from
+0xFFFFFFFF to 0 without any flag. The completion counters (``JOBS_DONE``,
+``TIMEOUTS``, ``ABORTS``, ``CORRECTED_BITS``, ``RESTARTS`` and
+``DELIVERED_STEP``) take their fields from the completion record as it is
+written into the ring, so for example ``CORRECTED_BITS`` is the sum of word
+2 [15:0] over the DELIVERED records. The memory counters count the reads
+that found an error, not the faulty words: a word with one flipped bit is
+counted again at every read until it is overwritten, and a read by each
+engine in the same cycle counts two. ``MEM_CORRECTED`` and
+``MEM_UNCORRECTED`` of CL_MEM_XOR stay 0 in a build without XOR.
+
+A completion or memory event is counted at most two cycles after it
+happens, and a read returns the counts of the cycle in which it is served.
+Two reads are at least four cycles apart, so a counter read that follows a
+``CPL_TAIL`` read includes every completion that ``CPL_TAIL`` showed.
+
+Abort
+^^^^^
+
+A write to ``ABORT`` asks the scheduler to abort every active job whose
+descriptor tag matches [15:0] and whose outcome is not yet decided. The
+request is held in the register block, with ``STATUS[17]`` set, until the
+scheduler takes it, and it then ends each of those jobs as described in
+:doc:`ladder`. The jobs complete ABORTED. A tag with no such job is
+ignored without a log entry, and a job whose outcome is already decided
+keeps it, even when its completion is still waiting for room in the ring.
+
+The scheduler takes a request in the cycle after the write and marks every
+matching job at once, so ``STATUS[17]`` is normally set for a single cycle.
+Only one request waits at a time: a write to ``ABORT`` while ``STATUS[17]``
+is set is refused, sets ``REG_ERROR[5]`` and logs a code 11 entry, and the
+tag is not aborted.
+
+Error injection
+^^^^^^^^^^^^^^^
+
+``ERR_INJECT`` plants one bit error in a protected memory so that firmware
+and tests can exercise the SECDED path. A write with ARM set arms the
+request. The unit that owns the named memory then flips data bit 0, and
+bit 1 as well when DOUBLE is set, of the first 64-bit code word of exactly
+one write into that memory, after the check bits were computed. The next
+read of that word sees a corrected single-bit error or, with DOUBLE, an
+uncorrectable one. In the cycle of that write the request is applied: ARM
+clears and ``IRQ_STATUS[5]`` is set.
+
+The write that takes the flip depends on the memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory (``cl_mem_e``)
+     - owner
+     - write that takes the flip
+   * - 0 LLR
+     - cl_dmem
+     - the next LLR bank write on engine ENGINE
+   * - 1 APP, 2 Q, 3 SIGN, 4 ROW
+     - cl_dmem
+     - with AT_ITER clear the next write on engine ENGINE; with AT_ITER
+       set the first write in iteration ITER (0 is the first iteration) of
+       a decode on engine ENGINE
+   * - 5 SOFT
+     - cl_soft
+     - the next soft slot write
+   * - 6 OUT
+     - cl_post
+     - the next output buffer write
+   * - 7 XOR
+     - cl_xor
+     - the next accumulator write
+
+ENGINE is ignored for SOFT, OUT and XOR, and ITER and AT_ITER are ignored
+outside the engine memories. The flip lands in whatever job writes next,
+which need not be the job under test, and a flipped word that is
+overwritten before it is read is never reported. A request whose write
+never comes (AT_ITER with an iteration the decodes do not reach, for
+example) stays armed.
+
+A write replaces the request whole. With ARM set it arms the new fields,
+even when an earlier request is still armed, and with ARM clear it
+withdraws the armed request. A write with an iteration above 19, or with
+memory XOR in a build without XOR, is refused, sets ``REG_ERROR[4]`` and
+leaves the request as it was. The fields read back as last written, and
+ARM reads 1 only while a request is armed.
+
+Interrupt
+^^^^^^^^^
+
+``irq_o`` is the OR of the ``IRQ_STATUS`` bits enabled in ``IRQ_MASK``,
+registered, so it follows a status change by one cycle. Bits 0 to 2 are
+levels that follow their cause, and a write of 1 to them has no effect.
+Bits 3 to 5 are set by their event and held until software writes 1 to
+them. The usual service loop reads ``IRQ_STATUS``, clears the sticky bits
+it has seen, and then drains the completion ring and the error log.
+
+Error log
+^^^^^^^^^
+
+The error log is a 64-entry FIFO of events that software may want to see
+one by one. A unit with an event logs one entry, with a code
+(``cl_log_code_e``), the job context and generation it concerns and an
+info field. The log takes at most one entry per cycle, picked round-robin
+among the units, and a unit waits with its entry while another is taken.
+An entry that finds the log full is dropped and sets the overflow bit
+``ERRLOG_COUNT[31]``, which stays set until software writes 1 to it.
+Reading ``ERRLOG_DATA`` pops the oldest entry.
 
 .. list-table::
    :header-rows: 1
 
    * - code
+     - event
      - logged by
      - info
-   * - 3 AXI write error on data out
+   * - 0
+     - sense failure: the response ends with a status other than OK
+     - cl_sense
+     - [16:15] status of the last beat, [14:6] beats received (saturating
+       at 511), [5:0] role
+   * - 1
+     - sense length error: an OK response with the wrong number of beats
+     - cl_sense
+     - as code 0
+   * - 2
+     - unknown sense tag: no job and generation waits for that role
+     - cl_sense
+     - as code 0, job and generation from the tag
+   * - 3
+     - AXI write error on a staging write
+     - cl_sense
+     - as code 0
+   * - 3
+     - AXI write error on data out
      - cl_post
      - the bank as {engine, bank}
-   * - 4 AXI read error on a decode input
+   * - 4
+     - AXI read error on a decode input
      - cl_dmem
      - the bank as {engine, bank}
-   * - 5 miscorrection
+   * - 4
+     - AXI read error on the stripe member list
+     - cl_sched
+     - [4:0] the member whose record could not be read
+   * - 5
+     - miscorrection: zero syndrome and a bad CRC
      - cl_post
      - [16] a shortened bit set, [15:0] corrected bits
-   * - 6 erased page
+   * - 6
+     - erased page
      - cl_dmem
      - zero count of the read
-   * - 12 internal error
+   * - 7
+     - bad descriptor
+     - cl_sched
+     - one bit per failed check: [0] reserved bit set, [1] page type 3,
+       [2] step mask zero, [3] output address misaligned, [4] HARD input
+       address misaligned, [5] XOR list address or member count
+   * - 9
+     - uncorrected memory error that stopped a decode, a soft load, a
+       readout or an accumulation
+     - cl_sched
+     - [2:0] the memory (``cl_mem_e``)
+   * - 10
+     - watchdog expiry
+     - cl_sched
+     - [2:0] the step the job was in (``cl_step_e``)
+   * - 11
+     - register write refused
+     - cl_regs
+     - [15:0] the byte address written; job and generation 0
+   * - 12
+     - internal error: a converged decode that cl_post finds with a
+       non-zero syndrome
      - cl_post
      - iterations of the decode
+   * - 12
+     - internal error: an event of an ended job that cl_sched drops
+     - cl_sched
+     - [16] 1, [3:0] the kind of the event
+
+Code 8 (corrected memory error) is not logged, because a single flipped
+bit is corrected at every read of its word and would fill the log. These
+events are counted in ``MEM_CORRECTED`` instead. Codes 13 to 15 are
+unused.
 
 Rings
 -----
@@ -518,4 +730,26 @@ Ordering where requests meet
    * - history read by a job starting its walk and an update by another job
      - order free
    * - ``ERRLOG_DATA`` read in the cycle a unit logs an entry
-     - the read pops the oldest entry, the new entry is appended
+     - the read pops the oldest entry, the new entry is appended; with 64
+       entries held the pop makes room and nothing is dropped, and an
+       empty log reads 0 and keeps the new entry
+   * - ``ERRLOG_COUNT`` write clearing the overflow in the cycle an entry
+       is dropped
+     - the overflow stays set
+   * - counter read in the cycle the counter counts
+     - the read returns the count before that event, the next read
+       includes it
+   * - ``IRQ_STATUS`` write of 1 in the cycle its sticky bit is set again
+     - the bit stays set
+   * - ``ABORT`` write in the cycle a job with that tag completes, or has
+       its outcome decided
+     - the job keeps its outcome; the request reaches the scheduler at
+       least one cycle after the write, and the scheduler aborts only the
+       jobs still undecided when it takes the request
+   * - ``ABORT`` write while an earlier request waits, including the cycle
+       the scheduler takes it
+     - refused, ``REG_ERROR[5]``
+   * - ``ERR_INJECT`` write in the cycle the armed request is applied
+     - the flip belongs to the old request, which sets ``IRQ_STATUS[5]``;
+       the write then replaces the request, so a new request with ARM set
+       stays armed and waits for a write of its own
