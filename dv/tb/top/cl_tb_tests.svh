@@ -1833,6 +1833,8 @@
     expect_stop(stuck, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
     launch(stuck);
     while (!stuck.completed) repeat (64) @(posedge clk);
+    // Rounds of 64 jobs queue for the engines far longer than one watchdog unit
+    reg_write(CL_REG_WATCHDOG, 32'd0);
     /* verilator unroll_disable */
     for (int round = 0; round < 3; round++) begin
       launch_fresh(CL_JOBS);
@@ -1845,6 +1847,7 @@
     repeat (2000) @(posedge clk);
     reg_read(CL_REG_STATUS, value);
     void'(tb_check_eq(value[14:8], 0, "STATUS quarantined contexts once the sense returned"));
+    reg_write(CL_REG_WATCHDOG, 32'd1);
 
     // Inside an engine: a 20-iteration decode outlasts one watchdog unit
     long_hard_job(job);
@@ -1901,12 +1904,22 @@
   endtask
 
   // Run the job alone with ERR_INJECT armed; once its completion is written, ARM tells
-  // whether the flip went into this job, and the model is then told of the error.
-  // Returns whether the flip was taken.
+  // whether the flip went into this job, and the model is then told of the error. A
+  // memory outside the engines takes the flip from the only job that writes it, and an
+  // error there can add senses, so the model is told before the launch. Returns whether
+  // the flip was taken.
   task automatic inject_job(tb_job job, int mem, bit double_bit, int kind, int decode,
                             int stop_iterations, int slack, output bit taken);
     logic [31:0] value;
     int tail_before;
+    bit up_front;
+    up_front = kind != MEM_FAULT_DECODE;
+    job.mem_kind = kind;
+    job.mem_decode = decode;
+    job.mem_stop_iterations = stop_iterations;
+    job.mem_target = mem;
+    job.total_slack = slack;
+    if (double_bit && up_front) job.mem_events = 1;
     reader_hold = 1'b1;
     repeat (64) @(posedge clk);
     reg_read(CL_REG_CPL_TAIL, value);
@@ -1918,18 +1931,10 @@
     end while (int'(value[6:0]) == tail_before);
     reg_read(REG_ERR_INJECT, value);
     taken = !value[0];
-    if (taken) begin
-      if (double_bit) begin
-        job.mem_events = 1;
-        job.mem_kind = kind;
-        job.mem_decode = decode;
-        job.mem_stop_iterations = stop_iterations;
-        job.mem_target = mem;
-        job.total_slack = slack;
-        expect_job(job);
-      end else begin
-        expect_mem_corrected[mem]++;
-      end
+    if (taken && !double_bit) expect_mem_corrected[mem]++;
+    if (taken && double_bit && !up_front) begin
+      job.mem_events = 1;
+      expect_job(job);
     end
     reader_hold = 1'b0;
     while (!job.completed) repeat (16) @(posedge clk);
@@ -1997,16 +2002,13 @@
     end
     void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
 
-    // At the restart limit: HARD fails with MEMORY and RETRY delivers
+    // At the restart limit: HARD fails with MEMORY in its output buffer and RETRY delivers
     reg_write(CL_REG_RESTART_LIMIT, 32'd0);
     cfg_restart_limit = 0;
-    taken = 1'b0;
-    /* verilator unroll_disable */
-    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
-      new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b0);
-      arm_inject(int'(CL_MEM_LLR), attempt % 2, 1'b1, 1'b0, 0);
-      inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 3, taken);
-    end
+    new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b0);
+    arm_inject(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0);
+    inject_job(job, int'(CL_MEM_OUT), 1'b1, MEM_FAULT_OUT, 0, 0, 0, taken);
+    require_reason(job, CL_STATUS_DELIVERED, CL_STEP_RETRY, CL_REASON_NONE, "restart limit");
     void'(tb_check(taken, "double-bit error at the restart limit taken"));
     reg_write(CL_REG_RESTART_LIMIT, 32'd2);
     cfg_restart_limit = 2;

@@ -45,7 +45,7 @@ INIT_SEED ?= $(SEED)
 
 # Reduced builds at Z = 256, a short list each
 TB_TOP_OPTION_BUILDS := no_xor no_history
-TB_TOP_OPTION_TESTS := smoke:1 hard_retry:1 retry_exhausted:1
+TB_TOP_OPTION_TESTS := smoke:1 hard_retry:1 retry_exhausted:1 errors:1
 
 .PHONY: tb-top tb-top-build tb-top-run tb-top-options
 
