@@ -154,7 +154,7 @@ package cl_tb_pkg;
   localparam logic [15:0] REG_ABORTS = 16'h009C;
   localparam logic [15:0] REG_CORRECTED_BITS = 16'h00A8;
   localparam logic [15:0] REG_RESTARTS = 16'h00AC;
-  localparam logic [15:0] REG_DELIVERED_STEP = 16'h00B0;
+  localparam logic [15:0] REG_DELIVERED_STEP = 16'h0100;
   localparam logic [15:0] REG_MEM_CORRECTED = 16'h00C0;
   localparam logic [15:0] REG_MEM_UNCORRECTED = 16'h00E0;
 

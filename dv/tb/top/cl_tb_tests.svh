@@ -794,8 +794,13 @@
     reg_write(CL_REG_RESTART_LIMIT, 32'hFFFF_FFFF);
     regbus::read_check(CL_REG_RESTART_LIMIT, 32'h3, '1, "RESTART_LIMIT field");
     reg_write(CL_REG_RESTART_LIMIT, 32'd2);
-    reg_write(REG_ERR_INJECT, 32'h0000_1F7F);
-    regbus::read_check(REG_ERR_INJECT, 32'h0000_1F7F, '1, "ERR_INJECT armed");
+    reg_write(REG_ERR_INJECT, 32'h0000_137D);
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_137D, '1, "ERR_INJECT armed");
+    reg_write(REG_ERR_INJECT, 32'h0000_0000);
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_0000, '1, "ERR_INJECT withdrawn");
+    refuse(REG_ERR_INJECT, 32'h0000_1401, 4, "ERR_INJECT at iteration 20");
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_0000, '1, "ERR_INJECT after a refused write");
+    if (!CL_XOR_EN) refuse(REG_ERR_INJECT, 32'h0000_000F, 4, "ERR_INJECT into XOR without XOR");
     reg_write(REG_ABORT, 32'h0000_BEEF);
     regbus::read_check(CL_REG_REG_ERROR, 0, '1, "REG_ERROR after an abort of an unknown tag");
     /* verilator unroll_disable */
@@ -835,7 +840,7 @@
     regbus::read_check(CL_REG_WATCHDOG, 32'hFF_FFFF, '1, "WATCHDOG after writing ones");
     reg_write(CL_REG_WATCHDOG, 0);
     reg_write(CL_REG_IRQ_MASK, '1);
-    regbus::read_check(CL_REG_IRQ_MASK, 32'h7, '1, "IRQ_MASK after writing ones");
+    regbus::read_check(CL_REG_IRQ_MASK, 32'h3F, '1, "IRQ_MASK after writing ones");
     reg_write(CL_REG_IRQ_MASK, 0);
 
     // Range refusals
@@ -878,7 +883,7 @@
     /* verilator unroll_disable */
     for (int i = 0; i < 9; i++) begin
       logic [15:0] unmapped[9];
-      unmapped = '{16'h001C, 16'h0030, 16'h00A8, 16'h00FC, 16'h2300, 16'h3900, 16'h4C00, 16'h8000, 16'hFFFC};
+      unmapped = '{16'h001C, 16'h0030, 16'h00B0, 16'h0118, 16'h2300, 16'h3900, 16'h4C00, 16'h8000, 16'hFFFC};
       regbus::write_expect(unmapped[i], '1, 4'hF, RESP_SLVERR);
       regbus::read_expect(unmapped[i], value, RESP_SLVERR);
     end
@@ -1827,6 +1832,17 @@
     while (!job.completed) repeat (64) @(posedge clk);
     u_sense.req_ready_pct = 60;
 
+    // The sticky TIMEOUT bit drives irq_o through its mask and clears on W1C
+    reg_read(CL_REG_IRQ_STATUS, value);
+    void'(tb_check(value[3], "IRQ_STATUS.TIMEOUT after a TIMEOUT completion"));
+    reg_write(CL_REG_IRQ_MASK, 32'h8);
+    repeat (8) @(posedge clk);
+    void'(tb_check_eq(irq, 1, "irq_o with TIMEOUT set and enabled"));
+    reg_write(CL_REG_IRQ_STATUS, 32'h8);
+    repeat (8) @(posedge clk);
+    void'(tb_check_eq(irq, 0, "irq_o after TIMEOUT was cleared"));
+    reg_write(CL_REG_IRQ_MASK, 32'h1);
+
     // A sense withheld past the watchdog while other jobs take and free contexts (R4)
     new_job(stuck, MaskRetry, CW_NORMAL, 1'b1);
     add_sense_fault(stuck, 0, SENSE_WITHHOLD);
@@ -1932,6 +1948,14 @@
     reg_read(REG_ERR_INJECT, value);
     taken = !value[0];
     if (taken && !double_bit) expect_mem_corrected[mem]++;
+    if (taken) begin
+      reg_read(CL_REG_IRQ_STATUS, value);
+      void'(tb_check(value[5], "IRQ_STATUS.INJECTED once the flip was taken"));
+      void'(tb_check_eq(value[4], double_bit, "IRQ_STATUS.MEMORY after the flip"));
+      reg_write(CL_REG_IRQ_STATUS, 32'h30);
+      reg_read(CL_REG_IRQ_STATUS, value);
+      void'(tb_check_eq(value[5:4], 0, "IRQ_STATUS.INJECTED and MEMORY after W1C"));
+    end
     if (taken && double_bit && !up_front) begin
       job.mem_events = 1;
       expect_job(job);
@@ -1954,7 +1978,7 @@
       for (int pick = 0; pick < 40; pick++) begin
         new_job(job, MaskHard, CW_NORMAL, pick % 2 == 1);
         expect_job(job);
-        if (!at_iter || job.result[RES_ITERATIONS] > iter) break;
+        if (!at_iter || job.result[RES_ITERATIONS] > iter + 1) break;
       end
       inject_job(job, mem, double_bit, kind, 0, at_iter ? iter : 0, 3, taken);
     end

@@ -1757,7 +1757,7 @@ module cl_tb_top;
       reg_read(CL_REG_IRQ_MASK, mask);
       void'(tb_check_eq(status[CL_IRQ_CPL_BIT], 0, "IRQ_STATUS.CPL with an empty completion ring"));
       repeat (8) @(posedge clk);
-      void'(tb_check_eq(irq, |(status[2:0] & mask[2:0]), "irq_o against IRQ_STATUS and IRQ_MASK"));
+      void'(tb_check_eq(irq, |(status[5:0] & mask[5:0]), "irq_o against IRQ_STATUS and IRQ_MASK"));
     end
   endtask
 
