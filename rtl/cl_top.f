@@ -10,9 +10,14 @@ rtl/common/cl_fifo.sv
 rtl/common/cl_popcount.sv
 rtl/common/cl_ram_1p.sv
 rtl/common/cl_ram_1r1w.sv
+rtl/common/cl_secded_enc.sv
+rtl/common/cl_secded_dec.sv
+rtl/common/cl_ram_ecc_1p.sv
+rtl/common/cl_ram_ecc_1r1w.sv
 rtl/common/cl_rst_sync.sv
 rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv
+rtl/regs/cl_regs_counters.sv
 rtl/regs/cl_regs_log.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
@@ -25,6 +30,7 @@ rtl/axi/cl_axi_split.sv
 rtl/axi/cl_axi_wr.sv
 rtl/axi/cl_axi_wr_buffer.sv
 rtl/sched/cl_sched.sv
+rtl/sched/cl_sched_abort.sv
 rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
