@@ -794,8 +794,13 @@
     reg_write(CL_REG_RESTART_LIMIT, 32'hFFFF_FFFF);
     regbus::read_check(CL_REG_RESTART_LIMIT, 32'h3, '1, "RESTART_LIMIT field");
     reg_write(CL_REG_RESTART_LIMIT, 32'd2);
-    reg_write(REG_ERR_INJECT, 32'h0000_1F7F);
-    regbus::read_check(REG_ERR_INJECT, 32'h0000_1F7F, '1, "ERR_INJECT armed");
+    reg_write(REG_ERR_INJECT, 32'h0000_137D);
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_137D, '1, "ERR_INJECT armed");
+    reg_write(REG_ERR_INJECT, 32'h0000_0000);
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_0000, '1, "ERR_INJECT withdrawn");
+    refuse(REG_ERR_INJECT, 32'h0000_1401, 4, "ERR_INJECT at iteration 20");
+    regbus::read_check(REG_ERR_INJECT, 32'h0000_0000, '1, "ERR_INJECT after a refused write");
+    if (!CL_XOR_EN) refuse(REG_ERR_INJECT, 32'h0000_000F, 4, "ERR_INJECT into XOR without XOR");
     reg_write(REG_ABORT, 32'h0000_BEEF);
     regbus::read_check(CL_REG_REG_ERROR, 0, '1, "REG_ERROR after an abort of an unknown tag");
     /* verilator unroll_disable */
@@ -835,7 +840,7 @@
     regbus::read_check(CL_REG_WATCHDOG, 32'hFF_FFFF, '1, "WATCHDOG after writing ones");
     reg_write(CL_REG_WATCHDOG, 0);
     reg_write(CL_REG_IRQ_MASK, '1);
-    regbus::read_check(CL_REG_IRQ_MASK, 32'h7, '1, "IRQ_MASK after writing ones");
+    regbus::read_check(CL_REG_IRQ_MASK, 32'h3F, '1, "IRQ_MASK after writing ones");
     reg_write(CL_REG_IRQ_MASK, 0);
 
     // Range refusals
@@ -878,7 +883,7 @@
     /* verilator unroll_disable */
     for (int i = 0; i < 9; i++) begin
       logic [15:0] unmapped[9];
-      unmapped = '{16'h001C, 16'h0030, 16'h00A8, 16'h00FC, 16'h2300, 16'h3900, 16'h4C00, 16'h8000, 16'hFFFC};
+      unmapped = '{16'h001C, 16'h0030, 16'h00B0, 16'h0118, 16'h2300, 16'h3900, 16'h4C00, 16'h8000, 16'hFFFC};
       regbus::write_expect(unmapped[i], '1, 4'hF, RESP_SLVERR);
       regbus::read_expect(unmapped[i], value, RESP_SLVERR);
     end
@@ -1827,12 +1832,25 @@
     while (!job.completed) repeat (64) @(posedge clk);
     u_sense.req_ready_pct = 60;
 
+    // The sticky TIMEOUT bit drives irq_o through its mask and clears on W1C
+    reg_read(CL_REG_IRQ_STATUS, value);
+    void'(tb_check(value[3], "IRQ_STATUS.TIMEOUT after a TIMEOUT completion"));
+    reg_write(CL_REG_IRQ_MASK, 32'h8);
+    repeat (8) @(posedge clk);
+    void'(tb_check_eq(irq, 1, "irq_o with TIMEOUT set and enabled"));
+    reg_write(CL_REG_IRQ_STATUS, 32'h8);
+    repeat (8) @(posedge clk);
+    void'(tb_check_eq(irq, 0, "irq_o after TIMEOUT was cleared"));
+    reg_write(CL_REG_IRQ_MASK, 32'h1);
+
     // A sense withheld past the watchdog while other jobs take and free contexts (R4)
     new_job(stuck, MaskRetry, CW_NORMAL, 1'b1);
     add_sense_fault(stuck, 0, SENSE_WITHHOLD);
     expect_stop(stuck, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
     launch(stuck);
     while (!stuck.completed) repeat (64) @(posedge clk);
+    // Rounds of 64 jobs queue for the engines far longer than one watchdog unit
+    reg_write(CL_REG_WATCHDOG, 32'd0);
     /* verilator unroll_disable */
     for (int round = 0; round < 3; round++) begin
       launch_fresh(CL_JOBS);
@@ -1845,6 +1863,7 @@
     repeat (2000) @(posedge clk);
     reg_read(CL_REG_STATUS, value);
     void'(tb_check_eq(value[14:8], 0, "STATUS quarantined contexts once the sense returned"));
+    reg_write(CL_REG_WATCHDOG, 32'd1);
 
     // Inside an engine: a 20-iteration decode outlasts one watchdog unit
     long_hard_job(job);
@@ -1901,12 +1920,22 @@
   endtask
 
   // Run the job alone with ERR_INJECT armed; once its completion is written, ARM tells
-  // whether the flip went into this job, and the model is then told of the error.
-  // Returns whether the flip was taken.
+  // whether the flip went into this job, and the model is then told of the error. A
+  // memory outside the engines takes the flip from the only job that writes it, and an
+  // error there can add senses, so the model is told before the launch. Returns whether
+  // the flip was taken.
   task automatic inject_job(tb_job job, int mem, bit double_bit, int kind, int decode,
                             int stop_iterations, int slack, output bit taken);
     logic [31:0] value;
     int tail_before;
+    bit up_front;
+    up_front = kind != MEM_FAULT_DECODE;
+    job.mem_kind = kind;
+    job.mem_decode = decode;
+    job.mem_stop_iterations = stop_iterations;
+    job.mem_target = mem;
+    job.total_slack = slack;
+    if (double_bit && up_front) job.mem_events = 1;
     reader_hold = 1'b1;
     repeat (64) @(posedge clk);
     reg_read(CL_REG_CPL_TAIL, value);
@@ -1918,18 +1947,18 @@
     end while (int'(value[6:0]) == tail_before);
     reg_read(REG_ERR_INJECT, value);
     taken = !value[0];
+    if (taken && !double_bit) expect_mem_corrected[mem]++;
     if (taken) begin
-      if (double_bit) begin
-        job.mem_events = 1;
-        job.mem_kind = kind;
-        job.mem_decode = decode;
-        job.mem_stop_iterations = stop_iterations;
-        job.mem_target = mem;
-        job.total_slack = slack;
-        expect_job(job);
-      end else begin
-        expect_mem_corrected[mem]++;
-      end
+      reg_read(CL_REG_IRQ_STATUS, value);
+      void'(tb_check(value[5], "IRQ_STATUS.INJECTED once the flip was taken"));
+      void'(tb_check_eq(value[4], double_bit, "IRQ_STATUS.MEMORY after the flip"));
+      reg_write(CL_REG_IRQ_STATUS, 32'h30);
+      reg_read(CL_REG_IRQ_STATUS, value);
+      void'(tb_check_eq(value[5:4], 0, "IRQ_STATUS.INJECTED and MEMORY after W1C"));
+    end
+    if (taken && double_bit && !up_front) begin
+      job.mem_events = 1;
+      expect_job(job);
     end
     reader_hold = 1'b0;
     while (!job.completed) repeat (16) @(posedge clk);
@@ -1949,7 +1978,7 @@
       for (int pick = 0; pick < 40; pick++) begin
         new_job(job, MaskHard, CW_NORMAL, pick % 2 == 1);
         expect_job(job);
-        if (!at_iter || job.result[RES_ITERATIONS] > iter) break;
+        if (!at_iter || job.result[RES_ITERATIONS] > iter + 1) break;
       end
       inject_job(job, mem, double_bit, kind, 0, at_iter ? iter : 0, 3, taken);
     end
@@ -1997,16 +2026,13 @@
     end
     void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
 
-    // At the restart limit: HARD fails with MEMORY and RETRY delivers
+    // At the restart limit: HARD fails with MEMORY in its output buffer and RETRY delivers
     reg_write(CL_REG_RESTART_LIMIT, 32'd0);
     cfg_restart_limit = 0;
-    taken = 1'b0;
-    /* verilator unroll_disable */
-    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
-      new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b0);
-      arm_inject(int'(CL_MEM_LLR), attempt % 2, 1'b1, 1'b0, 0);
-      inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 3, taken);
-    end
+    new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b0);
+    arm_inject(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0);
+    inject_job(job, int'(CL_MEM_OUT), 1'b1, MEM_FAULT_OUT, 0, 0, 0, taken);
+    require_reason(job, CL_STATUS_DELIVERED, CL_STEP_RETRY, CL_REASON_NONE, "restart limit");
     void'(tb_check(taken, "double-bit error at the restart limit taken"));
     reg_write(CL_REG_RESTART_LIMIT, 32'd2);
     cfg_restart_limit = 2;
