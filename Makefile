@@ -25,13 +25,14 @@ include dv/model/model.mk
 include dv/tb/engine/tb_engine.mk
 include dv/tb/top/tb_top.mk
 include dv/tb/vref/tb_vref.mk
+include dv/tb/xor/tb_xor.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
 
 .PHONY: help setup lint lint-verilator lint-slang elab test code-check ci clean
 
 help:
-	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-top | perf-soft perf-hard | mutants | synth"
+	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | mutants | synth"
 
 setup: $(VENV)/.ready
 
@@ -85,7 +86,7 @@ code-check: setup
 	$(PYTHON) dv/code/cl_code_design.py --z 256 --out-sv rtl/pkg/cl_code_pkg_z256.sv \
 	  --out-c dv/model/cl_code_z256.h --cases dv/tests/cases/codewords_z256.hex --check
 
-test: code-check model-test tb-engine tb-vref tb-top
+test: code-check model-test tb-engine tb-vref tb-xor tb-top
 
 # Mutant rows that run in CI, by unit, once the unit's own tests pass. The
 # rows of one testbench build share one planted copy, so CI builds the Z = 256
