@@ -660,6 +660,10 @@ valley sweep position p of the page's l-th level, 32 + m XOR member m.
    * - SOFT3
      - 1 to 5, or 4 and 5 when the SOFT2 slot is reused
      - as SOFT2, and -2 and +2 soft steps
+   * - XOR
+     - 32 + m for member m (0 to 30)
+     - zero, with the die, block, page, page type and codeword index of the
+       member's list record
 
 Every offset saturates to -128 and 127. The sweep senses of a job are all
 requested at once in role order, and so are the senses of a soft step.
@@ -699,7 +703,48 @@ to. ``awcache``/``arcache`` are 0011 and ``awprot``/``arprot`` 000.
 
 Decode inputs (the HARD input and staged reads) are read as 9Z/32 beats from
 a 32-byte-aligned address. Data out writes the 65Z/8-byte payload (data and
-metadata, 130 beats at Z = 512) to the descriptor's output address.
+metadata, 130 beats at Z = 512) to the descriptor's output address, in
+bursts of at most 16 beats. Each burst is issued only once all of its beats
+have been read out of the output buffer and checked.
+
+Stripe list. Read client 1 reads the list of an XOR job from the
+descriptor's list address, one 32-byte beat per member, in bursts of at
+most 16 beats. Bits [31:0] of a record are laid out as descriptor word 1
+(die, page type, codeword index) and bits [63:32] as descriptor word 2
+(block, page). The other bits are ignored. A read error on any beat fails
+the step with reason STRIPE, and no member after the failed beat is sensed.
+The list of a 31-member stripe is two bursts, or three when it crosses a
+4 KB boundary.
+
+Aborts, timeouts and memory errors
+----------------------------------
+
+An abort, from the ``ABORT`` register or from the watchdog, is seen at the
+ports as follows:
+
+* No new sense request, staging write, decode input read, list read or data
+  out burst is issued for the job once the scheduler has taken the abort.
+* Sense requests already issued stay outstanding. Their responses must
+  still be sent, and the block accepts and stages them as usual. The
+  context stays quarantined (``STATUS``) until the last of them has
+  returned, and only then takes a new descriptor.
+* Bursts already issued end normally, and the completion is written only
+  after every burst of the job has had its last response.
+* Data out stops before its next burst, so the output address of an
+  aborted job can hold any number of whole bursts of the payload. Software
+  must ignore it, because the completion says ABORTED or TIMEOUT.
+
+A double-bit memory error looks like a slower decode at the ports, with
+three exceptions. A decode restart reads its staged input again from the
+staging buffer (or the HARD input from the input address). A soft-slot
+error repeats the step's soft senses with the same roles, so the sense
+stream sees that set of requests twice. A double-bit error in the output
+buffer during data out stops it before the next burst, and the restarted
+decode writes the whole payload again from its first beat, so the output
+address can be written more than once before a DELIVERED completion.
+Single-bit errors change nothing at the ports and are only counted in
+``MEM_CORRECTED``. Double-bit errors are counted in ``MEM_UNCORRECTED`` and
+set ``IRQ_STATUS[4]``.
 
 Ordering where requests meet
 ----------------------------
@@ -749,6 +794,25 @@ Ordering where requests meet
    * - ``ABORT`` write while an earlier request waits, including the cycle
        the scheduler takes it
      - refused, ``REG_ERROR[5]``
+   * - abort taken while the job's last data out burst waits for its
+       response, or while its DELIVERED result is on its way to the
+       scheduler
+     - the job completes ABORTED, although the output address may hold
+       the whole payload; the outcome is decided only when the scheduler
+       takes the result
+   * - decode result, load event or XOR event of a job that reaches the
+       scheduler after its abort was taken
+     - dropped as stale (its generation no longer matches) and logged as
+       code 12; it changes no field of the completion
+   * - sense response of an aborted job
+     - staged as usual and then dropped as stale; the context leaves
+       quarantine with the last such response
+   * - watchdog expiry and ``ABORT`` of the same job
+     - one abort is carried out. The first to mark the job decides its
+       status, and in the same cycle the software abort wins (ABORTED)
+   * - watchdog expiry or abort while the job's completion waits for room
+       in the ring
+     - no effect, the job keeps its decided outcome
    * - ``ERR_INJECT`` write in the cycle the armed request is applied
      - the flip belongs to the old request, which sets ``IRQ_STATUS[5]``;
        the write then replaces the request, so a new request with ARM set

@@ -40,10 +40,12 @@ step is built. Each job ends with exactly one completion record.
      - the XOR of the corrected members
      - none
 
-In this version of the RTL every step but XOR is built. A job whose
-enabled steps have all failed or are not built completes UNCORRECTABLE with
-the reason of its last failure, and a job with no built step enabled
-completes UNCORRECTABLE with reason NO_STEP and last step none.
+Every step is built in the shipped configuration. In a build without XOR
+(``CL_NO_XOR``) the XOR step is skipped even when its bit is set. A job
+whose enabled steps have all failed completes UNCORRECTABLE with the reason
+of its last failure, and a job with no built step enabled (for example a
+mask with only XOR set in a build without XOR) completes UNCORRECTABLE with
+reason NO_STEP and last step none.
 
 Decode outcomes
 ---------------
@@ -155,18 +157,36 @@ XOR
 
 The stripe list at the descriptor's list address holds one 32-byte record
 per member other than the target: die, block, page, page type and codeword
-index in the layout of descriptor words 1 and 2. Each member is read with
-zero offsets, staged, decoded with the hard table and, when cl_post finds a
-zero syndrome, accumulated (descrambled) into the job's XOR accumulator. A
+index in the layout of descriptor words 1 and 2. The step starts by taking
+one of the two XOR accumulators in cl_xor, so a third stripe job waits for
+one to be released. cl_xor clears the accumulator, reads the list through
+read client 1 and returns the records in list order. Each member is sensed
+with role 32 + m and zero offsets into a free staging slot, staged, decoded
+with the hard table and its own seed and page type and, when cl_post finds
+a zero syndrome, accumulated (descrambled) into the job's accumulator. A
 member with a zero syndrome is accumulated even when its CRC is bad, and
 that is not counted as a miscorrection, because the CRC check of the rebuilt
-target decides. The step fails with reason SENSE when a member's sense
-fails, AXI on a member's staging write or load error, and STRIPE when a
-member does not decode or the list read fails. A rebuilt target with a
-non-zero syndrome fails the step with reason ITER_LIMIT, and one with a bad
-CRC is a miscorrection like any other. The rebuild has no decode of its own,
-so the iteration and corrected-bit fields of the completion stay those of
-the last member decode.
+target decides. Member decodes are never delivered.
+
+Members are sensed as soon as their records arrive, up to seven of a job at
+a time (one per free staging slot), but they are decoded one at a time in
+list order. The first failure in list order therefore decides the reason,
+whatever order the senses return in: a failed sense of member 5 fails the
+step only once members 0 to 4 have been accumulated. On a failure no
+further member is sensed, the staging slots of members that will not be
+decoded are given back, and the accumulator is released once the member in
+decode has its result and cl_xor has returned the whole list.
+
+The step fails with reason SENSE when a member's sense fails, AXI on a
+member's staging write or load error, STRIPE when a member does not decode
+or the list read fails, and MEMORY on any double-bit error inside the step
+(see Memory errors). When every member has been accumulated, the scheduler
+asks cl_xor to rebuild, and cl_xor streams the accumulator into cl_post as
+a third decode source. A rebuilt target with a non-zero syndrome fails the
+step with reason ITER_LIMIT, and one with a bad CRC is a miscorrection like
+any other. The rebuild has no decode of its own, so the iteration and
+corrected-bit fields of the completion stay those of the last member
+decode.
 
 Every codeword of a stripe, parity included, carries its own CRC and is a
 normal codeword of the code. Because the CRC is affine, the XOR of an even
@@ -196,6 +216,15 @@ Errors and abort
      - the job completes DELIVERY_ERROR
    * - stripe list read error, member decode failure
      - the XOR step fails with reason STRIPE
+   * - double-bit error in a decode or its data out, within
+       ``RESTART_LIMIT``
+     - the decode restarts from its source
+   * - double-bit error at the restart limit
+     - the step fails with reason MEMORY (a RETRY walk stops there), the
+       ladder continues
+   * - double-bit error in an XOR member decode, its readout into the
+       accumulator, or the accumulator
+     - the XOR step fails with reason MEMORY, without a restart
    * - zero syndrome, wrong CRC
      - miscorrection counted and logged, the step goes on
    * - bad descriptor
@@ -217,18 +246,36 @@ have drained. Senses already issued are not waited for, but they keep the
 context quarantined until they return. Once the outcome is decided
 (delivered, or every step failed) the watchdog stops and an abort is a
 no-op, so a job waiting for room in a full completion ring keeps its
-outcome. The watchdog and abort are not built in this version.
+outcome.
+
+A software abort names a descriptor tag and aborts every job with that tag
+whose outcome is not decided. Aborts are carried out one at a time. The
+watchdog counts in units of 1,024 cycles from the cycle the descriptor is
+taken and aborts a job once more than ``WATCHDOG`` whole units have passed,
+so a job times out between W and W + 1 units (plus at most 64 cycles) after
+it started. ``WATCHDOG`` = 0 turns it off. An expiry is logged (code 10,
+info the step). The completion of an aborted or timed-out job has status
+ABORTED or TIMEOUT, the step it had reached and the reason of its last
+failure so far (none when no step has failed). Every other field is as it
+stood when the abort was taken.
 
 Memory errors
 -------------
 
-Every decoder and LLR memory carries SECDED. A single-bit error is
-corrected, counted and logged. A double-bit error between the decode's
-source and the end of data out restarts the decode from its source: the
-bank is reloaded, the APP memory re-initialized and the iteration count of
-the decode starts from zero (the job's total still counts every iteration).
-After ``RESTART_LIMIT`` restarts the step fails with reason MEMORY and the
-ladder continues. Three rules keep the source available for a restart:
+Every decoder and LLR memory, the soft slots, the output buffers and the
+XOR accumulators carry SECDED on each 64-bit word. A single-bit error is
+corrected and counted in ``MEM_CORRECTED``, but not logged, because a
+flipped bit is seen again at every read of its word and would fill the
+64-entry log. A double-bit error is counted in ``MEM_UNCORRECTED``. When it
+lies between the decode's source and the end of data out, it restarts the
+decode from its source: the bank is reloaded, the APP memory re-initialized
+and the iteration count of the decode starts from zero. The stopped decode
+adds the iterations it had run to the job's total, and its corrected bits
+are not reported. Each restart is counted in the completion's restarts
+field and logged (code 9, info the memory). A double-bit error when the job
+already has ``RESTART_LIMIT`` restarts ends the step with reason MEMORY (a
+RETRY walk stops there) and the ladder continues. Three rules keep the
+source available for a restart:
 
 * the LLR bank is released only after cl_post has read the payload out of
   its output buffer without error (or has failed the decode), so a
@@ -240,7 +287,17 @@ ladder continues. Three rules keep the source available for a restart:
   step's full set of senses into a fresh slot, within the restart limit,
   because the stored word itself is bad.
 
-SECDED and memory error injection are not built in this version.
+Inside the XOR step a double-bit error is never restarted. The
+accumulator holds the only copy of the members accumulated so far, and a
+member whose readout stopped half way has already been partly XORed into
+it, so a restart could not undo it. Any MEMORY event of the step (a member
+decode, a member readout, the accumulator or the rebuild readout) therefore
+fails the step with reason MEMORY, and the ladder ends or continues as for
+any other failure.
+
+``ERR_INJECT`` plants a single-bit or double-bit error in one write into a
+chosen memory, so software and tests can reach every path above (see
+:doc:`interface`).
 
 Completion fields
 -----------------
@@ -269,3 +326,6 @@ Completion fields
        the soft center vector.
    * - retry reads
      - retry senses issued
+   * - restarts
+     - decode restarts after double-bit errors over the job, at most
+       ``RESTART_LIMIT``
