@@ -29,15 +29,19 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        delivers the old data under its name.
      - high
      - Every command, result and event carries the job and its generation,
-       and cl_sched drops any that does not match the context (built). An
-       abort completes only after cl_sense, cl_dmem, the engines, cl_post and
-       cl_xor have acknowledged it (not built yet).
+       and cl_sched drops any that does not match the context. An abort
+       completes only after cl_sense, cl_dmem with the engines, cl_post and
+       cl_xor have acknowledged it.
      - ``errors`` and ``random`` (top) send sense responses that carry a
        waiting job's tag with its generation changed, and check that they are
-       drained, logged and ignored. Abort and watchdog tests are not written
-       yet. They will stop a job at each stage (sense outstanding, bank
-       queued, loading, in an engine, output pass, data out) and start a new
-       job in its context straight after.
+       drained, logged and ignored. ``abort`` (top) aborts a job queued, with
+       a sense outstanding, while staging, loading, with its bank queued,
+       inside an engine, near the end of a decode and in data out, and
+       checks a new job started at once against the model. ``watchdog``
+       (top) expires jobs queued and in an engine and sweeps the expiry
+       across decode results, sense results and ``ABORT`` writes.
+       ``random_stops`` (top) aborts one job in ten and runs a short
+       watchdog over a third of a 200-job mix.
    * - R2
      - A delivered job waits for room in a full completion ring, its watchdog
        expires, and it completes TIMEOUT, or completes twice.
@@ -46,8 +50,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        abort is ignored.
      - ``ring_full`` (top) keeps 64 completions in the ring while more jobs
        finish and checks that each job completes once with the model's
-       outcome. A watchdog expiry and an abort of a waiting job are not
-       tested yet because neither is built.
+       outcome. ``abort`` (top) aborts a delivered job that waits for room
+       in a full ring and lets its watchdog expire, and checks that it
+       completes DELIVERED, once.
    * - R3
      - A SOFT2 sense fails after 150 beats have been XORed into the w1 plane,
        the slot is released, and SOFT3 adds its two senses to a slot that
@@ -63,8 +68,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        ``soft`` (top) runs SOFT3 with SOFT2 disabled. ``soft_slots`` (top)
        keeps more soft jobs than slots, checks that no more than four hold
        soft senses at once, and sends a stale copy of a finished job's soft
-       response while its slot belongs to another job. A double-bit error in
-       a slot is not tested (SECDED not built).
+       response while its slot belongs to another job. ``memory`` (top)
+       plants a double-bit error in a soft slot and checks that the step's
+       senses are repeated into a fresh slot.
    * - R4
      - The 4-bit generation wraps after 16 allocations of a context (about
        50 µs of short jobs) while a slow sense is still out, so its late
@@ -75,9 +81,14 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        with senses outstanding is quarantined instead of freed. The channel
        sequencers are reset with the block, which the Interface page states.
      - ``reset_mid`` (top) resets the block in mid-traffic with two senses
-       withheld and checks that those jobs never complete and that new jobs
-       run. A sense withheld past the watchdog while its context is
-       reallocated is not tested yet (watchdog not built).
+       withheld and an ``ABORT`` outstanding, and checks that those jobs
+       never complete, that a response waiting at the release is drained
+       and that new jobs run. ``watchdog`` (top) withholds a sense past the
+       watchdog while three rounds of 64 jobs reallocate the other contexts
+       and checks that ``STATUS`` shows one quarantined context until the
+       sense returns. ``abort`` (top) aborts a job with a sense outstanding
+       and checks that the context stays quarantined until the withheld
+       response is released.
    * - R5
      - Erased detection ran only on the HARD input, and its result came after
        the bank was queued. With HARD disabled, or its input read failing, an
@@ -120,8 +131,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        freed at the decode's final result (S3).
      - Every top test runs a monitor that fails any staging write to a slot
        that is staged and not yet loaded, and ``retry_long_sense`` (top)
-       stresses it with long senses and many walks. The 31-member XOR test is
-       not written yet (cl_xor not built).
+       stresses it with long senses and many walks. ``xor`` (top) runs
+       stripes of 30 and 31 members through the seven staging slots and
+       checks every staged member against its sense data before its load.
    * - R9
      - Phase 2 had no old sign to compare with (the Q FIFO held only Q), so
        the "no sign changed" test could pass wrongly and a decode could stop
@@ -149,8 +161,10 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        updated by every write.
      - Every engine test decodes back to back on each engine, so each
        initialization follows a decode that left the columns rotated, and
-       every decode is compared bit for bit. Decodes through a memory-error
-       restart are not tested yet (SECDED not built).
+       every decode is compared bit for bit. ``memory`` (top) restarts
+       decodes after double-bit errors in the APP memory at the first and
+       at the last iteration, so every restart re-initializes the APP
+       memory, and checks the result bit for bit against the model.
    * - R12
      - The 700-cycle soft-read target holds only with an engine free. With
        both engines busy the soft decode waits for up to one 20-iteration
@@ -170,11 +184,13 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - high
      - Every codeword of a stripe, parity included, is a normal codeword, and
        the rebuild adds the codeword of an all-zero payload when the number
-       of members accumulated is even (Recovery ladder, XOR). The C model
-       implements it, cl_xor is not built yet.
+       of members accumulated is even (Recovery ladder, XOR), in the C
+       model and in cl_xor.
      - Model test ``xor`` rebuilds stripes of 1 to 8 data codewords and
-       checks that the plain XOR of an even stripe fails its CRC. The
-       top-level XOR test is not written yet.
+       checks that the plain XOR of an even stripe fails its CRC.
+       ``make tb-xor`` checks the generated K against the model's encoder.
+       ``xor`` (top) rebuilds and delivers stripes of 2, 3, 31 and 32
+       codewords, so both odd and even member counts.
    * - S2
      - A double-bit error in the output buffer after the CRC check had no
        recovery, because the bank had already been released.
@@ -182,10 +198,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - The bank is released only after the payload has been read out of the
        output buffer (built in ``cl_post_out``, at the last payload beat, or
        at once for a codeword that is not written out), and a double-bit
-       error there restarts the decode (SECDED not built yet).
-     - Not written yet. A top-level test will inject a double-bit error into
-       the output buffer during data out and expect a restart and a single
-       delivery.
+       error there restarts the decode.
+     - ``memory`` (top) plants a double-bit error in the output buffer and
+       checks the restart and a single DELIVERED completion.
    * - S3
      - A staging slot freed at the end of its load can be overwritten by the
        next sense while a memory-error restart still has to reload it.
@@ -194,14 +209,17 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        (Recovery ladder, Memory errors). cl_sched frees it on the decode's
        result from cl_post or event from cl_dmem, on a failed sense, and for
        a read that responds after its job stopped waiting for it.
-     - Not written yet. It needs SECDED injection into an LLR bank during an
-       XOR member decode while later members are staged, because only the XOR
-       step stages a read while another of the job's reads is decoded.
+     - Not written. It needs a double-bit error in an LLR bank during an XOR
+       member decode while later members are staged, because only the XOR
+       step stages a read while another of the job's reads is decoded, and
+       a memory error in the XOR step fails it without a restart, so the
+       reload this row protects is never taken.
    * - S4
      - A double-bit error in a soft slot failed the job instead of
        restarting it.
      - medium
      - The slot is released and the step's senses are repeated into a fresh
-       slot, within the restart limit (Recovery ladder, Memory errors). Not
-       built yet.
-     - Not written yet. It needs soft slots with SECDED injection.
+       slot, within the restart limit (Recovery ladder, Memory errors).
+     - ``memory`` (top) plants single-bit and double-bit errors in a soft
+       slot, and the double-bit error must repeat the step's senses into a
+       fresh slot.
