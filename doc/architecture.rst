@@ -81,8 +81,8 @@ Units
      - dispatch of decode requests to free LLR banks and of loaded banks to
        the engines, the erased check, every decoder memory
      - LLR banks, and per engine the APP, Q FIFO, edge sign and compressed row
-       memories (``cl_dmem_emem``)
-     - yes, no SECDED
+       memories (``cl_dmem_emem``), all behind SECDED
+     - yes
    * - cl_ldpc
      - two engines, each with 512 check-node lanes, one barrel shifter, layer
        control, the hazard scoreboard, early termination, APP initialization
@@ -108,8 +108,10 @@ Units
 
 Common blocks sit beside the units: ``cl_pkg`` (types and build options),
 ``cl_code_pkg`` (the generated code table), the RAM wrappers ``cl_ram_1p``
-and ``cl_ram_1r1w``, ``cl_fifo``, ``cl_arb_rr``, ``cl_rst_sync`` and the
-assertion macros of ``cl_assert.svh``.
+and ``cl_ram_1r1w`` and their SECDED versions ``cl_ram_ecc_1p`` and
+``cl_ram_ecc_1r1w`` (with ``cl_secded_enc`` and ``cl_secded_dec``),
+``cl_fifo``, ``cl_arb_rr``, ``cl_rst_sync`` and the assertion macros of
+``cl_assert.svh``.
 
 A few responsibilities sit in a different place than the unit list of the
 requirements suggests, and every requirement is still met:
@@ -505,7 +507,10 @@ Pipeline
 ^^^^^^^^
 
 Cycles are counted from the phase-1 read of an edge (cycle 0) and from the
-Q FIFO read of the same edge in phase 2 (cycle u).
+Q FIFO read of the same edge in phase 2 (cycle u). Every engine memory sits
+behind a SECDED wrapper, so read data comes two cycles after the read (one
+cycle in the RAM, one in the check-and-correct register) and a write lands in
+the RAM one cycle after it is issued (the encode register).
 
 .. list-table::
    :header-rows: 1
@@ -514,39 +519,48 @@ Q FIFO read of the same edge in phase 2 (cycle u).
    * - cycle
      - work
    * - 0
-     - APP read of the column, rotation amount sampled, scoreboard bit set
+     - APP read of the column, rotation amount computed, scoreboard bit set
    * - 1
-     - APP word out of the RAM, shifter stage A (upper amount bits), and for
-       the first edge of a layer the start of the next layer's staging reads
+     - APP word in the RAM and the SECDED check, rotation amount registered,
+       and for the first edge of a layer the start of the next layer's
+       staging reads
    * - 2
-     - shifter stage B (lower amount bits), edge sign read, and for the first
-       edge of a layer (from the second iteration on) the staged old rows
-       moved into the lanes' old-row register
+     - corrected APP word and its double-bit flag, shifter stage A (upper
+       amount bits), edge sign read (from the second iteration on)
    * - 3
-     - Q = sat(P - R_old, 63), hard decision of P kept
+     - shifter stage B (lower amount bits), and for the first edge of a layer
+       (from the second iteration on) the staged old rows moved into the
+       lanes' old-row register
    * - 4
+     - Q = sat(P - R_old, 63), hard decision of P kept, edge sign and its
+       flag arrive
+   * - 5
      - Q and the old hard decision written to the Q FIFO, edge sign of Q
        written, min finder and row parity updated
-   * - 5
+   * - 6
      - last edge of the layer: row normalized and closed into one of two row
        buffers, chosen by the layer's parity
-   * - 6
+   * - 7
      - last edge: row parity result of the layer to the control
    * - u
-     - Q FIFO read (u is at least 6 cycles after the layer's last read)
+     - Q FIFO read (u is at least 7 cycles after the layer's last read)
    * - u + 1
-     - P = sat(Q + R_new, 63)
+     - Q word in the RAM and the SECDED check
    * - u + 2
-     - APP write, rotation table entry set to the edge shift, scoreboard bit
-       cleared
+     - corrected Q word and its flag, P = sat(Q + R_new, 63)
    * - u + 3
-     - sign-change flag, and for the last edge of an iteration the stop
-       decision
+     - APP write issued
+   * - u + 4
+     - APP write lands in the RAM, rotation table entry set to the edge
+       shift, scoreboard bit cleared, sign-change flag, and for the last edge
+       of an iteration the stop decision
 
-The first write of a layer therefore comes 8 cycles after its last read (the
+The first write of a layer therefore lands 11 cycles after its last read (the
 D of the stall table on the Code design page), and a column at position p of
-a layer of L edges is written L + 7 cycles after it was read, 53 or 54
-cycles.
+a layer of L edges is written L + 10 cycles after it was read, 56 or 57
+cycles. The scoreboard bit is cleared in the cycle the write lands rather
+than when it is issued, because a read in the cycle after the write would
+otherwise get the old word from the RAM.
 
 Compressed rows
 ^^^^^^^^^^^^^^^
@@ -562,15 +576,16 @@ Both directions move one plane per cycle while the layers run.
 
 * Reads. At cycle 1 of the first edge of layer k the control starts reading
   the 19 planes of layer k+1 into a staging register in the lanes (from the
-  last layer of the first iteration on). The last plane lands 20 cycles
+  last layer of the first iteration on). The last plane lands 21 cycles
   later, and layer k+1 issues its first edge at least 46 cycles after layer
-  k, so the staging is complete in time even without stalls. At cycle 2 of
+  k, so the staging is complete in time even without stalls. At cycle 3 of
   that first edge the staging register moves into the old-row register that
   phase 1 uses for the whole layer.
-* Writes. When a row closes (cycle 5 of the last edge), its row buffer goes
+* Writes. When a row closes (cycle 6 of the last edge), its row buffer goes
   out a plane per cycle. Each plane is selected and registered in the lanes
-  and written two cycles after the control issues it, 21 cycles in all, which
-  ends before the next row closes 46 or more cycles later.
+  and written two cycles after the control issues it, and lands one cycle
+  later, 22 cycles in all, which ends before the next row closes 46 or more
+  cycles later.
 
 A layer's rows are read again only one iteration after they were written, so
 a read never meets a write of the same layer. Assertions check that the
@@ -599,8 +614,10 @@ A 72-bit scoreboard marks the columns read by phase 1 and not yet written
 back, and phase 1 stalls on a marked column. Each stall cycle is counted in
 ``STALL_CYCLES``. With the column order of the code, in which the columns a
 layer shares with the next layer come first and those it shares with the
-previous layer come last, the schedule has no hazard stalls up to D = 22, so
-at D = 8 there are none, as the measured stall count confirms.
+previous layer come last, the schedule has no hazard stalls up to D = 22.
+We ran the cycle model of the Code design page again for this edge order and
+got the same bound, so at D = 11 there are none, as the measured stall count
+confirms.
 
 Early termination
 ^^^^^^^^^^^^^^^^^
@@ -609,7 +626,7 @@ Phase 1 checks the row parities of the hard decisions it reads, and phase 2
 compares the sign of every P it writes with the old hard decision carried in
 the Q FIFO. Because the next iteration's reads run ahead, the parity result
 is kept per iteration (by the parity of the iteration count). The decision
-is taken one cycle after the last APP write of an iteration: the decode
+is taken when the last APP write of an iteration lands: the decode
 stops if every row passed and no sign changed, or if the iteration count has
 reached the limit. The limit is sampled when the engine takes the bank.
 
@@ -617,7 +634,7 @@ The first phase-2 stream of the next iteration waits for that decision, so a
 stopped decode leaves exactly the state that passed. Reads of the next
 iteration may already have run, but they only write the Q FIFO, the edge
 signs and the compressed rows, which the first iteration of the next decode
-does not read. The wait costs 3 cycles per iteration. Because the streams run
+does not read. The wait costs 4 cycles per iteration. Because the streams run
 back to back, the delay carries through the iteration and the Q FIFO holds
 back phase 1 for those cycles (they are not hazard stalls).
 
@@ -630,7 +647,10 @@ and the engine takes the next loaded bank. The output pass reads the APP
 memory and the LLR bank column by column, undoes the rotation with the same
 shifter and queues one beat of 512 decoded bits and 512 channel hard
 decisions per column in a 4-beat queue with credits, so back-pressure from
-cl_post never loses a beat. The next codeword's initialization reads its own
+cl_post never loses a beat. Ahead of the output pass a check sweep reads all
+72 APP columns and LLR columns once, 74 cycles with the read latency, and
+only looks at the double-bit flags, because once the first beat has left
+the head can no longer report an error (see Memory errors below). The next codeword's initialization reads its own
 bank and writes APP column c in rotation 0, clearing the rotation entry,
 only after the output pass has read column c. The two share the engine's LLR
 read port and take turns, and the decode starts in the cycle after the last
@@ -686,22 +706,22 @@ to arrive. Until cl_sched sends one, cl_dmem ties the request off. The
 Differences from the plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* An iteration takes 280 cycles in steady state instead of the planned 277
-  plus one bubble. The stop decision is known 3 cycles after the last write,
-  and we wait for it rather than undo writes, because that is what keeps a
-  stopped decode exact. The stream bubble after the 47-edge layer only
-  delays writes.
-* The pipeline depth D is 8 cycles against the 22 that the column order
-  allows, which leaves room for the SECDED stages still to come. The Q FIFO
-  of 64 entries covers D up to 18.
-* The output pass and initialization add about 150 cycles per codeword
-  instead of the planned 100, because they alternate on one LLR read port
-  and the decode cannot start before the last APP column is written. The
-  throughput target is still met (see Budgets).
+* An iteration takes 281 cycles in steady state instead of the planned 277
+  plus one bubble. The stop decision is known 4 cycles after the last write
+  is issued, and we wait for it rather than undo writes, because that is
+  what keeps a stopped decode exact. The stream bubble after the 47-edge
+  layer only delays writes.
+* The pipeline depth D is 11 cycles with the SECDED stages, against the 22
+  that the column order allows. The Q FIFO of 64 entries is popped 7 cycles
+  after a layer's last read, well before its writes, so it holds at most
+  53 entries.
+* The output pass, the check sweep and initialization add about 230 cycles
+  per codeword instead of the planned 100, because they alternate on one
+  LLR read port and the decode cannot start before the last APP column is
+  written. The throughput target is still met (see Budgets).
 * An abort stops a decode at once rather than at the next layer boundary,
   because the pipelines drain in a few cycles and nothing of the stopped
   decode is kept.
-* Restart after a memory error is not built.
 
 Memories
 --------
@@ -730,35 +750,35 @@ so that behaviour has to be confirmed for a real register file.
      - SECDED
    * - LLR bank
      - cl_dmem
-     - 72 x 2,048
+     - 72 x 2,304 (2,048 data)
      - 1P
-     - fakeram7_128x64, 1 x 32, 4, 128
-     - not built yet
+     - fakeram7_128x64, 1 x 36, 4, 144
+     - 32 code words
    * - APP
      - cl_dmem
-     - 72 x 3,584
+     - 72 x 4,032 (3,584 data)
      - 1R1W
-     - fakeregfile_128x64, 1 x 56, 2, 112
-     - not built yet
+     - fakeregfile_128x64, 1 x 63, 2, 126
+     - 56 code words
    * - Q FIFO
      - cl_dmem
-     - 64 x 4,096
+     - 64 x 4,608 (4,096 data)
      - 1R1W
-     - fakeregfile_64x64, 1 x 64, 2, 128
-     - not built yet
+     - fakeregfile_64x64, 1 x 72, 2, 144
+     - 64 code words
    * - edge signs
      - cl_dmem
-     - 277 x 512
+     - 277 x 576 (512 data)
      - 1R1W
-     - fakeregfile_128x64, 3 x 8, 2, 48
-     - not built yet
+     - fakeregfile_128x64, 3 x 9, 2, 54
+     - 8 code words
    * - compressed rows (min1, min2, index, sign product, one bit plane of a
        layer per word)
      - cl_dmem
-     - 114 x 512
+     - 114 x 576 (512 data)
      - 1R1W
-     - fakeregfile_128x64, 1 x 8, 2, 16
-     - not built yet
+     - fakeregfile_128x64, 1 x 9, 2, 18
+     - 8 code words
    * - hard decode queue
      - cl_dmem
      - 64 x 126
@@ -804,8 +824,10 @@ so that behaviour has to be confirmed for a real register file.
      - by the same rule
      - not required
 
-At Z = 256 the same rule gives 16 macros per LLR bank, 28 for the APP, 32 for
-the Q FIFO, 12 for the edge signs and 4 for the compressed rows.
+At Z = 256 the same rule gives 18 macros per LLR bank, 32 for the APP, 36 for
+the Q FIFO, 15 for the edge signs and 5 for the compressed rows. The check
+bits cost 54 macros at Z = 512 (486 in all for the decoder memories instead
+of 432).
 
 The compressed rows used to be one word of 9,728 bits per layer, read whole
 at the first edge. No macro has that shape, and the rule tiled it onto 348
@@ -823,7 +845,121 @@ and the edge signs use 277 of 384 words.
 
 Every array between a decode's source and data out is to carry SECDED,
 with the error handling that the Recovery ladder page gives under Memory
-errors. None of it is built yet, and no RAM has check bits.
+errors. The decoder memories do, as the table shows, and the next section
+describes them.
+
+SECDED
+------
+
+A protected memory stores each 64-bit slice of its data word as a 72-bit
+code word of an extended Hamming code (64 data bits, 7 Hamming check bits and
+an overall parity bit), so it corrects one flipped bit per slice and detects
+two. The data bits sit in the low 64 bits of the code word, the check bits
+above them. A word whose width is not a multiple of 64 gets a shorter last
+slice with as many check bits as its length needs. The RAM wrappers
+``cl_ram_ecc_1r1w`` and ``cl_ram_ecc_1p`` take the ports of ``cl_ram_1r1w``
+and ``cl_ram_1p`` and add these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - port
+     - meaning
+   * - ``rst_ni``
+     - reset of the wrapper's valid flags
+   * - ``inject_i`` (2 bits)
+     - with a write: bit 0 flips data bit 0 of slice 0 after encoding, bit 1
+       flips data bit 1
+   * - ``corrected_o``
+     - with the read data: a slice had one flipped bit, and it was corrected
+   * - ``uncorrected_o``
+     - with the read data: a slice had two or more flipped bits
+
+The write data is encoded into a register and reaches the RAM one cycle after
+the write, and the read data is checked and corrected into a register in the
+cycle after the RAM read. Reads therefore take two cycles, and a 1R1W read in
+the cycle after a write of the same address still returns the old word. A
+one-port wrapper writes into the cycle after the request, so its user must
+not ask for a read in that cycle (an assertion checks it).
+
+cl_dmem puts the LLR banks and the four engine memories behind the wrappers.
+The LLR bank's former read register became the check register, so its read
+latency stays at 2. The engine memories gain one cycle of read latency and
+one of write latency, which the Pipeline section above accounts for.
+
+Error injection
+^^^^^^^^^^^^^^^
+
+An armed ``cl_inject_t`` from cl_regs names the memory and the engine.
+cl_dmem raises ``inject_done_o`` in the cycle of the write that takes the
+flip, and cl_regs disarms in that edge, so exactly one write is hit.
+
+* LLR bank: the next load write into either bank of that engine.
+* APP, Q FIFO, edge signs, compressed rows: the next write, or with
+  ``at_iter`` the first write of iteration ``iter`` (counted from 0) of a
+  decode on that engine. The engine sends the iteration with each write
+  (``iter`` in the request structs of ``cl_emem_req_t``): phase 2's for the
+  APP, phase 1's for the Q FIFO and edge signs, and that of the closed row
+  for the compressed rows. APP writes of the initialization (``init`` set)
+  belong to no iteration.
+
+Because phase 1 runs ahead of the stop decision, a Q FIFO or edge sign write
+of an iteration that the decode never runs can take an ``at_iter``
+injection. Its flip then lands in a word that is never used.
+
+Error events
+^^^^^^^^^^^^
+
+``mem_corrected_o`` and ``mem_uncorrected_o`` of cl_dmem carry one bit per
+memory and engine for every read with a corrected or an uncorrectable slice.
+They count reads, so a stored error counts once for every read of its word.
+A single-bit error in an LLR bank word counts three times (initialization,
+check sweep and output pass), and one in an engine memory word once, because
+the engine rewrites the word after its one read.
+
+Memory errors in the engine
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The double-bit flags reach the engine with the read data, in
+``cl_emem_rsp_t.uncorrected`` for the engine memories and beside
+``eng_llr_rd_data`` for the LLR bank. What the engine does with a flag
+depends on the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - read
+     - reaction
+   * - LLR bank, initialization
+     - the initialization ends, no decode starts, iterations 0
+   * - APP, Q FIFO, edge signs or compressed rows, during the decode
+     - the decode stops as for an abort, iterations as below
+   * - APP and LLR bank, check sweep
+     - the output pass is not run, iterations of the finished decode
+   * - APP and LLR bank, output pass
+     - none, the sweep has read the same words just before
+
+In each case the engine then sends the codeword's head with ``mem_error`` set,
+``mem`` naming the memory and ``converged`` clear, followed by a single beat
+with ``last`` set (column 71, no data), and pulses ``decode_done_o``. cl_post
+releases the bank as for any output. The engine takes its next codeword
+without a reset, because the next start clears the control state and the
+next initialization rewrites the APP memory.
+
+The iteration count of a stopped decode is the iteration that the failing
+read belongs to, plus one. Phase 1 reads of an iteration that is not yet
+known to run (it reads ahead of the previous iteration's stop decision) are
+speculative. An error in one is held until that decision: it stops the decode
+when the decode goes on, and it is dropped when the decode stops, because the
+data would never have been used. A staging read of compressed rows belongs to
+the iteration of the layer that it is staged for. This keeps the outcome a
+function of the C model's decode: for an error in a word written in
+iteration i, the decode stops in the first iteration that reads the word,
+and if the decode ends before that, the result is the clean one (APP words
+are then still found by the check sweep). The ``ecc`` run of
+``make tb-engine`` checks these rules for every memory.
 
 Build options
 -------------

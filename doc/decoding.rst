@@ -199,6 +199,28 @@ a zero syndrome. The reverse does not hold: a decode that reaches a zero
 syndrome without a quiet iteration runs on, and a decode at the limit may
 still have a zero syndrome. cl_post decides by its own syndrome check.
 
+Memory errors
+-------------
+
+The LLR banks and the engine memories carry SECDED (Architecture page,
+SECDED). A single-bit error is corrected on the read and changes nothing in
+the result, which stays bit-exact with the C model. A double-bit error in a
+word that the decode uses ends it. The result then has ``mem_error`` set and
+names the memory, carries no decisions, and its iteration count is the
+iteration of the failing read plus one, so 0 for an LLR bank word found
+during initialization. For a word written in iteration i (counted from 0)
+the decode stops in the first iteration that reads it again. If the model's
+decode ends before that iteration, the result is the clean one, except for
+an APP word, which the engine reads once more before the output and reports
+with the model's iteration count.
+
+For example, with the code order of the Code design page the first APP write
+of iteration i is column 0 in layer 0, which layer 1 reads in the same
+iteration, so a double-bit error injected there stops the decode with i + 1
+iterations. An error in the first edge sign or compressed row written in
+iteration i is read in iteration i + 1 and gives i + 2 iterations, or the
+clean result when the decode runs only i + 1.
+
 Checks in cl_post
 -----------------
 

@@ -34,13 +34,18 @@ module cl_dmem
   input  logic                      [CL_ENGINES-1:0]                       eng_llr_rd_bank_i,
   input  cl_column_t                [CL_ENGINES-1:0]                       eng_llr_rd_column_i,
   output logic                      [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0] eng_llr_rd_data_o,
+  output logic                      [CL_ENGINES-1:0]                       eng_llr_rd_uncorrected_o,
   input  cl_ldpc_pkg::cl_emem_req_t [CL_ENGINES-1:0]                       emem_req_i,
   output cl_ldpc_pkg::cl_emem_rsp_t [CL_ENGINES-1:0]                       emem_rsp_o,
   input  logic                                                             bank_release_valid_i,
   input  cl_bank_t                                                         bank_release_i,
   output logic                                                             log_valid_o,
   input  logic                                                             log_ready_i,
-  output cl_log_t                                                          log_o
+  output cl_log_t                                                          log_o,
+  input  cl_inject_t                                                       inject_i,
+  output logic                                                             inject_done_o,
+  output cl_mem_events_t                                                   mem_corrected_o,
+  output cl_mem_events_t                                                   mem_uncorrected_o
 );
 
   localparam int unsigned Banks = CL_ENGINES * CL_BANKS_PER_ENGINE;
@@ -115,25 +120,45 @@ module cl_dmem
   );
 
   // Per-engine banks and private memories
+  logic [CL_ENGINES-1:0]              bank_inject_done;
+  logic [CL_ENGINES-1:0]              bank_corrected;
+  logic [CL_ENGINES-1:0]              bank_uncorrected;
+  logic [CL_ENGINES-1:0]              emem_inject_done;
+  logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_corrected;
+  logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_uncorrected;
+
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_engine
-    cl_dmem_bank u_bank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (bank_wr_valid_i && (bank_wr_i.bank[CL_BANK_BITS-1:1] == e)),
-      .wr_bank_i  (bank_wr_i.bank[0]),
-      .wr_column_i(bank_wr_i.column),
-      .wr_llr_i   (bank_wr_i.llr),
-      .rd_en_i    (eng_llr_rd_en_i[e]),
-      .rd_bank_i  (eng_llr_rd_bank_i[e]),
-      .rd_column_i(eng_llr_rd_column_i[e]),
-      .rd_data_o  (eng_llr_rd_data_o[e])
+    cl_dmem_bank #(
+      .ENGINE(1'(e))
+    ) u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (bank_wr_valid_i && (bank_wr_i.bank[CL_BANK_BITS-1:1] == e)),
+      .wr_bank_i       (bank_wr_i.bank[0]),
+      .wr_column_i     (bank_wr_i.column),
+      .wr_llr_i        (bank_wr_i.llr),
+      .rd_en_i         (eng_llr_rd_en_i[e]),
+      .rd_bank_i       (eng_llr_rd_bank_i[e]),
+      .rd_column_i     (eng_llr_rd_column_i[e]),
+      .rd_data_o       (eng_llr_rd_data_o[e]),
+      .rd_uncorrected_o(eng_llr_rd_uncorrected_o[e]),
+      .inject_i        (inject_i),
+      .inject_done_o   (bank_inject_done[e]),
+      .corrected_o     (bank_corrected[e]),
+      .uncorrected_o   (bank_uncorrected[e])
     );
 
-    cl_dmem_emem u_emem (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (emem_req_i[e]),
-      .rsp_o (emem_rsp_o[e])
+    cl_dmem_emem #(
+      .ENGINE(1'(e))
+    ) u_emem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (emem_req_i[e]),
+      .rsp_o        (emem_rsp_o[e]),
+      .inject_i     (inject_i),
+      .inject_done_o(emem_inject_done[e]),
+      .corrected_o  (emem_corrected[e]),
+      .uncorrected_o(emem_uncorrected[e])
     );
 
     `CL_ASSERT(
@@ -141,6 +166,24 @@ module cl_dmem
       eng_llr_rd_en_i[e] |-> bank_decoding[e*CL_BANKS_PER_ENGINE+int'(eng_llr_rd_bank_i[e])])
   end
 
+  // Memory error events and injection
+  always_comb begin
+    mem_corrected_o   = '0;
+    mem_uncorrected_o = '0;
+    for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+      for (int unsigned m = 0; m < CL_MEMS; m++) begin
+        mem_corrected_o[m][e]   = emem_corrected[e][m];
+        mem_uncorrected_o[m][e] = emem_uncorrected[e][m];
+      end
+      mem_corrected_o[CL_MEM_LLR][e]   = bank_corrected[e];
+      mem_uncorrected_o[CL_MEM_LLR][e] = bank_uncorrected[e];
+    end
+  end
+
+  assign inject_done_o = (|bank_inject_done) || (|emem_inject_done);
+
+  `CL_ASSERT(cl_dmem_one_injection, $onehot0({bank_inject_done, emem_inject_done}))
+  `CL_ASSERT(cl_dmem_inject_armed, inject_done_o |-> inject_i.armed)
   `CL_ASSERT(cl_dmem_write_loading, bank_wr_valid_i |-> bank_loading[bank_wr_i.bank])
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_abort_check
     `CL_ASSERT(cl_dmem_abort_release_single, abort_stopped[e] |-> !abort_release_q[e])

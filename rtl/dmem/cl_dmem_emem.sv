@@ -1,79 +1,136 @@
 // Private memories of one decoder engine
+//
+// The APP, Q FIFO, edge sign and compressed row memories sit behind SECDED
+// wrappers, so read data comes two cycles after the read and a write lands
+// one cycle after it is requested. An armed injection for one of these
+// memories of this engine flips bits of the first matching write: the next
+// write, or with at_iter the first write of that decode iteration, where
+// APP initialization writes belong to no iteration.
 `include "cl_assert.svh"
 
 module cl_dmem_emem
+  import cl_pkg::*;
   import cl_ldpc_pkg::*;
-(
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  cl_emem_req_t req_i,
-    output cl_emem_rsp_t rsp_o
+#(
+    parameter logic ENGINE = 1'b0
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  cl_emem_req_t               req_i,
+    output cl_emem_rsp_t               rsp_o,
+    input  cl_inject_t                 inject_i,
+    output logic                       inject_done_o,
+    output logic         [CL_MEMS-1:0] corrected_o,
+    output logic         [CL_MEMS-1:0] uncorrected_o
 );
 
   typedef logic [CL_APP_WIDTH-1:0] app_bits_t;
   typedef logic [CL_Q_WIDTH-1:0] q_bits_t;
 
-  app_bits_t app_rdata;
-  q_bits_t   q_rdata;
+  app_bits_t       app_rdata;
+  q_bits_t         q_rdata;
+
+  // Injection
+  logic            inject_ready;
+  logic            app_take;
+  logic            q_take;
+  logic            sign_take;
+  logic            row_take;
+  logic      [1:0] flip;
+
+  logic            app_corrected;
+  logic            q_corrected;
+  logic            sign_corrected;
+  logic            row_corrected;
 
   // The abort acknowledge is handled in cl_dmem
-  wire       unused_abort_ack;
+  wire             unused_abort_ack;
   assign unused_abort_ack = ^req_i.abort_ack;
 
+  assign inject_ready = inject_i.armed && (inject_i.engine == ENGINE);
+  assign flip = {inject_i.double_bit, 1'b1};
+
+  // With at_iter, only a write of that iteration takes the flip
+  assign app_take = inject_ready && (inject_i.mem == CL_MEM_APP) && req_i.app.we &&
+                    (!inject_i.at_iter || (!req_i.app.init && (req_i.app.iter == inject_i.iter)));
+  assign q_take = inject_ready && (inject_i.mem == CL_MEM_Q) && req_i.q.we &&
+                  (!inject_i.at_iter || (req_i.q.iter == inject_i.iter));
+  assign sign_take = inject_ready && (inject_i.mem == CL_MEM_SIGN) && req_i.sign.we &&
+                     (!inject_i.at_iter || (req_i.sign.iter == inject_i.iter));
+  assign row_take = inject_ready && (inject_i.mem == CL_MEM_ROW) && req_i.row.we &&
+                    (!inject_i.at_iter || (req_i.row.iter == inject_i.iter));
+  assign inject_done_o = app_take || q_take || sign_take || row_take;
+
   // APP values
-  cl_ram_1r1w #(
+  cl_ram_ecc_1r1w #(
       .DEPTH(CL_APP_DEPTH),
       .WIDTH(CL_APP_WIDTH)
   ) u_app (
-      .clk_i  (clk_i),
-      .re_i   (req_i.app.re),
-      .raddr_i(req_i.app.raddr),
-      .rdata_o(app_rdata),
-      .we_i   (req_i.app.we),
-      .waddr_i(req_i.app.waddr),
-      .wdata_i(app_bits_t'(req_i.app.wdata))
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_i         (req_i.app.re),
+      .raddr_i      (req_i.app.raddr),
+      .rdata_o      (app_rdata),
+      .we_i         (req_i.app.we),
+      .waddr_i      (req_i.app.waddr),
+      .wdata_i      (app_bits_t'(req_i.app.wdata)),
+      .inject_i     (app_take ? flip : 2'b00),
+      .corrected_o  (app_corrected),
+      .uncorrected_o(rsp_o.uncorrected.app)
   );
 
   // Q FIFO storage
-  cl_ram_1r1w #(
+  cl_ram_ecc_1r1w #(
       .DEPTH(CL_Q_DEPTH),
       .WIDTH(CL_Q_WIDTH)
   ) u_q (
-      .clk_i  (clk_i),
-      .re_i   (req_i.q.re),
-      .raddr_i(req_i.q.raddr),
-      .rdata_o(q_rdata),
-      .we_i   (req_i.q.we),
-      .waddr_i(req_i.q.waddr),
-      .wdata_i(q_bits_t'(req_i.q.wdata))
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_i         (req_i.q.re),
+      .raddr_i      (req_i.q.raddr),
+      .rdata_o      (q_rdata),
+      .we_i         (req_i.q.we),
+      .waddr_i      (req_i.q.waddr),
+      .wdata_i      (q_bits_t'(req_i.q.wdata)),
+      .inject_i     (q_take ? flip : 2'b00),
+      .corrected_o  (q_corrected),
+      .uncorrected_o(rsp_o.uncorrected.q)
   );
 
   // Edge signs
-  cl_ram_1r1w #(
+  cl_ram_ecc_1r1w #(
       .DEPTH(CL_SIGN_DEPTH),
       .WIDTH(CL_SIGN_WIDTH)
   ) u_sign (
-      .clk_i  (clk_i),
-      .re_i   (req_i.sign.re),
-      .raddr_i(req_i.sign.raddr),
-      .rdata_o(rsp_o.sign),
-      .we_i   (req_i.sign.we),
-      .waddr_i(req_i.sign.waddr),
-      .wdata_i(req_i.sign.wdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_i         (req_i.sign.re),
+      .raddr_i      (req_i.sign.raddr),
+      .rdata_o      (rsp_o.sign),
+      .we_i         (req_i.sign.we),
+      .waddr_i      (req_i.sign.waddr),
+      .wdata_i      (req_i.sign.wdata),
+      .inject_i     (sign_take ? flip : 2'b00),
+      .corrected_o  (sign_corrected),
+      .uncorrected_o(rsp_o.uncorrected.sign)
   );
 
   // Compressed rows, one bit plane of a layer per word
-  cl_ram_1r1w #(
+  cl_ram_ecc_1r1w #(
       .DEPTH(CL_MIN_DEPTH),
       .WIDTH(CL_MIN_WIDTH)
   ) u_min (
-      .clk_i  (clk_i),
-      .re_i   (req_i.row.re),
-      .raddr_i(req_i.row.raddr),
-      .rdata_o(rsp_o.row),
-      .we_i   (req_i.row.we),
-      .waddr_i(req_i.row.waddr),
-      .wdata_i(req_i.row.wdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_i         (req_i.row.re),
+      .raddr_i      (req_i.row.raddr),
+      .rdata_o      (rsp_o.row),
+      .we_i         (req_i.row.we),
+      .waddr_i      (req_i.row.waddr),
+      .wdata_i      (req_i.row.wdata),
+      .inject_i     (row_take ? flip : 2'b00),
+      .corrected_o  (row_corrected),
+      .uncorrected_o(rsp_o.uncorrected.row)
   );
 
   assign rsp_o.app = cl_app_word_t'(app_rdata);
@@ -81,6 +138,20 @@ module cl_dmem_emem
 
   // No engine abort is requested yet
   assign rsp_o.abort_req = '0;
+
+  // Read events
+  always_comb begin
+    corrected_o = '0;
+    uncorrected_o = '0;
+    corrected_o[CL_MEM_APP] = app_corrected;
+    corrected_o[CL_MEM_Q] = q_corrected;
+    corrected_o[CL_MEM_SIGN] = sign_corrected;
+    corrected_o[CL_MEM_ROW] = row_corrected;
+    uncorrected_o[CL_MEM_APP] = rsp_o.uncorrected.app;
+    uncorrected_o[CL_MEM_Q] = rsp_o.uncorrected.q;
+    uncorrected_o[CL_MEM_SIGN] = rsp_o.uncorrected.sign;
+    uncorrected_o[CL_MEM_ROW] = rsp_o.uncorrected.row;
+  end
 
   `CL_ASSERT(cl_dmem_emem_app_raddr,
              req_i.app.re |-> (req_i.app.raddr < cl_app_addr_t'(CL_APP_DEPTH)))
@@ -97,5 +168,7 @@ module cl_dmem_emem
   `CL_ASSERT_KNOWN(cl_dmem_emem_enables_known, {req_i.app.re, req_i.app.we, req_i.q.re, req_i.q.we,
                                                 req_i.sign.re, req_i.sign.we, req_i.row.re,
                                                 req_i.row.we})
+  `CL_ASSERT(cl_dmem_emem_one_injection, $onehot0({app_take, q_take, sign_take, row_take}))
+  `CL_ASSERT_KNOWN(cl_dmem_emem_flags_known, {rsp_o.uncorrected, corrected_o})
 
 endmodule

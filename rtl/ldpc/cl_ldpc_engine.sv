@@ -25,6 +25,7 @@ module cl_ldpc_engine
     output logic                              llr_rd_bank_o,
     output cl_column_t                        llr_rd_column_o,
     input  logic       [CL_Z*CL_LLR_BITS-1:0] llr_rd_data_i,
+    input  logic                              llr_rd_uncorrected_i,
 
     output cl_emem_req_t emem_req_o,
     input  cl_emem_rsp_t emem_rsp_i,
@@ -46,6 +47,8 @@ module cl_ldpc_engine
   logic                            decode_done;
   cl_iter_t                        decode_iterations;
   logic                            decode_converged;
+  logic                            decode_mem_error;
+  cl_mem_e                         decode_mem;
   logic                            decode_abort;
   logic                            decode_idle;
   logic                            pass_read;
@@ -84,6 +87,8 @@ module cl_ldpc_engine
       .done_o             (decode_done),
       .iterations_o       (decode_iterations),
       .converged_o        (decode_converged),
+      .mem_error_o        (decode_mem_error),
+      .mem_o              (decode_mem),
       .pass_read_i        (pass_read),
       .pass_read_column_i (pass_read_column),
       .init_write_i       (init_write),
@@ -92,18 +97,23 @@ module cl_ldpc_engine
       .app_raddr_o        (emem_req_o.app.raddr),
       .app_we_o           (emem_req_o.app.we),
       .app_waddr_o        (emem_req_o.app.waddr),
+      .app_witer_o        (emem_req_o.app.iter),
       .q_re_o             (emem_req_o.q.re),
       .q_raddr_o          (emem_req_o.q.raddr),
       .q_we_o             (emem_req_o.q.we),
       .q_waddr_o          (emem_req_o.q.waddr),
+      .q_witer_o          (emem_req_o.q.iter),
       .sign_re_o          (emem_req_o.sign.re),
       .sign_raddr_o       (emem_req_o.sign.raddr),
       .sign_we_o          (emem_req_o.sign.we),
       .sign_waddr_o       (emem_req_o.sign.waddr),
+      .sign_witer_o       (emem_req_o.sign.iter),
       .min_re_o           (emem_req_o.row.re),
       .min_raddr_o        (emem_req_o.row.raddr),
       .min_we_o           (emem_req_o.row.we),
       .min_waddr_o        (emem_req_o.row.waddr),
+      .min_witer_o        (emem_req_o.row.iter),
+      .uncorrected_i      (emem_rsp_i.uncorrected),
       .shift_valid_o      (shift_valid),
       .shift_amount_o     (shift_amount),
       .p1_ctl_o           (p1_ctl),
@@ -155,6 +165,7 @@ module cl_ldpc_engine
   end
 
   assign emem_req_o.app.wdata = app_wdata;
+  assign emem_req_o.app.init = init_write;
   assign emem_req_o.q.wdata = q_wdata;
   assign emem_req_o.sign.wdata = sign_wdata;
   assign emem_req_o.row.wdata = min_wdata;
@@ -168,36 +179,40 @@ module cl_ldpc_engine
   cl_ldpc_out #(
       .ENGINE(ENGINE)
   ) u_out (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .iter_limit_i       (iter_limit_i),
-      .eng_start_valid_i  (eng_start_valid_i),
-      .eng_start_ready_o  (eng_start_ready_o),
-      .eng_start_i        (eng_start_i),
-      .llr_rd_en_o        (llr_rd_en_o),
-      .llr_rd_bank_o      (llr_rd_bank_o),
-      .llr_rd_column_o    (llr_rd_column_o),
-      .llr_rd_data_i      (llr_rd_data_i),
-      .decode_start_o     (decode_start),
-      .iter_limit_o       (decode_limit),
-      .decode_done_i      (decode_done),
-      .iterations_i       (decode_iterations),
-      .converged_i        (decode_converged),
-      .decode_abort_o     (decode_abort),
-      .decode_idle_i      (decode_idle),
-      .abort_i            (emem_rsp_i.abort_req),
-      .abort_ack_o        (emem_req_o.abort_ack),
-      .pass_read_o        (pass_read),
-      .pass_read_column_o (pass_read_column),
-      .init_read_o        (init_read),
-      .init_write_o       (init_write),
-      .init_write_column_o(init_write_column),
-      .hard_i             (rotated_hard),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_head_o         (out_head_o),
-      .out_beat_o         (out_beat_o),
-      .decode_done_o      (decode_done_o)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .iter_limit_i        (iter_limit_i),
+      .eng_start_valid_i   (eng_start_valid_i),
+      .eng_start_ready_o   (eng_start_ready_o),
+      .eng_start_i         (eng_start_i),
+      .llr_rd_en_o         (llr_rd_en_o),
+      .llr_rd_bank_o       (llr_rd_bank_o),
+      .llr_rd_column_o     (llr_rd_column_o),
+      .llr_rd_data_i       (llr_rd_data_i),
+      .llr_rd_uncorrected_i(llr_rd_uncorrected_i),
+      .decode_start_o      (decode_start),
+      .iter_limit_o        (decode_limit),
+      .decode_done_i       (decode_done),
+      .iterations_i        (decode_iterations),
+      .converged_i         (decode_converged),
+      .mem_error_i         (decode_mem_error),
+      .mem_i               (decode_mem),
+      .decode_abort_o      (decode_abort),
+      .decode_idle_i       (decode_idle),
+      .abort_i             (emem_rsp_i.abort_req),
+      .abort_ack_o         (emem_req_o.abort_ack),
+      .pass_read_o         (pass_read),
+      .pass_read_column_o  (pass_read_column),
+      .init_read_o         (init_read),
+      .init_write_o        (init_write),
+      .init_write_column_o (init_write_column),
+      .hard_i              (rotated_hard),
+      .app_uncorrected_i   (emem_rsp_i.uncorrected.app),
+      .out_valid_o         (out_valid_o),
+      .out_ready_i         (out_ready_i),
+      .out_head_o          (out_head_o),
+      .out_beat_o          (out_beat_o),
+      .decode_done_o       (decode_done_o)
   );
 
   `CL_ASSERT_KNOWN(cl_ldpc_engine_enables_known, {

@@ -5,8 +5,13 @@
 // to the output pass, which reads the APP memory and the LLR bank column by
 // column, while the next codeword's initialization follows it on the shared
 // LLR read port and writes a column only after the output pass has read it.
-// An abort frees the decode slot of a codeword that is being initialized or
-// decoded, and lets an output pass that has begun run to its end.
+// Before the output pass a check sweep reads every APP and LLR column once,
+// so no beat leaves before the codeword is known to be free of double-bit
+// errors. A codeword with such an error, found in initialization, decoding
+// or the check sweep, goes out as its head with mem_error set and a single
+// beat. An abort frees the decode slot of a codeword that is being
+// initialized or decoded, and lets an output pass that has begun run to its
+// end.
 `include "cl_assert.svh"
 
 module cl_ldpc_out
@@ -30,6 +35,7 @@ module cl_ldpc_out
     output logic                              llr_rd_bank_o,
     output cl_column_t                        llr_rd_column_o,
     input  logic       [CL_Z*CL_LLR_BITS-1:0] llr_rd_data_i,
+    input  logic                              llr_rd_uncorrected_i,
 
     // Decode control
     output logic     decode_start_o,
@@ -37,6 +43,8 @@ module cl_ldpc_out
     input  logic     decode_done_i,
     input  cl_iter_t iterations_i,
     input  logic     converged_i,
+    input  logic     mem_error_i,
+    input  cl_mem_e  mem_i,
     output logic     decode_abort_o,
     input  logic     decode_idle_i,
 
@@ -51,6 +59,7 @@ module cl_ldpc_out
     output logic       init_write_o,
     output cl_column_t init_write_column_o,
     input  cl_lanes_t  hard_i,
+    input  logic       app_uncorrected_i,
 
     // Decoded codeword
     output logic         out_valid_o,
@@ -64,7 +73,10 @@ module cl_ldpc_out
   localparam int unsigned BeatCountBits = $clog2(BeatDepth + 1);
   localparam cl_column_t LastColumn = cl_column_t'(CL_COLUMNS - 1);
   localparam cl_column_t Columns = cl_column_t'(CL_COLUMNS);
-  localparam int unsigned ReadLatency = 3;
+  // LLR read to APP write, APP read to rotated data, and read to flags
+  localparam int unsigned InitLatency = CL_LLR_READ_LATENCY + 1;
+  localparam int unsigned PassLatency = CL_EMEM_READ_LATENCY + 2;
+  localparam int unsigned CheckLatency = CL_EMEM_READ_LATENCY;
 
   typedef struct packed {
     logic       valid;
@@ -81,9 +93,12 @@ module cl_ldpc_out
   logic                                   finished_q;
   cl_iter_t                               iterations_q;
   logic                                   converged_q;
+  logic                                   error_q;
+  cl_mem_e                                error_mem_q;
   logic                                   start_q;
   logic                                   done_q;
-  column_stage_t      [  ReadLatency-1:0] init_stage_q;
+  column_stage_t      [  InitLatency-1:0] init_stage_q;
+  logic                                   init_error;
 
   // Output slot
   logic                                   out_busy_q;
@@ -91,9 +106,21 @@ module cl_ldpc_out
   logic                                   out_bank_q;
   cl_column_t                             out_column_q;
   logic               [BeatCountBits-1:0] out_credit_q;
-  column_stage_t      [  ReadLatency-1:0] out_stage_q;
+  column_stage_t      [  PassLatency-1:0] out_stage_q;
   cl_lanes_t                              channel_q;
+  cl_lanes_t                              channel_2q;
   logic                                   prefer_init_q;
+
+  // Check sweep and the single beat of a codeword with an error
+  logic                                   checking_q;
+  cl_column_t                             check_column_q;
+  logic               [ CheckLatency-1:0] check_stage_q;
+  logic                                   check_error_q;
+  cl_mem_e                                check_mem_q;
+  logic                                   check_end;
+  logic                                   grant_check;
+  logic                                   error_beat_q;
+  logic                                   error_push;
 
   // Abort
   logic                                   abort_wait_q;
@@ -130,8 +157,13 @@ module cl_ldpc_out
   assign abort_free = (abort_take && abort_match && !decode_abort_o) ||
                       (abort_wait_q && decode_idle_i);
   assign handover = finished_q && !out_busy_q;
-  assign init_last_write = init_stage_q[ReadLatency-1].valid &&
-                           (init_stage_q[ReadLatency-1].column == LastColumn);
+  assign init_last_write = init_stage_q[InitLatency-1].valid &&
+                           (init_stage_q[InitLatency-1].column == LastColumn);
+
+  // A double-bit error in the LLR bank ends the initialization, and the
+  // codeword goes out without a decode
+  assign init_error = init_stage_q[CL_LLR_READ_LATENCY-1].valid && llr_rd_uncorrected_i &&
+                      !abort_free && !finished_q;
 
   // Limit sampled when the bank is taken, held inside 1 to 20
   always_comb begin
@@ -143,20 +175,25 @@ module cl_ldpc_out
   // Initialization never overtakes the output pass on the LLR port
   assign init_want = dec_busy_q && !decoding_q && !finished_q && (init_column_q != Columns) &&
                      (!out_busy_q || (init_column_q < out_column_q));
-  assign out_want = out_busy_q && (out_column_q != Columns) &&
+  assign out_want = out_busy_q && !checking_q && (out_column_q != Columns) &&
                     (out_credit_q != BeatCountBits'(BeatDepth));
   assign grant_out = out_want && (!init_want || !prefer_init_q);
   assign grant_init = init_want && !grant_out;
 
-  assign llr_rd_en_o = grant_out || grant_init;
-  assign llr_rd_bank_o = grant_out ? out_bank_q : dec_info_q.bank;
-  assign llr_rd_column_o = grant_out ? out_column_q : init_column_q;
+  // The check sweep holds back the output pass and with it the next
+  // initialization, so it has both read ports to itself
+  assign grant_check = checking_q && (check_column_q != Columns);
+  assign check_end = checking_q && (check_column_q == Columns) && !(|check_stage_q);
 
-  assign pass_read_o = grant_out;
-  assign pass_read_column_o = out_column_q;
+  assign llr_rd_en_o = grant_out || grant_init || grant_check;
+  assign llr_rd_bank_o = (grant_out || grant_check) ? out_bank_q : dec_info_q.bank;
+  assign llr_rd_column_o = grant_check ? check_column_q : grant_out ? out_column_q : init_column_q;
+
+  assign pass_read_o = grant_out || grant_check;
+  assign pass_read_column_o = grant_check ? check_column_q : out_column_q;
   assign init_read_o = grant_init;
-  assign init_write_o = init_stage_q[ReadLatency-1].valid;
-  assign init_write_column_o = init_stage_q[ReadLatency-1].column;
+  assign init_write_o = init_stage_q[InitLatency-1].valid;
+  assign init_write_column_o = init_stage_q[InitLatency-1].column;
 
   // Decode slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,16 +207,21 @@ module cl_ldpc_out
       finished_q <= 1'b0;
       iterations_q <= '0;
       converged_q <= 1'b0;
+      error_q <= 1'b0;
+      error_mem_q <= CL_MEM_LLR;
       start_q <= 1'b0;
       done_q <= 1'b0;
       init_stage_q <= '0;
     end else begin
       ready_q <= !(dec_busy_q || take) || handover || abort_free;
-      start_q <= init_last_write && !abort_free;
-      done_q <= decode_done_i && !abort_free;
-      init_stage_q[0] <= '{valid: grant_init && !abort_free, column: init_column_q};
-      for (int unsigned i = 1; i < ReadLatency; i++) begin
-        init_stage_q[i] <= abort_free ? '0 : init_stage_q[i-1];
+      start_q <= init_last_write && !abort_free && !init_error && !finished_q;
+      done_q <= (decode_done_i && !abort_free) || init_error;
+      init_stage_q[0] <= '{
+          valid: grant_init && !abort_free && !init_error,
+          column: init_column_q
+      };
+      for (int unsigned i = 1; i < InitLatency; i++) begin
+        init_stage_q[i] <= (abort_free || init_error) ? '0 : init_stage_q[i-1];
       end
 
       if (take) begin
@@ -199,8 +241,18 @@ module cl_ldpc_out
         finished_q   <= 1'b1;
         iterations_q <= iterations_i;
         converged_q  <= converged_i;
+        error_q      <= mem_error_i;
+        error_mem_q  <= mem_i;
+      end
+      if (init_error) begin
+        finished_q   <= 1'b1;
+        iterations_q <= '0;
+        converged_q  <= 1'b0;
+        error_q      <= 1'b1;
+        error_mem_q  <= CL_MEM_LLR;
       end
 
+      if (take) error_q <= 1'b0;
       if (abort_free) begin
         dec_busy_q <= 1'b0;
         decoding_q <= 1'b0;
@@ -237,10 +289,42 @@ module cl_ldpc_out
       out_credit_q <= '0;
       out_stage_q <= '0;
       prefer_init_q <= 1'b0;
+      checking_q <= 1'b0;
+      check_column_q <= '0;
+      check_stage_q <= '0;
+      check_error_q <= 1'b0;
+      check_mem_q <= CL_MEM_APP;
+      error_beat_q <= 1'b0;
     end else begin
       out_stage_q[0] <= '{valid: grant_out, column: out_column_q};
-      for (int unsigned i = 1; i < ReadLatency; i++) out_stage_q[i] <= out_stage_q[i-1];
-      out_credit_q <= out_credit_q + BeatCountBits'(grant_out) - BeatCountBits'(beat_pop);
+      for (int unsigned i = 1; i < PassLatency; i++) out_stage_q[i] <= out_stage_q[i-1];
+      out_credit_q <= out_credit_q + BeatCountBits'(grant_out || error_push) -
+                      BeatCountBits'(beat_pop);
+
+      // Check sweep
+      check_stage_q <= {check_stage_q[CheckLatency-2:0], grant_check};
+      if (grant_check) check_column_q <= check_column_q + 1'b1;
+      if (check_stage_q[CheckLatency-1] && !check_error_q) begin
+        if (app_uncorrected_i) begin
+          check_error_q <= 1'b1;
+          check_mem_q   <= CL_MEM_APP;
+        end else if (llr_rd_uncorrected_i) begin
+          check_error_q <= 1'b1;
+          check_mem_q   <= CL_MEM_LLR;
+        end
+      end
+      if (check_end) begin
+        checking_q <= 1'b0;
+        if (check_error_q) begin
+          head_q.mem_error <= 1'b1;
+          head_q.mem       <= check_mem_q;
+          head_q.converged <= 1'b0;
+          out_column_q     <= Columns;
+          error_beat_q     <= 1'b1;
+        end
+      end
+      if (error_push) error_beat_q <= 1'b0;
+
       if (grant_out) begin
         out_column_q  <= out_column_q + 1'b1;
         prefer_init_q <= 1'b1;
@@ -251,14 +335,18 @@ module cl_ldpc_out
       if (handover) begin
         out_busy_q <= 1'b1;
         out_bank_q <= dec_info_q.bank;
-        out_column_q <= '0;
+        out_column_q <= error_q ? Columns : '0;
+        checking_q <= !error_q;
+        check_column_q <= '0;
+        check_error_q <= 1'b0;
+        error_beat_q <= error_q;
         head_q <= '{
             ctx: dec_info_q.ctx,
             bank: {ENGINE, dec_info_q.bank},
             iterations: iterations_q,
-            converged: converged_q,
-            mem_error: 1'b0,
-            mem: CL_MEM_APP,
+            converged: converged_q && !error_q,
+            mem_error: error_q,
+            mem: error_q ? error_mem_q : CL_MEM_APP,
             zero_count: dec_info_q.zero_count
         };
       end else if (beat_pop && out_beat_o.last) begin
@@ -275,17 +363,26 @@ module cl_ldpc_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_stage_q[ReadLatency-2].valid) channel_q <= channel_d;
+    if (out_stage_q[CL_LLR_READ_LATENCY-1].valid) channel_q <= channel_d;
+    if (out_stage_q[CL_LLR_READ_LATENCY].valid) channel_2q <= channel_q;
   end
 
-  // Beat queue
-  assign beat_push = out_stage_q[ReadLatency-1].valid;
-  assign beat = '{
-          column: out_stage_q[ReadLatency-1].column,
-          last: (out_stage_q[ReadLatency-1].column == LastColumn),
+  // Beat queue. The single beat of a codeword with an error is the last
+  // column with no data.
+  assign error_push = error_beat_q && (out_credit_q != BeatCountBits'(BeatDepth));
+  assign beat_push  = out_stage_q[PassLatency-1].valid || error_push;
+  always_comb begin
+    if (error_push) begin
+      beat = '{column: LastColumn, last: 1'b1, hard: '0, channel: '0};
+    end else begin
+      beat = '{
+          column: out_stage_q[PassLatency-1].column,
+          last: (out_stage_q[PassLatency-1].column == LastColumn),
           hard: hard_i,
-          channel: channel_q
+          channel: channel_2q
       };
+    end
+  end
   assign beat_pop = out_valid_o && out_ready_i;
 
   cl_fifo #(
@@ -311,14 +408,18 @@ module cl_ldpc_out
   assign abort_ack_o = abort_ack_q;
 
   // Assertions
-  `CL_ASSERT_INIT(cl_ldpc_out_llr_latency, CL_LLR_READ_LATENCY == ReadLatency - 1)
+  `CL_ASSERT_INIT(
+      cl_ldpc_out_latency,
+      (CL_LLR_READ_LATENCY == CL_EMEM_READ_LATENCY) && (CheckLatency >= 2) && (PassLatency == InitLatency + 1))
   `CL_ASSERT_STABLE(cl_ldpc_out_start_stable, eng_start_valid_i, eng_start_ready_o, eng_start_i)
   `CL_ASSERT_STABLE(cl_ldpc_out_beat_stable, out_valid_o, out_ready_i, out_beat_o)
   `CL_ASSERT(cl_ldpc_out_head_stable, out_valid_o |=> (!out_valid_o || $stable(out_head_o) || $past
                                       (beat_pop && out_beat_o.last)))
   `CL_ASSERT(cl_ldpc_out_push_room, beat_push |-> beat_push_ready)
   `CL_ASSERT(cl_ldpc_out_credit_cover, out_credit_q >= beat_count)
-  `CL_ASSERT(cl_ldpc_out_one_port_user, !(grant_out && grant_init))
+  `CL_ASSERT(cl_ldpc_out_one_port_user, $onehot0({grant_out, grant_init, grant_check}))
+  `CL_ASSERT(cl_ldpc_out_error_beat_alone, error_push |-> !out_stage_q[PassLatency-1].valid)
+  `CL_ASSERT(cl_ldpc_out_error_no_start, init_error |-> !(start_q || decoding_q))
   `CL_ASSERT(cl_ldpc_out_init_behind, (grant_init && out_busy_q) |-> (init_column_q < out_column_q))
   `CL_ASSERT(cl_ldpc_out_done_when_decoding, decode_done_i |-> decoding_q)
   `CL_ASSERT(cl_ldpc_out_ready_idle, eng_start_ready_o |-> !dec_busy_q)

@@ -62,6 +62,9 @@ package cl_ldpc_pkg;
   typedef logic [CL_SIGN_WIDTH-1:0] cl_sign_word_t;
   typedef logic [CL_MIN_WIDTH-1:0] cl_min_word_t;
 
+  // Every write carries the decode iteration it belongs to, which error
+  // injection matches. APP writes of the initialization belong to none.
+
   // APP memory, 1R1W
   typedef struct packed {
     logic         re;
@@ -69,6 +72,8 @@ package cl_ldpc_pkg;
     logic         we;
     cl_app_addr_t waddr;
     cl_app_word_t wdata;
+    logic         init;
+    cl_iter_t     iter;
   } cl_emem_app_req_t;
 
   // Q FIFO storage, 1R1W
@@ -78,6 +83,7 @@ package cl_ldpc_pkg;
     logic       we;
     cl_q_addr_t waddr;
     cl_q_word_t wdata;
+    cl_iter_t   iter;
   } cl_emem_q_req_t;
 
   // Edge signs, 1R1W
@@ -87,6 +93,7 @@ package cl_ldpc_pkg;
     logic          we;
     cl_sign_addr_t waddr;
     cl_sign_word_t wdata;
+    cl_iter_t      iter;
   } cl_emem_sign_req_t;
 
   // Compressed rows, 1R1W, one bit plane of a layer's rows per word
@@ -96,7 +103,17 @@ package cl_ldpc_pkg;
     logic         we;
     cl_min_addr_t waddr;
     cl_min_word_t wdata;
+    cl_iter_t     iter;
   } cl_emem_row_req_t;
+
+  // Double-bit errors found by the SECDED check, one flag per memory, in
+  // the cycle of the read data
+  typedef struct packed {
+    logic app;
+    logic q;
+    logic sign;
+    logic row;
+  } cl_emem_flags_t;
 
   // Abort of the codeword of one job generation, held until acknowledged
   typedef struct packed {
@@ -121,14 +138,17 @@ package cl_ldpc_pkg;
     cl_ldpc_abort_ack_t abort_ack;
   } cl_emem_req_t;
 
-  // Read data, one cycle after the read
+  // Read data, checked and corrected, two cycles after the read
   typedef struct packed {
     cl_app_word_t   app;
     cl_q_word_t     q;
     cl_sign_word_t  sign;
     cl_min_word_t   row;
+    cl_emem_flags_t uncorrected;
     cl_ldpc_abort_t abort_req;
   } cl_emem_rsp_t;
+
+  localparam int unsigned CL_EMEM_READ_LATENCY = 2;
 
   // Lane groups, each with its own copy of the lane control
   localparam int unsigned CL_LANE_GROUP = (CL_Z < 64) ? CL_Z : 64;

@@ -222,6 +222,7 @@ module cl_top
   logic [CL_ENGINES-1:0]                        eng_llr_rd_bank;
   cl_column_t [CL_ENGINES-1:0]                  eng_llr_rd_column;
   logic [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0]  eng_llr_rd_data;
+  logic [CL_ENGINES-1:0]                        eng_llr_rd_uncorrected;
   cl_ldpc_pkg::cl_emem_req_t [CL_ENGINES-1:0]   emem_req;
   cl_ldpc_pkg::cl_emem_rsp_t [CL_ENGINES-1:0]   emem_rsp;
   logic [CL_ENGINES-1:0]                        dec_out_valid;
@@ -497,6 +498,15 @@ module cl_top
     .rd_data_error_i   (rd_data_error[CL_RD_CLIENT_LOAD])
   );
 
+  // Error injection and memory error counts are not wired to cl_regs yet
+  cl_inject_t     dmem_inject;
+  logic           dmem_inject_done;
+  cl_mem_events_t dmem_mem_corrected;
+  cl_mem_events_t dmem_mem_uncorrected;
+  logic           unused_dmem_mem;
+  assign dmem_inject = '0;
+  assign unused_dmem_mem = ^{dmem_inject_done, dmem_mem_corrected, dmem_mem_uncorrected};
+
   cl_dmem u_dmem (
     .clk_i              (clk_i),
     .rst_ni             (rst_sync_n),
@@ -522,13 +532,18 @@ module cl_top
     .eng_llr_rd_bank_i  (eng_llr_rd_bank),
     .eng_llr_rd_column_i(eng_llr_rd_column),
     .eng_llr_rd_data_o  (eng_llr_rd_data),
+    .eng_llr_rd_uncorrected_o(eng_llr_rd_uncorrected),
     .emem_req_i         (emem_req),
     .emem_rsp_o         (emem_rsp),
     .bank_release_valid_i(bank_release_valid),
     .bank_release_i     (bank_release),
     .log_valid_o        (log_valid[CL_LOG_DMEM]),
     .log_ready_i        (log_ready[CL_LOG_DMEM]),
-    .log_o              (log_entry[CL_LOG_DMEM])
+    .log_o              (log_entry[CL_LOG_DMEM]),
+    .inject_i           (dmem_inject),
+    .inject_done_o      (dmem_inject_done),
+    .mem_corrected_o    (dmem_mem_corrected),
+    .mem_uncorrected_o  (dmem_mem_uncorrected)
   );
 
   cl_ldpc u_ldpc (
@@ -542,6 +557,7 @@ module cl_top
     .eng_llr_rd_bank_o  (eng_llr_rd_bank),
     .eng_llr_rd_column_o(eng_llr_rd_column),
     .eng_llr_rd_data_i  (eng_llr_rd_data),
+    .eng_llr_rd_uncorrected_i(eng_llr_rd_uncorrected),
     .emem_req_o         (emem_req),
     .emem_rsp_i         (emem_rsp),
     .out_valid_o        (dec_out_valid),

@@ -52,6 +52,7 @@ module cl_tb_engine;
   logic [CL_ENGINES-1:0]                      eng_llr_rd_bank;
   cl_column_t [CL_ENGINES-1:0]                eng_llr_rd_column;
   logic [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0] eng_llr_rd_data;
+  logic [CL_ENGINES-1:0]                      eng_llr_rd_uncorrected;
   cl_emem_req_t [CL_ENGINES-1:0]              emem_req;
   cl_emem_rsp_t [CL_ENGINES-1:0]              emem_rsp_dmem;
   cl_emem_rsp_t [CL_ENGINES-1:0]              emem_rsp;
@@ -82,6 +83,12 @@ module cl_tb_engine;
   logic    log_ready;
   cl_log_t log_entry;
 
+  // Error injection as cl_regs drives it: armed until the write that takes it
+  cl_inject_t     inject;
+  logic           inject_done;
+  cl_mem_events_t mem_corrected;
+  cl_mem_events_t mem_uncorrected;
+
   always_comb begin
     for (int e = 0; e < CL_ENGINES; e++) out_ready[e] = post_ready[e];
   end
@@ -111,13 +118,18 @@ module cl_tb_engine;
     .eng_llr_rd_bank_i   (eng_llr_rd_bank),
     .eng_llr_rd_column_i (eng_llr_rd_column),
     .eng_llr_rd_data_o   (eng_llr_rd_data),
+    .eng_llr_rd_uncorrected_o(eng_llr_rd_uncorrected),
     .emem_req_i          (emem_req),
     .emem_rsp_o          (emem_rsp_dmem),
     .bank_release_valid_i(bank_release_valid),
     .bank_release_i      (bank_release),
     .log_valid_o         (log_valid),
     .log_ready_i         (log_ready),
-    .log_o               (log_entry)
+    .log_o               (log_entry),
+    .inject_i            (inject),
+    .inject_done_o       (inject_done),
+    .mem_corrected_o     (mem_corrected),
+    .mem_uncorrected_o   (mem_uncorrected)
   );
 
   cl_ldpc u_ldpc (
@@ -131,6 +143,7 @@ module cl_tb_engine;
     .eng_llr_rd_bank_o   (eng_llr_rd_bank),
     .eng_llr_rd_column_o (eng_llr_rd_column),
     .eng_llr_rd_data_i   (eng_llr_rd_data),
+    .eng_llr_rd_uncorrected_i(eng_llr_rd_uncorrected),
     .emem_req_o          (emem_req),
     .emem_rsp_i          (emem_rsp),
     .out_valid_o         (out_valid),
@@ -330,7 +343,7 @@ module cl_tb_engine;
     end
   end
 
-  // Engine start, decode_done and stall monitor
+  // Engine start, decode_done, stall and memory event monitor
   initial begin : start_monitor
     wait (players_go);
     forever begin
@@ -339,9 +352,65 @@ module cl_tb_engine;
         if (eng_start_valid[e] && eng_start_ready[e]) env.take_start(e, eng_start[e]);
         if (decode_done[e]) env.decode_done_count[e]++;
         if (stall[e]) env.stall_cycles[e]++;
+        for (int unsigned m = 0; m < CL_MEMS; m++) begin
+          if (mem_corrected[m][e]) env.corrected_events[m][e]++;
+          if (mem_uncorrected[m][e]) env.uncorrected_events[m][e]++;
+        end
       end
     end
   end
+
+  // Engine state seen by the memory error tests: the phase-2 stream, and
+  // errors that the check sweep finds before an output pass
+  logic     [CL_ENGINES-1:0] probe_streaming;
+  cl_iter_t [CL_ENGINES-1:0] probe_iteration;
+  logic     [CL_ENGINES-1:0] probe_last_layer;
+  logic     [CL_ENGINES-1:0] probe_sweep_error;
+
+  for (genvar g = 0; g < CL_ENGINES; g++) begin : g_probe
+    assign probe_streaming[g] = u_ldpc.gen_engine[g].u_engine.u_ctrl.p2_active_q;
+    assign probe_iteration[g] = u_ldpc.gen_engine[g].u_engine.u_ctrl.p2_iter_q;
+    assign probe_last_layer[g] =
+        (u_ldpc.gen_engine[g].u_engine.u_ctrl.p2_info_q.layer == 3'(CL_LAYERS - 1));
+    assign probe_sweep_error[g] = u_ldpc.gen_engine[g].u_engine.u_out.check_end &&
+                                  u_ldpc.gen_engine[g].u_engine.u_out.check_error_q;
+  end
+
+  always @(posedge clk) begin
+    if (env != null && (|probe_sweep_error)) env.sweep_errors++;
+  end
+
+  // Injection player, the cl_regs side: a request stays armed until the
+  // write that takes it
+  cl_inject_t inject_next;
+  bit         inject_load;
+
+  initial begin : inject_player
+    inject = '0;
+    inject_load = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (inject_done) begin
+        if (!inject.armed) env.fail("inject_done while not armed");
+        inject.armed <= 1'b0;
+        env.injections_taken++;
+        env.inject_cycle = env.cycle;
+      end
+      if (inject_load) begin
+        inject <= inject_next;
+        inject_load = 1'b0;
+      end
+    end
+  end
+
+  task automatic arm_inject(cl_mem_e mem, int unsigned engine, bit double_bit, bit at_iter,
+                            int unsigned iter);
+    inject_next = '{armed: 1'b1, mem: mem, engine: engine[0], double_bit: double_bit,
+                    at_iter: at_iter, iter: cl_iter_t'(iter)};
+    inject_load = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
 
   // Mostly short, sometimes long enough that both banks of an engine wait
   function automatic longint unsigned release_delay(cl_tb_rng player_rng);
@@ -519,6 +588,7 @@ module cl_tb_engine;
       "erased": test_erased();
       "load_error": test_load_error();
       "perf": test_perf();
+      "ecc": test_ecc();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_idle();

@@ -51,6 +51,14 @@ class cl_tb_env;
   int unsigned decodes_seen[CL_ENGINES];
   longint unsigned stall_cycles[CL_ENGINES];
   int unsigned log_entries;
+
+  // Memory errors
+  int unsigned     corrected_events[CL_MEMS][CL_ENGINES];
+  int unsigned     uncorrected_events[CL_MEMS][CL_ENGINES];
+  int unsigned     injections_taken;
+  longint unsigned inject_cycle;
+  int unsigned     mem_errors_seen;
+  int unsigned     sweep_errors;
   int unsigned converged_checked;
   int unsigned aborted;
   int unsigned soft_first_seen;
@@ -73,6 +81,16 @@ class cl_tb_env;
     last_progress = 0;
     both_busy_seen = 1'b0;
     log_entries = 0;
+    injections_taken = 0;
+    inject_cycle = 0;
+    mem_errors_seen = 0;
+    sweep_errors = 0;
+    for (int m = 0; m < CL_MEMS; m++) begin
+      for (int e = 0; e < CL_ENGINES; e++) begin
+        corrected_events[m][e] = 0;
+        uncorrected_events[m][e] = 0;
+      end
+    end
     converged_checked = 0;
     soft_first_seen = 0;
     for (int j = 0; j < CL_JOBS; j++) begin
@@ -139,6 +157,9 @@ class cl_tb_env;
     case (job.expect_kind)
       TB_EXPECT_ERASED: return $sformatf("ERASED event, zero count %0d, no decode", job.zero_count);
       TB_EXPECT_LOAD_ERROR: return "LOAD_ERROR event, no decode";
+      TB_EXPECT_MEM_ERROR:
+      return $sformatf("head with mem_error, memory %s, iterations %0d, then one last beat",
+                       job.expect_mem.name(), job.expect_iterations);
       default:
       return $sformatf("decode, iterations %0d, converged %0d, all %0d bits as the model",
                        job.iterations, job.converged, TbN);
@@ -482,7 +503,7 @@ class cl_tb_env;
   function void finish_load(cl_tb_job job);
     progress();
     job.loaded = 1'b1;
-    if (job.expect_kind == TB_EXPECT_DECODE) begin
+    if (job.expect_kind == TB_EXPECT_DECODE || job.expect_kind == TB_EXPECT_MEM_ERROR) begin
       bank_state[job.bank] = BANK_LOADED;
       loaded_queue[job.bank[CL_BANK_BITS-1]].push_back(job);
     end else begin
@@ -577,7 +598,12 @@ class cl_tb_env;
                      (first_channel >= 0) ? $sformatf(" (first bit %0d)", first_channel) : "",
                      syndrome, engine, head.bank);
 
-    if (job.expect_kind != TB_EXPECT_DECODE) problems = {problems, " decoded although an event was due;"};
+    if (job.expect_kind == TB_EXPECT_MEM_ERROR) begin
+      problems = {problems, " decoded although a double-bit error was due;"};
+    end else if (job.expect_kind != TB_EXPECT_DECODE) begin
+      problems = {problems, " decoded although an event was due;"};
+    end
+    if (head.mem_error) problems = {problems, " mem_error set;"};
     if (hard_errors != 0) problems = {problems, " decoded bits;"};
     if (channel_errors != 0) problems = {problems, " channel bits;"};
     if (int'(head.iterations) != job.iterations) problems = {problems, " iteration count;"};
@@ -597,10 +623,48 @@ class cl_tb_env;
     conclude(job, problems, seen);
   endfunction
 
+  // A codeword stopped by a double-bit error: its head and a single beat
+  function void check_mem_error(int unsigned engine, cl_dec_head_t head, cl_dec_beat_t beat);
+    cl_tb_job job = post_job[engine];
+    string problems = "";
+    if (job.expect_kind != TB_EXPECT_MEM_ERROR) problems = {problems, " unexpected mem_error;"};
+    else begin
+      if (head.mem != job.expect_mem) problems = {problems, " memory;"};
+      if (int'(head.iterations) != job.expect_iterations) problems = {problems, " iteration count;"};
+    end
+    if (head.converged) problems = {problems, " converged flag;"};
+    if (!beat.last || int'(beat.column) != CL_COLUMNS - 1) problems = {problems, " beat is not the last column;"};
+    if (head.ctx != job.req.ctx) problems = {problems, " head ctx;"};
+    if (head.bank != job.bank) problems = {problems, " head bank;"};
+    if (!job.started || job.engine != engine) problems = {problems, " output without a start on this engine;"};
+    mem_errors_seen++;
+    conclude(job, problems, $sformatf("mem_error, memory %s, iterations %0d, engine %0d bank %0d",
+                                      head.mem.name(), head.iterations, engine, head.bank));
+  endfunction
+
   // Returns 1 on the last beat of a codeword
   function bit take_beat(int unsigned engine, cl_dec_head_t head, cl_dec_beat_t beat,
                          longint unsigned release_delay);
     progress();
+    if (!post_open[engine] && head.mem_error) begin
+      int unsigned key = {head.ctx.owner.job, head.ctx.owner.gen};
+      tb_release_t item;
+      decodes_seen[engine]++;
+      if (busy_count[engine] != 0) busy_count[engine]--;
+      if (live.exists(key)) begin
+        post_job[engine] = live[key];
+        post_job[engine].output_seen = 1'b1;
+        check_mem_error(engine, head, beat);
+      end else begin
+        fail($sformatf("engine %0d mem_error output for job %0d gen %0d, which has no open request",
+                       engine, head.ctx.owner.job, head.ctx.owner.gen));
+      end
+      item.bank = head.bank;
+      item.due = cycle + release_delay;
+      release_queue.push_back(item);
+      post_job[engine] = null;
+      return 1'b1;
+    end
     if (!post_open[engine]) begin
       int unsigned key = {head.ctx.owner.job, head.ctx.owner.gen};
       post_open[engine] = 1'b1;

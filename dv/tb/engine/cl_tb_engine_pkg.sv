@@ -11,7 +11,8 @@ package cl_tb_engine_pkg;
   typedef enum int {
     TB_EXPECT_DECODE,
     TB_EXPECT_ERASED,
-    TB_EXPECT_LOAD_ERROR
+    TB_EXPECT_LOAD_ERROR,
+    TB_EXPECT_MEM_ERROR
   } tb_expect_e;
 
   typedef enum int {
@@ -96,6 +97,10 @@ package cl_tb_engine_pkg;
     bit          load_error;
     int unsigned zero_count;
 
+    // A double-bit error: the memory and the iterations the head must carry
+    cl_mem_e     expect_mem;
+    int unsigned expect_iterations;
+
     // Progress
     bit          issued;
     bit          loading;
@@ -118,6 +123,8 @@ package cl_tb_engine_pkg;
       expect_kind = TB_EXPECT_DECODE;
       load_error = 1'b0;
       zero_count = 0;
+      expect_mem = CL_MEM_LLR;
+      expect_iterations = 0;
       {issued, loading, loaded, started, output_seen, event_seen, done} = '0;
     endfunction
 

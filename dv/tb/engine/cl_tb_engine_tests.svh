@@ -567,3 +567,211 @@ function automatic void perf_phase(int unsigned first_job, int unsigned iteratio
     end
   end
 endfunction
+
+// ecc: single- and double-bit errors injected into every engine memory and
+// the LLR banks, at the first and at a late iteration. Singles must leave
+// the result bit-exact, doubles must stop the codeword with the memory and
+// iteration count that the C model's schedule gives, and the engine must
+// take the next codeword cleanly. Each case runs alone, so the event counts
+// at cl_dmem's ports can be compared exactly.
+task automatic test_ecc();
+  cl_mem_e mems[5] = '{CL_MEM_LLR, CL_MEM_APP, CL_MEM_Q, CL_MEM_SIGN, CL_MEM_ROW};
+  int unsigned rounds = (count_arg != 0) ? count_arg : 1;
+  int unsigned cases = 0;
+  int unsigned followed_on_engine = 0;
+  int unsigned doubles = 0;
+  int unsigned sweep_before;
+  knobs_random();
+  env.max_outstanding = 1;
+  for (int unsigned round = 0; round < rounds; round++) begin
+    foreach (mems[m]) begin
+      for (int unsigned kind = 0; kind < 4; kind++) begin
+        // kind 0/1: single at the first/a late iteration, 2/3: double
+        bit double_bit = (kind >= 2);
+        bit late = kind[0];
+        ecc_case(mems[m], double_bit, late, followed_on_engine);
+        cases++;
+        if (double_bit) doubles++;
+      end
+    end
+    // An APP error written in the last layer of the last iteration is
+    // found only by the check sweep ahead of the output pass
+    sweep_before = env.sweep_errors;
+    ecc_sweep_case(followed_on_engine);
+    cases++;
+    doubles++;
+    env.require(env.sweep_errors == sweep_before + 1, "APP error found by the check sweep");
+  end
+  env.note($sformatf("%0d memory error cases, %0d doubles, %0d followed by a decode on the same engine",
+                     cases, doubles, followed_on_engine));
+  env.require(cases == rounds * 21, "every memory error case ran");
+  env.require(followed_on_engine != 0, "a clean decode on the engine right after a double-bit error");
+endtask
+
+// A codeword that runs at least five iterations
+function automatic cl_tb_job ecc_job();
+  cl_tb_job job;
+  for (int unsigned attempt = 0; attempt < 40; attempt++) begin
+    job = env.channel_job(6_000 + env.rng.below(10_000), CL_MODE_HARD, 1'b0);
+    if (job.iterations >= 5) return job;
+  end
+  return env.channel_job(40_000, CL_MODE_HARD, 1'b0);
+endfunction
+
+// Iteration (0-based) of the next phase-1 read of the column that the first
+// APP write of an iteration writes: 0 when a later layer of the same
+// iteration reads it, 1 when only the next iteration does
+function automatic int unsigned app_reread_delay();
+  for (int unsigned e = 1; e < CL_EDGES; e++) begin
+    if (CL_EDGE_COLUMN[e] == CL_EDGE_COLUMN[0]) return 0;
+  end
+  return 1;
+endfunction
+
+function automatic bit engine_memory(cl_mem_e mem);
+  return mem != CL_MEM_LLR;
+endfunction
+
+function automatic string ecc_label(cl_mem_e mem, bit double_bit, bit at_iter, int unsigned iter);
+  return $sformatf("%s-bit error in %s%s", double_bit ? "double" : "single", mem.name(),
+                   at_iter ? $sformatf(" at iteration %0d", iter) : " on the next write");
+endfunction
+
+// Waits for the job's engine (start for engine memories, load for the LLR
+// bank), arms the injection and waits until the job and two more decodes end
+task automatic ecc_case(cl_mem_e mem, bit double_bit, bit late, inout int unsigned followed);
+  cl_tb_job job = ecc_job();
+  cl_tb_job next[2];
+  int unsigned model_iterations = job.iterations;
+  bit at_iter = engine_memory(mem);
+  int unsigned iter = 0;
+  int unsigned engine;
+  int unsigned taken = env.injections_taken;
+  int unsigned corrected_before[CL_ENGINES];
+  int unsigned uncorrected_before[CL_ENGINES];
+  int unsigned want_corrected;
+  int unsigned want_uncorrected;
+
+  // A late single lands where the next iteration still reads it; a late
+  // double in APP and Q goes into the last iteration, and in the edge signs
+  // and rows into the one before, which the last iteration reads
+  if (at_iter && late) begin
+    if (!double_bit || mem == CL_MEM_SIGN || mem == CL_MEM_ROW) iter = model_iterations - 2;
+    else iter = model_iterations - 1;
+  end
+  if (mem == CL_MEM_LLR && late) begin
+    // The LLR bank has no iterations: the late case is a soft codeword
+    job = env.channel_job(8_000, CL_MODE_SOFT3, 1'b0);
+    model_iterations = job.iterations;
+  end
+
+  job.label = {job.label, "; ", ecc_label(mem, double_bit, at_iter, iter)};
+  if (double_bit) begin
+    job.expect_kind = TB_EXPECT_MEM_ERROR;
+    job.expect_mem = mem;
+    case (mem)
+      CL_MEM_LLR: job.expect_iterations = 0;
+      CL_MEM_APP: begin
+        job.expect_iterations = iter + 1 + app_reread_delay();
+        if (job.expect_iterations > model_iterations) job.expect_iterations = model_iterations;
+      end
+      CL_MEM_Q: job.expect_iterations = iter + 1;
+      default: job.expect_iterations = iter + 2;
+    endcase
+  end
+  want_corrected = double_bit ? 0 : ((mem == CL_MEM_LLR) ? 3 : 1);
+  want_uncorrected = double_bit ? 1 : 0;
+
+  foreach (corrected_before[e]) begin
+    corrected_before[e] = env.corrected_events[mem][e];
+    uncorrected_before[e] = env.uncorrected_events[mem][e];
+  end
+
+  submit(job);
+  if (mem == CL_MEM_LLR) begin
+    while (!job.loading) @(posedge clk);
+    engine = int'(job.bank[CL_BANK_BITS-1]);
+  end else begin
+    while (!job.started) @(posedge clk);
+    engine = job.engine;
+  end
+  arm_inject(mem, engine, double_bit, at_iter, iter);
+  while (!job.done) @(posedge clk);
+
+  ecc_follow(job, engine, double_bit, followed);
+  ecc_check_taken(job, engine, taken);
+  for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+    int unsigned corrected = env.corrected_events[mem][e] - corrected_before[e];
+    int unsigned uncorrected = env.uncorrected_events[mem][e] - uncorrected_before[e];
+    int unsigned want_c = (e == engine) ? want_corrected : 0;
+    int unsigned want_u = (e == engine) ? want_uncorrected : 0;
+    if (corrected != want_c || uncorrected != want_u) begin
+      env.fail($sformatf("%s (job #%0d) on engine %0d: engine %0d saw %0d corrected and %0d uncorrected %s events, expected %0d and %0d",
+                         job.label, job.number, engine, e, corrected, uncorrected, mem.name(),
+                         want_c, want_u));
+    end
+  end
+  env.note($sformatf("%s on engine %0d: model %0d iterations, done", job.label, engine,
+                     model_iterations));
+endtask
+
+// The next codewords must decode cleanly
+task automatic ecc_follow(cl_tb_job job, int unsigned engine, bit double_bit,
+                          inout int unsigned followed);
+  cl_tb_job next[2];
+  foreach (next[i]) begin
+    next[i] = env.channel_job(2_000 + env.rng.below(8_000), env.random_mode(), 1'b0);
+    next[i].label = {next[i].label, "; after ", job.label};
+    submit(next[i]);
+    while (!next[i].done) @(posedge clk);
+    if (double_bit && next[i].started && next[i].engine == engine) followed++;
+  end
+  wait_idle();
+endtask
+
+// Exactly one write took the injection; a request left armed is withdrawn
+task automatic ecc_check_taken(cl_tb_job job, int unsigned engine, int unsigned taken);
+  if (env.injections_taken != taken + 1) begin
+    env.fail($sformatf("%s on engine %0d: injection taken %0d times", job.label, engine,
+                       env.injections_taken - taken));
+    inject_next = '0;
+    inject_load = 1'b1;
+    repeat (2) @(posedge clk);
+  end
+endtask
+
+// Double-bit error armed while the last layer of the last iteration
+// streams, so it lands in an APP column that no later read of the decode
+// uses and the check sweep finds it
+task automatic ecc_sweep_case(inout int unsigned followed);
+  cl_tb_job job = ecc_job();
+  int unsigned model_iterations = job.iterations;
+  int unsigned engine;
+  int unsigned taken = env.injections_taken;
+  int unsigned corrected_before;
+  int unsigned uncorrected_before;
+  job.label = {job.label, "; double-bit error in APP on the next write once the last layer of the last iteration streams"};
+  job.expect_kind = TB_EXPECT_MEM_ERROR;
+  job.expect_mem = CL_MEM_APP;
+  job.expect_iterations = model_iterations;
+  submit(job);
+  while (!job.started) @(posedge clk);
+  engine = job.engine;
+  corrected_before = env.corrected_events[CL_MEM_APP][engine];
+  uncorrected_before = env.uncorrected_events[CL_MEM_APP][engine];
+  while (!(probe_streaming[engine] && probe_last_layer[engine] &&
+           int'(probe_iteration[engine]) == model_iterations - 1)) begin
+    @(posedge clk);
+    if (job.done) break;
+  end
+  arm_inject(CL_MEM_APP, engine, 1'b1, 1'b0, 0);
+  while (!job.done) @(posedge clk);
+  ecc_follow(job, engine, 1'b1, followed);
+  ecc_check_taken(job, engine, taken);
+  if (env.corrected_events[CL_MEM_APP][engine] != corrected_before ||
+      env.uncorrected_events[CL_MEM_APP][engine] == uncorrected_before) begin
+    env.fail($sformatf("%s (job #%0d): %0d corrected and %0d uncorrected APP events", job.label,
+                       job.number, env.corrected_events[CL_MEM_APP][engine] - corrected_before,
+                       env.uncorrected_events[CL_MEM_APP][engine] - uncorrected_before));
+  end
+endtask

@@ -33,7 +33,7 @@ TB_ENGINE_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
 
 # CI list, test:seed; TB_ENGINE_ARGS can add +count=N (random, wrong, perf) or +verbose
 TB_ENGINE_RUNS := random:1 random:2 limit:1 wrong:1 saturate:1 early_stop:1 stop_rule:1 abort:1 erased:1 \
-  load_error:1 perf:1
+  load_error:1 perf:1 ecc:1
 TB_ENGINE_ARGS ?=
 
 TB_ENGINE_TEST ?= random
