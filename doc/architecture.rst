@@ -781,11 +781,18 @@ one free cycle in four for the rebuild reads.
 
 Instead of clearing 72 words at START we keep a valid bit per column and
 accumulator. A column whose bit is clear reads as zero, and its RAM data and
-SECDED flags are ignored. ``xor_beat_ready_o`` is low only in the rare
-cycle where the beat's bank is still busy, for example when a member ended
-early with an error beat and the next member starts at once. An error beat
-ends the member without being accumulated, and beats of a job that holds
-no live accumulator are taken and dropped.
+SECDED flags are ignored.
+
+Member beats enter through a two-entry queue, so ``xor_beat_ready_o`` is a
+register and cl_post's beat never reaches the bank arbitration in the same
+cycle. The queue fills only in the rare cycle where a beat's bank is still
+busy, for example when a member ended early with an error beat and the next
+member starts at once. Each queued beat remembers the accumulator its job
+held when it arrived. The last column of a member can still be queued when
+REBUILD is taken, so the accumulator keeps taking columns after REBUILD, and
+the check pass starts only once the queue holds none of them. An error beat
+ends the member without being accumulated, and beats of a job that holds no
+live accumulator are taken and dropped.
 
 Rebuild
 ^^^^^^^

@@ -59,6 +59,14 @@ module cl_xor
 
   typedef logic [AccBits-1:0] acc_t;
 
+  // Member column in the input queue, with the accumulator its job held
+  // when it arrived
+  typedef struct packed {
+    logic         counted;
+    acc_t         acc;
+    cl_xor_beat_t beat;
+  } in_beat_t;
+
   // COLLECT: list read and member columns. WAIT: REBUILD taken, waiting for
   // the pass unit and the last member writes. CHECK and STREAM: the two
   // rebuild passes. REPORT: a MEMORY event to send before the accumulator
@@ -104,7 +112,14 @@ module cl_xor
   acc_t                         abort_acc_q;
 
   // Members
-  logic        [Accs-1:0]       beat_match;
+  logic        [Accs-1:0]       push_match;
+  in_beat_t                     in_push;
+  in_beat_t                     in_head;
+  logic                         in_valid;
+  logic                         in_pop;
+  logic                         in_ready;
+  logic        [Accs-1:0][ 1:0] in_count_q;
+  logic        [     1:0]       unused_in_count;
   acc_t                         beat_acc;
   logic                         beat_live;
   logic                         acc_beat_ready;
@@ -151,8 +166,8 @@ module cl_xor
     assign held[a] = (state_q[a] != ACC_FREE);
     assign cmd_match[a] = held[a] && (owner_q[a] == xor_cmd_i.owner);
     assign abort_match[a] = abort_i.valid && held[a] && (owner_q[a] == abort_i.owner);
-    assign beat_match[a] = held[a] && (owner_q[a] == xor_beat_i.owner);
-    assign quiet[a] = !held[a] && !rmw_busy[a] && list_idle[a]
+    assign push_match[a] = held[a] && (owner_q[a] == xor_beat_i.owner);
+    assign quiet[a] = !held[a] && !rmw_busy[a] && list_idle[a] && (in_count_q[a] == '0)
         && !(pass_busy && (pass_acc_q == acc_t'(a)));
   end
 
@@ -183,7 +198,8 @@ module cl_xor
   // whose member writes have all landed
   for (genvar a = 0; a < Accs; a++) begin : g_due
     assign stream_due[a] = (state_q[a] == ACC_STREAM) && !streaming_q[a];
-    assign check_due[a]  = (state_q[a] == ACC_WAIT) && !rmw_busy[a] && !failed_q[a];
+    assign check_due[a] = (state_q[a] == ACC_WAIT) && (in_count_q[a] == '0) && !rmw_busy[a]
+        && !failed_q[a];
   end
 
   always_comb begin
@@ -280,7 +296,7 @@ module cl_xor
 
       // A rebuild of a failed accumulator is dropped once the last member
       // writes have landed, after its MEMORY event if that is still pending
-      if ((state_q[a] == ACC_WAIT) && failed_q[a] && !rmw_busy[a]) begin
+      if ((state_q[a] == ACC_WAIT) && failed_q[a] && (in_count_q[a] == '0) && !rmw_busy[a]) begin
         state_d[a] = memory_q[a] ? ACC_REPORT : ACC_FREE;
       end
 
@@ -339,12 +355,52 @@ module cl_xor
     end
   end
 
-  // Member columns: beats of a job without a live accumulator, and the
-  // error beat that ends a member, are taken and dropped
-  assign beat_acc = beat_match[1] ? acc_t'(1) : acc_t'(0);
-  assign beat_live = beat_match[beat_acc] && (state_q[beat_acc] == ACC_COLLECT)
-      && !failed_q[beat_acc] && !xor_beat_i.error;
-  assign xor_beat_ready_o = !beat_live || acc_beat_ready;
+  // Member columns pass through a two-entry queue, which keeps cl_post's
+  // timing apart from the bank arbitration. The last column of a member can
+  // still wait there when REBUILD comes, so WAIT takes columns as well, and
+  // the rebuild waits until the queue holds none of the accumulator's. Beats
+  // of a job without a live accumulator, and the error beat that ends a
+  // member, are taken and dropped.
+  assign in_push = '{
+          counted: |push_match,
+          acc: push_match[1] ? acc_t'(1) : acc_t'(0),
+          beat: xor_beat_i
+      };
+
+  cl_fifo #(
+      .T    (in_beat_t),
+      .DEPTH(2)
+  ) u_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(xor_beat_valid_i),
+      .push_ready_o(in_ready),
+      .push_data_i (in_push),
+      .pop_valid_o (in_valid),
+      .pop_ready_i (in_pop),
+      .pop_data_o  (in_head),
+      .count_o     (unused_in_count)
+  );
+
+  assign xor_beat_ready_o = in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_count_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < Accs; a++) begin
+        in_count_q[a] <= in_count_q[a]
+            + 2'(xor_beat_valid_i && in_ready && in_push.counted && (in_push.acc == acc_t'(a)))
+            - 2'(in_pop && in_head.counted && (in_head.acc == acc_t'(a)));
+      end
+    end
+  end
+
+  assign beat_acc = in_head.acc;
+  assign beat_live = in_head.counted
+      && ((state_q[beat_acc] == ACC_COLLECT) || (state_q[beat_acc] == ACC_WAIT))
+      && !failed_q[beat_acc] && !in_head.beat.error;
+  assign in_pop = in_valid && (!beat_live || acc_beat_ready);
 
   // Storage
   for (genvar a = 0; a < Accs; a++) begin : g_list_stop
@@ -361,11 +417,11 @@ module cl_xor
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear),
-      .beat_valid_i   (xor_beat_valid_i && beat_live),
+      .beat_valid_i   (in_valid && beat_live),
       .beat_ready_o   (acc_beat_ready),
       .beat_acc_i     (beat_acc),
-      .beat_column_i  (xor_beat_i.column),
-      .beat_data_i    (xor_beat_i.data),
+      .beat_column_i  (in_head.beat.column),
+      .beat_data_i    (in_head.beat.data),
       .rmw_busy_o     (rmw_busy),
       .rmw_error_o    (rmw_error),
       .rmw_error_acc_o(rmw_error_acc),
@@ -488,8 +544,8 @@ module cl_xor
       for (int unsigned a = 0; a < Accs; a++) begin
         if (start && (start_acc == acc_t'(a))) begin
           next_column_q[a] <= '0;
-        end else if (xor_beat_valid_i && xor_beat_ready_o && beat_match[a]) begin
-          next_column_q[a] <= xor_beat_i.last ? '0 : xor_beat_i.column + 1'b1;
+        end else if (in_pop && in_head.counted && (in_head.acc == acc_t'(a))) begin
+          next_column_q[a] <= in_head.beat.last ? '0 : in_head.beat.column + 1'b1;
         end
       end
     end
@@ -502,12 +558,11 @@ module cl_xor
   logic rebuild_next_column;
   cl_column_t rebuild_column_q;
 
-  assign beat_checked = xor_beat_valid_i && beat_match[beat_acc]
-      && (state_q[beat_acc] == ACC_COLLECT);
-  assign beat_in_order = (xor_beat_i.column == next_column_q[beat_acc]);
+  assign beat_checked = in_valid && in_head.counted && held[beat_acc];
+  assign beat_in_order = (in_head.beat.column == next_column_q[beat_acc]);
   assign beat_owner_known = (owner_q[0] == xor_beat_i.owner) || (owner_q[1] == xor_beat_i.owner)
       || (last_abort_valid_q && (last_abort_owner_q == xor_beat_i.owner));
-  assign beat_before_rebuild = (state_q[beat_acc] == ACC_COLLECT) || failed_q[beat_acc];
+  assign beat_before_rebuild = (state_q[in_push.acc] == ACC_COLLECT) || failed_q[in_push.acc];
   assign rebuild_next_column = !rebuild_valid_o
       || (rebuild_beat_o.column == rebuild_column_q + 1'b1);
 
@@ -518,7 +573,7 @@ module cl_xor
   `CL_ASSERT(cl_xor_beat_column_order, beat_checked |-> beat_in_order)
   `CL_ASSERT(cl_xor_beat_held, xor_beat_valid_i |-> beat_owner_known)
   `CL_ASSERT(cl_xor_beat_not_after_rebuild,
-             (xor_beat_valid_i && beat_match[beat_acc]) |-> beat_before_rebuild)
+             (xor_beat_valid_i && in_push.counted) |-> beat_before_rebuild)
   `CL_ASSERT(cl_xor_rebuild_column_order,
              (rebuild_valid_o && rebuild_ready_i && !rebuild_beat_o.last) |=> rebuild_next_column)
 `endif
@@ -536,5 +591,6 @@ module cl_xor
              (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))
   `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
+  `CL_ASSERT(cl_xor_in_count_range, (in_count_q[0] <= 2'd2) && (in_count_q[1] <= 2'd2))
 
 endmodule

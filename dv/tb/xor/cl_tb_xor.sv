@@ -314,6 +314,7 @@ module cl_tb_xor;
   // One member column by column; error_column stops it with an error beat
   int unsigned beat_stalls;
   int unsigned beats_sent;
+  event last_column_sent;
 
   task automatic send_member(key_t owner, codeword_t data, int error_column = -1);
     for (int unsigned c = 0; c < Columns; c++) begin
@@ -326,6 +327,7 @@ module cl_tb_xor;
       beat.error  = error;
       beat.last   = error || (c == Columns - 1);
       beat.data   = error ? ~data[c] : data[c];
+      if (c == Columns - 1)->last_column_sent;
       #0.5;
       while (!beat_ready) begin
         beat_stalls++;
@@ -701,6 +703,49 @@ module cl_tb_xor;
     run_stripe(10'h199, 3, 32'h0008_4000, "after aborts, second");
   endtask
 
+  // REBUILD taken in the cycle the last member column arrives, while that
+  // column still waits in the input queue
+  task automatic test_rebuild_race();
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    codeword_t data;
+    bit found;
+    key_t owner;
+    owner = 10'h211;
+    beat_gap_pct = 0;
+    write_list(32'h000c_0000, 2, records);
+    send_cmd(CL_XOR_START, owner, 32'h000c_0000, 2, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = CL_XOR_K[c];
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    send_member(owner, data);
+    data = random_codeword();
+    add_to(expected, data, Columns);
+    fork
+      send_member(owner, data);
+      begin
+        @(last_column_sent);
+        cmd_valid = 1'b1;
+        cmd = '0;
+        cmd.kind = CL_XOR_REBUILD;
+        cmd.owner = owner;
+        cmd.even = 1'b1;
+        #0.5;
+        while (!cmd_ready) begin
+          @(negedge clk);
+          #0.5;
+        end
+        @(negedge clk);
+        cmd_valid = 1'b0;
+      end
+    join
+    wait_rebuild(owner, result, found);
+    check(found && result == expected, "REBUILD with the last column still queued");
+    beat_gap_pct = 20;
+  endtask
+
   // Aborts that meet a START of the same job: one waiting on the channel
   // while both accumulators are held, and one presented in the abort cycle.
   // Neither may leave an accumulator held.
@@ -1018,6 +1063,7 @@ module cl_tb_xor;
     if (test == "all" || test == "two") test_two_and_waiting();
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "abort_start") test_abort_start();
+    if (test == "all" || test == "rebuild_race") test_rebuild_race();
     if (test == "all" || test == "inject") test_inject();
     if (test == "bad_order") test_bad_order();
     if (test == "bad_owner") test_bad_owner();
