@@ -126,7 +126,7 @@ module cl_xor_list
   );
 
   // Responses: beats of a stopped list are taken and dropped
-  assign beat_live = live_q[order_head] && !stop_i[order_head];
+  assign beat_live = order_valid && live_q[order_head] && !stop_i[order_head];
   assign beat_event = rd_data_valid_i && beat_live;
   assign rd_data_ready_o = !beat_live || evt_ready_i;
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
