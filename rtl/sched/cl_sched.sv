@@ -75,10 +75,8 @@ module cl_sched
     output cl_log_t                                 log_o
 );
 
-  localparam int unsigned InputDepth = 2;
   localparam int unsigned SideDepth = 4;
   localparam int unsigned SideCountBits = $clog2(SideDepth + 1);
-  localparam int unsigned InputCountBits = $clog2(InputDepth + 1);
 
   // Reset release
   logic up_q;
@@ -92,112 +90,60 @@ module cl_sched
   end
 
   // Input buffers
-  logic                                 sense_in_valid;
-  logic                                 sense_in_ready;
-  logic                                 sense_in_push_ready;
-  cl_sense_done_t                       sense_in;
-  logic                                 dmem_in_valid;
-  logic                                 dmem_in_ready;
-  logic                                 dmem_in_push_ready;
-  cl_dmem_evt_t                         dmem_in;
-  logic                                 post_in_valid;
-  logic                                 post_in_ready;
-  logic                                 post_in_push_ready;
-  cl_post_result_t                      post_in;
-  logic            [InputCountBits-1:0] sense_in_count;
-  logic            [InputCountBits-1:0] dmem_in_count;
-  logic            [InputCountBits-1:0] post_in_count;
-  logic                                 valley_in_valid;
-  logic                                 valley_in_ready;
-  logic                                 valley_in_push_ready;
-  cl_valley_rsp_t                       valley_in;
-  logic            [InputCountBits-1:0] valley_in_count;
-  logic                                 xor_in_valid;
-  logic                                 xor_in_ready;
-  logic                                 xor_in_push_ready;
-  cl_xor_evt_t                          xor_in;
-  logic            [InputCountBits-1:0] xor_in_count;
+  logic            sense_in_valid;
+  logic            sense_in_ready;
+  cl_sense_done_t  sense_in;
+  logic            dmem_in_valid;
+  logic            dmem_in_ready;
+  cl_dmem_evt_t    dmem_in;
+  logic            post_in_valid;
+  logic            post_in_ready;
+  cl_post_result_t post_in;
+  logic            valley_in_valid;
+  logic            valley_in_ready;
+  cl_valley_rsp_t  valley_in;
+  logic            xor_in_valid;
+  logic            xor_in_ready;
+  cl_xor_evt_t     xor_in;
+  logic            inputs_empty;
 
-  cl_fifo #(
-      .T    (cl_sense_done_t),
-      .DEPTH(InputDepth)
-  ) u_sense_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(sense_done_valid_i && up_q),
-      .push_ready_o(sense_in_push_ready),
-      .push_data_i (sense_done_i),
-      .pop_valid_o (sense_in_valid),
-      .pop_ready_i (sense_in_ready),
-      .pop_data_o  (sense_in),
-      .count_o     (sense_in_count)
+  cl_sched_in u_in (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .up_i               (up_q),
+      .sense_done_valid_i (sense_done_valid_i),
+      .sense_done_ready_o (sense_done_ready_o),
+      .sense_done_i       (sense_done_i),
+      .dmem_evt_valid_i   (dmem_evt_valid_i),
+      .dmem_evt_ready_o   (dmem_evt_ready_o),
+      .dmem_evt_i         (dmem_evt_i),
+      .post_result_valid_i(post_result_valid_i),
+      .post_result_ready_o(post_result_ready_o),
+      .post_result_i      (post_result_i),
+      .valley_rsp_valid_i (valley_rsp_valid_i),
+      .valley_rsp_ready_o (valley_rsp_ready_o),
+      .valley_rsp_i       (valley_rsp_i),
+      .xor_evt_valid_i    (xor_evt_valid_i),
+      .xor_evt_ready_o    (xor_evt_ready_o),
+      .xor_evt_i          (xor_evt_i),
+      .sense_valid_o      (sense_in_valid),
+      .sense_ready_i      (sense_in_ready),
+      .sense_o            (sense_in),
+      .dmem_valid_o       (dmem_in_valid),
+      .dmem_ready_i       (dmem_in_ready),
+      .dmem_o             (dmem_in),
+      .post_valid_o       (post_in_valid),
+      .post_ready_i       (post_in_ready),
+      .post_o             (post_in),
+      .valley_valid_o     (valley_in_valid),
+      .valley_ready_i     (valley_in_ready),
+      .valley_o           (valley_in),
+      .xor_valid_o        (xor_in_valid),
+      .xor_ready_i        (xor_in_ready),
+      .xor_o              (xor_in),
+      .empty_o            (inputs_empty)
   );
 
-  cl_fifo #(
-      .T    (cl_dmem_evt_t),
-      .DEPTH(InputDepth)
-  ) u_dmem_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(dmem_evt_valid_i && up_q),
-      .push_ready_o(dmem_in_push_ready),
-      .push_data_i (dmem_evt_i),
-      .pop_valid_o (dmem_in_valid),
-      .pop_ready_i (dmem_in_ready),
-      .pop_data_o  (dmem_in),
-      .count_o     (dmem_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_post_result_t),
-      .DEPTH(InputDepth)
-  ) u_post_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(post_result_valid_i && up_q),
-      .push_ready_o(post_in_push_ready),
-      .push_data_i (post_result_i),
-      .pop_valid_o (post_in_valid),
-      .pop_ready_i (post_in_ready),
-      .pop_data_o  (post_in),
-      .count_o     (post_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_valley_rsp_t),
-      .DEPTH(InputDepth)
-  ) u_valley_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(valley_rsp_valid_i && up_q),
-      .push_ready_o(valley_in_push_ready),
-      .push_data_i (valley_rsp_i),
-      .pop_valid_o (valley_in_valid),
-      .pop_ready_i (valley_in_ready),
-      .pop_data_o  (valley_in),
-      .count_o     (valley_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_xor_evt_t),
-      .DEPTH(InputDepth)
-  ) u_xor_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(xor_evt_valid_i && up_q),
-      .push_ready_o(xor_in_push_ready),
-      .push_data_i (xor_evt_i),
-      .pop_valid_o (xor_in_valid),
-      .pop_ready_i (xor_in_ready),
-      .pop_data_o  (xor_in),
-      .count_o     (xor_in_count)
-  );
-
-  assign xor_evt_ready_o = xor_in_push_ready && up_q;
-  assign sense_done_ready_o = sense_in_push_ready && up_q;
-  assign valley_rsp_ready_o = valley_in_push_ready && up_q;
-  assign dmem_evt_ready_o = dmem_in_push_ready && up_q;
-  assign post_result_ready_o = post_in_push_ready && up_q;
 
   // Free contexts
   logic    free_push;
@@ -331,8 +277,11 @@ module cl_sched
       && (log_count <= SideCountBits'(SideDepth - 2));
 
   assign e1_issue_cpl = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_CPL);
-  assign e1_issue_decode = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_DECODE);
-  assign e1_issue_sense = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_SENSE);
+  // A lane action in E1 may load the decode or sense register as well
+  assign e1_issue_decode = e1_valid_q
+      && ((e1_evt_q.kind == CL_EVT_ISSUE_DECODE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
+  assign e1_issue_sense = e1_valid_q
+      && ((e1_evt_q.kind == CL_EVT_ISSUE_SENSE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
   assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
 
   // Soft slot pool
@@ -788,8 +737,7 @@ module cl_sched
   assign active_jobs_o = active_q;
   assign quarantined_o = quarantined_q;
   assign idle_o = up_q && free_filled && (active_q == '0) && (quarantined_q == '0) && !e1_valid_q
-      && (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
-      && (valley_in_count == '0) && (xor_in_count == '0);
+      && inputs_empty;
 
   // Handshakes
   `CL_ASSERT_STABLE(cl_sched_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o)

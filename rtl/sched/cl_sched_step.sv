@@ -848,7 +848,7 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_valley_after_sweep,
              valley_load_o |-> ((ctx_i.senses == '0) && !ctx_i.sense_failed && ctx_i.center_known))
   `CL_ASSERT(cl_sched_step_soft_release_quiet, soft_release_valid_o |-> (ctx_o.senses == '0))
-  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> held)
+  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> ctx_i.soft_held)
   `CL_ASSERT(cl_sched_step_soft_decode_planes,
              (dec_load_o && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
   `CL_ASSERT(cl_sched_step_soft_claim_quiet, soft_claim_valid_o |-> (ctx_i.senses == '0))
