@@ -31,6 +31,7 @@ rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
 rtl/sched/cl_sched_in.sv
+rtl/sched/cl_sched_out.sv
 rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv

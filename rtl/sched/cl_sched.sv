@@ -75,8 +75,6 @@ module cl_sched
     output cl_log_t                                 log_o
 );
 
-  localparam int unsigned SideDepth = 4;
-  localparam int unsigned SideCountBits = $clog2(SideDepth + 1);
 
   // Reset release
   logic up_q;
@@ -185,96 +183,27 @@ module cl_sched
       .head_o      (queue_head)
   );
 
-  // Side outputs
-  logic                                slot_free_push;
-  logic                                slot_free_push_ready;
-  cl_slot_free_t                       slot_free_push_data;
-  logic            [SideCountBits-1:0] slot_free_count;
-  logic                                hist_push;
-  logic                                hist_push_ready;
-  cl_hist_update_t                     hist_push_data;
-  logic            [SideCountBits-1:0] hist_count;
-  logic                                log_push;
-  logic                                log_push_ready;
-  cl_log_t                             log_push_data;
-  logic            [SideCountBits-1:0] log_count;
-
-  cl_fifo #(
-      .T    (cl_slot_free_t),
-      .DEPTH(SideDepth)
-  ) u_slot_free_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(slot_free_push),
-      .push_ready_o(slot_free_push_ready),
-      .push_data_i (slot_free_push_data),
-      .pop_valid_o (slot_free_valid_o),
-      .pop_ready_i (slot_free_ready_i),
-      .pop_data_o  (slot_free_o),
-      .count_o     (slot_free_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_hist_update_t),
-      .DEPTH(SideDepth)
-  ) u_hist_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(hist_push),
-      .push_ready_o(hist_push_ready),
-      .push_data_i (hist_push_data),
-      .pop_valid_o (hist_upd_valid_o),
-      .pop_ready_i (hist_upd_ready_i),
-      .pop_data_o  (hist_upd_o),
-      .count_o     (hist_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_log_t),
-      .DEPTH(SideDepth)
-  ) u_log_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(log_push),
-      .push_ready_o(log_push_ready),
-      .push_data_i (log_push_data),
-      .pop_valid_o (log_valid_o),
-      .pop_ready_i (log_ready_i),
-      .pop_data_o  (log_o),
-      .count_o     (log_count)
-  );
-
-  // Command output registers
-  logic                                dec_out_valid_q;
-  cl_dec_req_t                         dec_out_q;
-  logic                                sense_out_valid_q;
-  cl_sense_cmd_t                       sense_out_q;
-  logic                                valley_out_valid_q;
-  cl_valley_req_t                      valley_out_q;
-  logic                                cpl_out_valid_q;
-  cl_cpl_t                             cpl_out_q;
-  logic                                xor_out_valid_q;
-  cl_xor_cmd_t                         xor_out_q;
-  cl_gen_t                             cpl_out_gen_q;
-  logic                                written_valid_q;
-  cl_jobref_t                          written_owner_q;
+  // Side outputs and command registers
+  logic                                 slot_free_push;
+  cl_slot_free_t                        slot_free_push_data;
+  logic                                 hist_push;
+  cl_hist_update_t                      hist_push_data;
+  logic                                 log_push;
+  cl_log_t                              log_push_data;
+  logic                                 side_room;
+  logic                                 written_valid;
+  cl_jobref_t                           written_owner;
 
   // Event arbitration
-  logic                                e1_valid_q;
-  logic                                side_room;
-  logic           [CL_EVENT_KINDS-1:0] request;
-  logic           [CL_EVENT_KINDS-1:0] grant;
-  logic                                grant_any;
-  cl_job_evt_t                         e0_evt;
-  logic                                e1_issue_cpl;
-  logic                                e1_issue_decode;
-  logic                                e1_issue_sense;
-  logic                                e1_issue_valley;
-
-  // Two free places, because the event in E1 may push one of its own
-  assign side_room = (slot_free_count <= SideCountBits'(SideDepth - 2))
-      && (hist_count <= SideCountBits'(SideDepth - 2))
-      && (log_count <= SideCountBits'(SideDepth - 2));
+  logic                                 e1_valid_q;
+  logic            [CL_EVENT_KINDS-1:0] request;
+  logic            [CL_EVENT_KINDS-1:0] grant;
+  logic                                 grant_any;
+  cl_job_evt_t                          e0_evt;
+  logic                                 e1_issue_cpl;
+  logic                                 e1_issue_decode;
+  logic                                 e1_issue_sense;
+  logic                                 e1_issue_valley;
 
   assign e1_issue_cpl = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_CPL);
   // A lane action in E1 may load the decode or sense register as well
@@ -334,13 +263,13 @@ module cl_sched
   assign e1_xor = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR);
   assign e1_xor_start = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_START);
   assign e1_xor_lane = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_LANE);
-  assign xor_sense_room = !sense_out_valid_q && !e1_issue_sense;
-  assign xor_dec_room = !dec_out_valid_q && !e1_issue_decode;
-  assign xor_cmd_room = !xor_out_valid_q && !e1_xor_start;
+  assign xor_sense_room = !sense_cmd_valid_o && !e1_issue_sense;
+  assign xor_dec_room = !dec_req_valid_o && !e1_issue_decode;
+  assign xor_cmd_room = !xor_cmd_valid_o && !e1_xor_start;
 
   always_comb begin
     request = '0;
-    request[CL_EVT_WRITTEN] = written_valid_q;
+    request[CL_EVT_WRITTEN] = written_valid;
     request[CL_EVT_ABORT_DONE] = abort_done_request && side_room;
     request[CL_EVT_ABORT] = abort_request && side_room;
     request[CL_EVT_POST] = post_in_valid && side_room;
@@ -349,13 +278,13 @@ module cl_sched
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
     request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && soft_available;
-    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_out_valid_q && !e1_issue_cpl;
+    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_valid_o && !e1_issue_cpl;
     request[CL_EVT_XOR_LANE] = xor_lane_request && side_room && !e1_xor_lane;
     request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && xor_lane_free && xor_cmd_room
         && !e1_xor_lane;
-    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_out_valid_q && !e1_issue_decode;
-    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_out_valid_q && !e1_issue_valley;
-    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_out_valid_q && !e1_issue_sense;
+    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_req_valid_o && !e1_issue_decode;
+    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_req_valid_o && !e1_issue_valley;
+    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_cmd_valid_o && !e1_issue_sense;
     request[CL_EVT_DESC] = desc_valid_i && up_q && cfg_i.enable && free_valid && side_room;
   end
 
@@ -364,7 +293,7 @@ module cl_sched
   assign grant_any = (request != '0);
 
   always_comb begin
-    e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner_q};
+    e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner};
     case (1'b1)
       grant[CL_EVT_ABORT_DONE]: e0_evt = '{kind: CL_EVT_ABORT_DONE, owner: abort_owner};
       grant[CL_EVT_ABORT]:
@@ -505,9 +434,9 @@ module cl_sched
       .dec_room_i       (xor_dec_room),
       .cmd_room_i       (xor_cmd_room),
       .side_room_i      (side_room),
-      .sense_free_i     (!sense_out_valid_q),
-      .dec_free_i       (!dec_out_valid_q),
-      .cmd_free_i       (!xor_out_valid_q),
+      .sense_free_i     (!sense_cmd_valid_o),
+      .dec_free_i       (!dec_req_valid_o),
+      .cmd_free_i       (!xor_cmd_valid_o),
       .lane_request_o   (xor_lane_request),
       .lane_owner_o     (xor_lane_owner),
       .lane_grant_i     (grant[CL_EVT_XOR_LANE]),
@@ -601,9 +530,9 @@ module cl_sched
   assign free_push_job = e1_job;
 
   // The abort goes out only once no output register holds a command of the job
-  assign abort_hold = (dec_out_valid_q && (dec_out_q.ctx.owner == abort_owner))
-      || (sense_out_valid_q && (sense_out_q.owner == abort_owner))
-      || (xor_out_valid_q && (xor_out_q.owner == abort_owner));
+  assign abort_hold = (dec_req_valid_o && (dec_req_o.ctx.owner == abort_owner))
+      || (sense_cmd_valid_o && (sense_cmd_o.owner == abort_owner))
+      || (xor_cmd_valid_o && (xor_cmd_o.owner == abort_owner));
 
   cl_sched_abort u_abort (
       .clk_i            (clk_i),
@@ -654,70 +583,54 @@ module cl_sched
     end
   end
 
-  // Output registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_out_valid_q <= 1'b0;
-      sense_out_valid_q <= 1'b0;
-      valley_out_valid_q <= 1'b0;
-      cpl_out_valid_q <= 1'b0;
-      xor_out_valid_q <= 1'b0;
-      written_valid_q <= 1'b0;
-      written_owner_q <= '0;
-    end else begin
-      if (dec_load) begin
-        dec_out_valid_q <= 1'b1;
-      end else if (dec_req_ready_i) begin
-        dec_out_valid_q <= 1'b0;
-      end
-      if (sense_load) begin
-        sense_out_valid_q <= 1'b1;
-      end else if (sense_cmd_ready_i) begin
-        sense_out_valid_q <= 1'b0;
-      end
-      if (valley_load) begin
-        valley_out_valid_q <= 1'b1;
-      end else if (valley_req_ready_i) begin
-        valley_out_valid_q <= 1'b0;
-      end
-      if (cpl_load) begin
-        cpl_out_valid_q <= 1'b1;
-      end else if (cpl_ready_i) begin
-        cpl_out_valid_q <= 1'b0;
-      end
-      if (xor_cmd_load) begin
-        xor_out_valid_q <= 1'b1;
-      end else if (xor_cmd_ready_i) begin
-        xor_out_valid_q <= 1'b0;
-      end
-      written_valid_q <= cpl_out_valid_q && cpl_ready_i;
-      if (cpl_out_valid_q && cpl_ready_i) begin
-        written_owner_q <= '{job: cpl_out_q.job, gen: cpl_out_gen_q};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dec_load) dec_out_q <= dec_load_data;
-    if (sense_load) sense_out_q <= sense_load_data;
-    if (valley_load) valley_out_q <= valley_load_data;
-    if (xor_cmd_load) xor_out_q <= xor_cmd;
-    if (cpl_load) begin
-      cpl_out_q <= cpl_load_data;
-      cpl_out_gen_q <= e1_evt_q.owner.gen;
-    end
-  end
-
-  assign dec_req_valid_o = dec_out_valid_q;
-  assign dec_req_o = dec_out_q;
-  assign sense_cmd_valid_o = sense_out_valid_q;
-  assign sense_cmd_o = sense_out_q;
-  assign valley_req_valid_o = valley_out_valid_q;
-  assign valley_req_o = valley_out_q;
-  assign xor_cmd_valid_o = xor_out_valid_q;
-  assign xor_cmd_o = xor_out_q;
-  assign cpl_valid_o = cpl_out_valid_q;
-  assign cpl_o = cpl_out_q;
+  cl_sched_out u_out (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slot_free_push_i     (slot_free_push),
+      .slot_free_push_data_i(slot_free_push_data),
+      .hist_push_i          (hist_push),
+      .hist_push_data_i     (hist_push_data),
+      .log_push_i           (log_push),
+      .log_push_data_i      (log_push_data),
+      .side_room_o          (side_room),
+      .slot_free_valid_o    (slot_free_valid_o),
+      .slot_free_ready_i    (slot_free_ready_i),
+      .slot_free_o          (slot_free_o),
+      .hist_upd_valid_o     (hist_upd_valid_o),
+      .hist_upd_ready_i     (hist_upd_ready_i),
+      .hist_upd_o           (hist_upd_o),
+      .log_valid_o          (log_valid_o),
+      .log_ready_i          (log_ready_i),
+      .log_o                (log_o),
+      .dec_load_i           (dec_load),
+      .dec_load_data_i      (dec_load_data),
+      .sense_load_i         (sense_load),
+      .sense_load_data_i    (sense_load_data),
+      .valley_load_i        (valley_load),
+      .valley_load_data_i   (valley_load_data),
+      .xor_load_i           (xor_cmd_load),
+      .xor_load_data_i      (xor_cmd),
+      .cpl_load_i           (cpl_load),
+      .cpl_load_data_i      (cpl_load_data),
+      .cpl_gen_i            (e1_evt_q.owner.gen),
+      .dec_req_valid_o      (dec_req_valid_o),
+      .dec_req_ready_i      (dec_req_ready_i),
+      .dec_req_o            (dec_req_o),
+      .sense_cmd_valid_o    (sense_cmd_valid_o),
+      .sense_cmd_ready_i    (sense_cmd_ready_i),
+      .sense_cmd_o          (sense_cmd_o),
+      .valley_req_valid_o   (valley_req_valid_o),
+      .valley_req_ready_i   (valley_req_ready_i),
+      .valley_req_o         (valley_req_o),
+      .xor_cmd_valid_o      (xor_cmd_valid_o),
+      .xor_cmd_ready_i      (xor_cmd_ready_i),
+      .xor_cmd_o            (xor_cmd_o),
+      .cpl_valid_o          (cpl_valid_o),
+      .cpl_ready_i          (cpl_ready_i),
+      .cpl_o                (cpl_o),
+      .written_valid_o      (written_valid),
+      .written_owner_o      (written_owner)
+  );
 
   // Job counts
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
@@ -740,15 +653,6 @@ module cl_sched
       && inputs_empty;
 
   // Handshakes
-  `CL_ASSERT_STABLE(cl_sched_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o)
-  `CL_ASSERT_STABLE(cl_sched_sense_cmd_stable, sense_cmd_valid_o, sense_cmd_ready_i, sense_cmd_o)
-  `CL_ASSERT_STABLE(cl_sched_dec_req_stable, dec_req_valid_o, dec_req_ready_i, dec_req_o)
-  `CL_ASSERT_STABLE(cl_sched_xor_cmd_stable, xor_cmd_valid_o, xor_cmd_ready_i, xor_cmd_o)
-  `CL_ASSERT_STABLE(cl_sched_valley_req_stable, valley_req_valid_o, valley_req_ready_i,
-                    valley_req_o)
-  `CL_ASSERT_STABLE(cl_sched_slot_free_stable, slot_free_valid_o, slot_free_ready_i, slot_free_o)
-  `CL_ASSERT_STABLE(cl_sched_hist_upd_stable, hist_upd_valid_o, hist_upd_ready_i, hist_upd_o)
-  `CL_ASSERT_STABLE(cl_sched_log_stable, log_valid_o, log_ready_i, log_o)
   `CL_ASSERT_KNOWN(cl_sched_valids_known, {
                    cpl_valid_o, sense_cmd_valid_o, dec_req_valid_o, slot_free_valid_o,
                    hist_upd_valid_o, log_valid_o, desc_ready_o, sense_done_ready_o,
@@ -760,20 +664,12 @@ module cl_sched
                          || post_result_ready_o || valley_rsp_ready_o))
   // verilog_format: on
 
-  // Queues never overflow and output registers are loaded only when empty
-  `CL_ASSERT(cl_sched_xor_load_empty, xor_cmd_load |-> !xor_out_valid_q)
+  // One loader of each register and side output a cycle
   `CL_ASSERT(cl_sched_one_dec_load, !(step_dec_load && xor_dec_load))
   `CL_ASSERT(cl_sched_one_sense_load, !(step_sense_load && xor_sense_load))
   `CL_ASSERT(cl_sched_one_slot_free, !(step_slot_free && xor_slot_free))
   `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
-  `CL_ASSERT(cl_sched_valley_load_empty, valley_load |-> !valley_out_valid_q)
-  `CL_ASSERT(cl_sched_slot_free_room, slot_free_push |-> slot_free_push_ready)
-  `CL_ASSERT(cl_sched_hist_room, hist_push |-> hist_push_ready)
-  `CL_ASSERT(cl_sched_log_room, log_push |-> log_push_ready)
-  `CL_ASSERT(cl_sched_dec_load_empty, dec_load |-> !dec_out_valid_q)
-  `CL_ASSERT(cl_sched_sense_load_empty, sense_load |-> !sense_out_valid_q)
-  `CL_ASSERT(cl_sched_cpl_load_empty, cpl_load |-> !cpl_out_valid_q)
-  `CL_ASSERT(cl_sched_written_taken, written_valid_q |-> grant[CL_EVT_WRITTEN])
+  `CL_ASSERT(cl_sched_written_taken, written_valid |-> grant[CL_EVT_WRITTEN])
 
   // Nothing new reaches the units for a job whose abort went out
   // verilog_format: off
