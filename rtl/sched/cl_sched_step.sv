@@ -80,9 +80,6 @@ module cl_sched_step
       (1 << StepHard) | (1 << StepRetry) | (1 << StepValley) | (1 << StepSoft2) | (1 << StepSoft3)
       | (int'(CL_XOR_EN) << StepXor)
   );
-  localparam logic [CL_ITER_TOTAL_BITS-1:0] IterTotalMax = '1;
-  localparam logic [7:0] MiscorrectionsMax = '1;
-  localparam int unsigned IterSumBits = CL_ITER_TOTAL_BITS + 1;
   localparam int unsigned SweepLevelsTwo = 2 * CL_SWEEP_POSITIONS;
   localparam int unsigned SweepLevelsThree = 3 * CL_SWEEP_POSITIONS;
 
@@ -146,7 +143,6 @@ module cl_sched_step
   logic                              finish;
   cl_status_e                        finish_status;
   cl_reason_e                        finish_reason;
-  logic           [ IterSumBits-1:0] iter_sum;
   logic           [CL_WALK_BITS-1:0] walk_next;
   logic                              restart;
   logic                              ended;
@@ -176,7 +172,6 @@ module cl_sched_step
   // Steps after the one that runs
   assign later_steps = ctx_i.step_mask & ~((cl_step_mask_t'(2) << ctx_i.step) - 1'b1);
 
-  assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
   assign restart = (ctx_i.restarts < cfg_i.restart_limit);
   assign ended = (ctx_i.state == CL_JOB_DONE) || (ctx_i.state == CL_JOB_QUARANTINE);
@@ -207,6 +202,22 @@ module cl_sched_step
   assign closer = !ctx_i.center_known || (magnitude(
       sense_done_i.disparity
   ) < ctx_i.center_disparity);
+
+  // Load events and decode results
+  cl_job_ctx_t result_ctx;
+  cl_result_t  result;
+
+  cl_sched_result u_result (
+      .post_i        (evt_i.kind == CL_EVT_POST),
+      .live_i        (live_i),
+      .restart_i     (restart),
+      .member_stale_i(xor_verdict_i.stale),
+      .dmem_evt_i    (dmem_evt_i),
+      .post_result_i (post_result_i),
+      .ctx_i         (ctx_i),
+      .ctx_o         (result_ctx),
+      .result_o      (result)
+  );
 
   always_comb begin
     ctx_o = ctx_i;
@@ -512,156 +523,25 @@ module cl_sched_step
         end
       end
 
-      // Load results from cl_dmem
-      CL_EVT_DMEM: begin
-        if (live_i && member_decode) begin
-          stale = xor_verdict_i.stale;
-        end else if (!live_i || !decoding) begin
-          stale = 1'b1;
-        end else begin
-          slot_free_valid_o = staged_decode;
-          case (dmem_evt_i.kind)
-            CL_DMEM_EVT_LOAD_ERROR: begin
-              fail = 1'b1;
-              fail_reason = CL_REASON_AXI;
-            end
-            CL_DMEM_EVT_ERASED: begin
-              ctx_o.loaded = 1'b1;
-              ctx_o.zero_count = dmem_evt_i.zero_count;
-              ctx_o.first_read = 1'b0;
-              finish = 1'b1;
-              finish_status = CL_STATUS_ERASED;
-            end
-            default: begin
-              // A double-bit error in the soft slot spoils the stored senses,
-              // so a restart senses the step again into a fresh slot
-              log_valid_o = 1'b1;
-              log_o.code = CL_LOG_MEM_UNCORRECTED;
-              log_o.info = 17'(dmem_evt_i.mem);
-              slot_free_valid_o = 1'b0;
-              if (soft_decode) begin
-                ctx_o.planes_valid = 1'b0;
-              end
-              if (restart) begin
-                ctx_o.restarts = ctx_i.restarts + 1'b1;
-                if (soft_decode) begin
-                  soft_release_valid_o = 1'b1;
-                  ctx_o.soft_held = 1'b0;
-                  ctx_o.soft_added = 1'b0;
-                  ctx_o.state = CL_JOB_SOFT_WAIT;
-                  soft_wait_push_o = 1'b1;
-                end else begin
-                  dec_push_o = 1'b1;
-                end
-              end else begin
-                slot_free_valid_o = staged_decode;
-                fail = 1'b1;
-                fail_reason = CL_REASON_MEMORY;
-              end
-            end
-          endcase
-        end
-      end
-
-      // Decode results from cl_post
-      CL_EVT_POST: begin
-        if (live_i && member_decode && !xor_verdict_i.stale) begin
-          // Member decode: its fields stand until a later member's
-          ctx_o.iterations = post_result_i.iterations;
-          ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
-                                 : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-          if (post_result_i.outcome != CL_POST_MEMORY) begin
-            ctx_o.corrected_bits = post_result_i.corrected_bits;
-          end
-          ctx_o.loaded = 1'b1;
-          ctx_o.zero_count = post_result_i.zero_count;
-          ctx_o.entry = '0;
-          ctx_o.offsets = '0;
-        end else if (live_i && rebuild_wait) begin
-          // The rebuilt target has no decode of its own
-          unique case (post_result_i.outcome)
-            CL_POST_DELIVERED: begin
-              finish = 1'b1;
-            end
-            CL_POST_DELIVERY_ERROR: begin
-              finish = 1'b1;
-              finish_status = CL_STATUS_DELIVERY_ERROR;
-              finish_reason = CL_REASON_AXI;
-            end
-            CL_POST_MISCORRECTION: begin
-              if (ctx_i.miscorrections != MiscorrectionsMax) begin
-                ctx_o.miscorrections = ctx_i.miscorrections + 1'b1;
-              end
-              fail = 1'b1;
-              fail_reason = CL_REASON_MISCORRECTION;
-            end
-            CL_POST_MEMORY: begin
-              log_valid_o = 1'b1;
-              log_o.code = CL_LOG_MEM_UNCORRECTED;
-              log_o.info = 17'(post_result_i.mem);
-              fail = 1'b1;
-              fail_reason = CL_REASON_MEMORY;
-            end
-            default: begin
-              fail = 1'b1;
-              fail_reason = CL_REASON_ITER_LIMIT;
-            end
-          endcase
-        end else if (!live_i || !decoding) begin
-          stale = 1'b1;
-        end else begin
-          slot_free_valid_o = staged_decode;
-          ctx_o.iterations = post_result_i.iterations;
-          ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
-                                 : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-          if (post_result_i.outcome != CL_POST_MEMORY) begin
-            ctx_o.corrected_bits = post_result_i.corrected_bits;
-          end
-          // Soft decodes are not hard reads
-          if (!soft_decode) begin
-            ctx_o.loaded = 1'b1;
-            ctx_o.zero_count = post_result_i.zero_count;
-            ctx_o.first_read = 1'b0;
-          end
-          ctx_o.entry   = ctx_i.read_entry;
-          ctx_o.offsets = ctx_i.read_offsets;
-          unique case (post_result_i.outcome)
-            CL_POST_DELIVERED: begin
-              finish = 1'b1;
-              hist_upd_valid_o = (ctx_i.step == CL_STEP_RETRY);
-            end
-            CL_POST_DELIVERY_ERROR: begin
-              finish = 1'b1;
-              finish_status = CL_STATUS_DELIVERY_ERROR;
-              finish_reason = CL_REASON_AXI;
-            end
-            CL_POST_MEMORY: begin
-              // The decode runs again from its source, which is still held
-              log_valid_o = 1'b1;
-              log_o.code  = CL_LOG_MEM_UNCORRECTED;
-              log_o.info  = 17'(post_result_i.mem);
-              if (restart) begin
-                ctx_o.restarts = ctx_i.restarts + 1'b1;
-                slot_free_valid_o = 1'b0;
-                dec_push_o = 1'b1;
-              end else begin
-                fail = 1'b1;
-                fail_reason = CL_REASON_MEMORY;
-              end
-            end
-            CL_POST_MISCORRECTION: begin
-              if (ctx_i.miscorrections != MiscorrectionsMax) begin
-                ctx_o.miscorrections = ctx_i.miscorrections + 1'b1;
-              end
-              decode_failed = 1'b1;
-              decode_reason = CL_REASON_MISCORRECTION;
-            end
-            default: begin
-              decode_failed = 1'b1;
-              decode_reason = CL_REASON_ITER_LIMIT;
-            end
-          endcase
-        end
+      // Load events and decode results
+      CL_EVT_DMEM, CL_EVT_POST: begin
+        ctx_o = result_ctx;
+        stale = result.stale;
+        fail = result.fail;
+        fail_reason = result.fail_reason;
+        decode_failed = result.decode_failed;
+        decode_reason = result.decode_reason;
+        finish = result.finish;
+        finish_status = result.finish_status;
+        finish_reason = result.finish_reason;
+        slot_free_valid_o = result.slot_free;
+        dec_push_o = result.dec_push;
+        soft_wait_push_o = result.soft_wait_push;
+        soft_release_valid_o = result.soft_release;
+        hist_upd_valid_o = result.hist_upd;
+        log_valid_o = result.log;
+        log_o.code = result.log_code;
+        log_o.info = result.log_info;
       end
 
       default: begin
