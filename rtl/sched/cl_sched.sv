@@ -1,12 +1,13 @@
 // Job scheduler: 64 job contexts and the recovery ladder of each job
 //
 // Every input (descriptor, sense result, load event, valley result, decode
-// result), every soft slot handed to a waiting job and every internal request
-// to send a queued command becomes an event. One event a cycle is picked by
-// fixed priority, its context is read from the context RAM and the step
-// machine writes the context back in the next cycle. Commands that wait on
-// another unit sit in per-kind job queues, so a decode request held back by
-// cl_dmem never stops the results that free its banks.
+// result, cl_xor event), every soft slot handed to a waiting job, every abort
+// and every internal request to send a queued command or an XOR lane action
+// becomes an event. One event a cycle is picked by fixed priority, its context
+// is read from the context RAM and the step machine writes the context back
+// in the next cycle. Commands that wait on another unit sit in per-kind job
+// queues, so a decode request held back by cl_dmem never stops the results
+// that free its banks.
 `include "cl_assert.svh"
 
 module cl_sched

@@ -1,11 +1,13 @@
 // Step machine of the scheduler, the processing stage of the event pipeline
 //
 // Each cycle we take one event and the context of its job, and produce the
-// next context and the actions of the event. A job waits on one thing at a
-// time (a decode, the senses of one command, a valley search, a soft slot or
-// room for its completion), so an event either moves the ladder on or is
-// dropped. Commands that carry a context payload are queued by job and built
-// later by an issue event.
+// next context and the actions of the event. Outside the XOR step a job
+// waits on one thing at a time (a decode, the senses of one command, a valley
+// search, a soft slot, the acknowledges of its abort or room for its
+// completion), so an event either moves the ladder on or is dropped. Commands
+// that carry a context payload are queued by job and built later by an issue
+// event. In the XOR step the job's members are sequenced by cl_sched_xor,
+// whose verdict we apply to the context.
 `include "cl_assert.svh"
 
 module cl_sched_step
