@@ -5,7 +5,9 @@
 // read to be decoded and queues the requests for the channel. Responses are
 // claimed by tag, tapped to cl_vref and cl_soft, staged in the buffer and
 // reported back as sense results once their writes are answered and their
-// ones counts are back.
+// ones counts are back. An abort withdraws the job's senses that have not
+// been requested yet, each answered with a failed result, and is acknowledged
+// once none is left and none of the job's staging bursts is open.
 `include "cl_assert.svh"
 
 module cl_sense
@@ -63,14 +65,43 @@ module cl_sense
     output logic                                      sense_error_o,
     output logic                                      log_valid_o,
     input  logic                                      log_ready_i,
-    output cl_log_t                                   log_o
+    output cl_log_t                                   log_o,
+    input  cl_abort_t                                 abort_i,
+    output logic                                      abort_ack_o
 );
 
   localparam int unsigned CommandDepth = 2;
   localparam int unsigned RequestDepth = 4;
   localparam int unsigned MetaBits = CL_RETRY_INDEX_BITS + CL_LEVELS * CL_OFFSET_BITS;
+  localparam int unsigned WithdrawnDepth = 2;
   localparam int unsigned CommandCountBits = $clog2(CommandDepth + 1);
   localparam int unsigned RequestCountBits = $clog2(RequestDepth + 1);
+  localparam int unsigned WithdrawnCountBits = $clog2(WithdrawnDepth + 1);
+  localparam int unsigned BurstCountBits = 5;
+  localparam cl_slot_t ScratchSlot = cl_slot_t'(CL_SLOTS_PER_JOB - 1);
+
+  // A request keeps its slot on the way to the channel, for a withdrawal
+  typedef struct packed {
+    cl_sense_req_t req;
+    logic          staged;
+    cl_slot_t      slot;
+  } request_t;
+
+  function automatic logic owned_by(cl_job_t job, cl_gen_t gen, cl_jobref_t owner);
+    return (job == owner.job) && (gen == owner.gen);
+  endfunction
+
+  // A withdrawn sense fails with reason none and names the slot it holds
+  function automatic cl_sense_done_t withdrawn_done(cl_tag_t tag, logic staged, cl_slot_t slot);
+    cl_sense_done_t done;
+    done = '0;
+    done.owner = '{job: tag.job, gen: tag.gen};
+    done.role = tag.role;
+    done.slot = staged ? slot : ScratchSlot;
+    done.ok = 1'b0;
+    done.reason = CL_REASON_NONE;
+    return done;
+  endfunction
 
   // Reset release
   logic up_q;
@@ -85,8 +116,10 @@ module cl_sense
 
   // Commands
   logic                                 cmd_push_ready;
-  wire           [CommandCountBits-1:0] unused_cmd_count;
-  wire           [RequestCountBits-1:0] unused_request_count;
+  logic          [CommandCountBits-1:0] cmd_count;
+  logic          [RequestCountBits-1:0] request_count;
+  logic                                 cmd_push;
+  logic                                 cmd_pop;
   logic                                 cmd_valid;
   logic                                 cmd_ready;
   cl_sense_cmd_t                        cmd;
@@ -103,10 +136,12 @@ module cl_sense
       .pop_valid_o (cmd_valid),
       .pop_ready_i (cmd_ready),
       .pop_data_o  (cmd),
-      .count_o     (unused_cmd_count)
+      .count_o     (cmd_count)
   );
 
   assign sense_cmd_ready_o = cmd_push_ready && up_q;
+  assign cmd_push = sense_cmd_valid_i && sense_cmd_ready_o;
+  assign cmd_pop = cmd_valid && cmd_ready;
 
   // History table
   logic                                    lookup_valid;
@@ -150,6 +185,12 @@ module cl_sense
   logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry;
   cl_offsets_t                             issue_center;
   logic                                    issue;
+  logic                                    abort_active_q;
+  cl_jobref_t                              abort_owner_q;
+  logic                                    plan_withdraw_valid;
+  logic                                    plan_withdraw_ready;
+  logic                                    plan_withdraw;
+  logic                                    plan_holds;
 
   cl_sense_plan u_plan (
       .clk_i               (clk_i),
@@ -178,26 +219,60 @@ module cl_sense
       .issue_soft_o        (issue_soft),
       .issue_soft_slot_o   (issue_soft_slot),
       .issue_entry_o       (issue_entry),
-      .issue_center_o      (issue_center)
+      .issue_center_o      (issue_center),
+      .abort_active_i      (abort_active_q),
+      .abort_owner_i       (abort_owner_q),
+      .withdraw_valid_o    (plan_withdraw_valid),
+      .withdraw_ready_i    (plan_withdraw_ready),
+      .abort_holds_o       (plan_holds)
   );
 
   assign issue = issue_valid && issue_ready;
+  assign plan_withdraw = plan_withdraw_valid && plan_withdraw_ready;
 
   // Request queue to the channel
+  logic     request_valid;
+  logic     request_pop;
+  request_t request_head;
+  logic     presented_q;
+  logic     head_withdraw;
+  logic     withdrawn_push_ready;
+  request_t request_push_data;
+
   cl_fifo #(
-      .T    (cl_sense_req_t),
+      .T    (request_t),
       .DEPTH(RequestDepth)
   ) u_request (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(issue_valid),
       .push_ready_o(issue_ready),
-      .push_data_i (issue_req),
-      .pop_valid_o (sense_req_valid_o),
-      .pop_ready_i (sense_req_ready_i),
-      .pop_data_o  (sense_req_o),
-      .count_o     (unused_request_count)
+      .push_data_i (request_push_data),
+      .pop_valid_o (request_valid),
+      .pop_ready_i (request_pop),
+      .pop_data_o  (request_head),
+      .count_o     (request_count)
   );
+
+  assign request_push_data = '{req: issue_req, staged: issue_staged, slot: issue_slot};
+
+  // A request already shown to the channel stays there, so only one that has
+  // not been shown yet is withdrawn
+  assign head_withdraw = request_valid && !presented_q && abort_active_q && owned_by(
+      request_head.req.tag.job, request_head.req.tag.gen, abort_owner_q
+  );
+  assign sense_req_valid_o = request_valid && !head_withdraw;
+  assign sense_req_o = request_head.req;
+  assign request_pop = (sense_req_valid_o && sense_req_ready_i)
+      || (head_withdraw && withdrawn_push_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= sense_req_valid_o && !sense_req_ready_i;
+    end
+  end
 
   // Per-job state
   logic          claim_valid;
@@ -215,6 +290,9 @@ module cl_sense
       .issue_slot_i     (issue_slot),
       .issue_soft_i     (issue_soft),
       .issue_soft_slot_i(issue_soft_slot),
+      .hold_valid_i     (plan_withdraw && issue_staged),
+      .hold_job_i       (issue_req.tag.job),
+      .hold_slot_i      (issue_slot),
       .slot_job_i       (slot_job),
       .slot_available_o (slot_available),
       .slot_o           (free_slot),
@@ -223,6 +301,8 @@ module cl_sense
       .claim_hit_o      (claim_hit),
       .claim_slot_o     (claim_slot),
       .claim_soft_slot_o(claim_soft_slot),
+      .withdraw_valid_i (head_withdraw && withdrawn_push_ready),
+      .withdraw_tag_i   (request_head.req.tag),
       .slot_free_valid_i(slot_free_valid_i && up_q),
       .slot_free_i      (slot_free_i)
   );
@@ -252,47 +332,166 @@ module cl_sense
   assign {meta_entry, meta_offsets} = meta_rdata;
 
   // Ingest
+  logic           ingest_done_valid;
+  logic           ingest_done_ready;
+  cl_sense_done_t ingest_done;
+  logic           burst_open;
+  cl_jobref_t     burst_open_owner;
+  logic           burst_end;
+  cl_jobref_t     burst_end_owner;
+
   cl_sense_ingest u_ingest (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
-      .enable_i         (up_q),
-      .sense_tvalid_i   (sense_tvalid_i),
-      .sense_tready_o   (sense_tready_o),
-      .sense_tdata_i    (sense_tdata_i),
-      .sense_tlast_i    (sense_tlast_i),
-      .sense_tuser_i    (sense_tuser_i),
-      .claim_valid_o    (claim_valid),
-      .claim_tag_o      (claim_tag),
-      .claim_hit_i      (claim_hit),
-      .claim_slot_i     (claim_slot),
-      .claim_soft_slot_i(claim_soft_slot),
-      .tap_valid_o      (tap_valid_o),
-      .tap_ready_i      (tap_ready_i),
-      .tap_o            (tap_o),
-      .count_valid_i    (count_valid_i),
-      .count_i          (count_i),
-      .wr_req_valid_o   (wr_req_valid_o),
-      .wr_req_ready_i   (wr_req_ready_i),
-      .wr_req_o         (wr_req_o),
-      .wr_data_valid_o  (wr_data_valid_o),
-      .wr_data_ready_i  (wr_data_ready_i),
-      .wr_data_o        (wr_data_o),
-      .wr_resp_valid_i  (wr_resp_valid_i),
-      .wr_resp_ready_o  (wr_resp_ready_o),
-      .wr_resp_error_i  (wr_resp_error_i),
-      .meta_rd_en_o     (meta_rd_en),
-      .meta_rd_job_o    (meta_rd_job),
-      .meta_entry_i     (meta_entry),
-      .meta_offsets_i   (meta_offsets),
-      .done_valid_o     (sense_done_valid_o),
-      .done_ready_i     (sense_done_ready_i),
-      .done_o           (sense_done_o),
-      .sense_error_o    (sense_error_o),
-      .log_valid_o      (log_valid_o),
-      .log_ready_i      (log_ready_i),
-      .log_o            (log_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .enable_i          (up_q),
+      .sense_tvalid_i    (sense_tvalid_i),
+      .sense_tready_o    (sense_tready_o),
+      .sense_tdata_i     (sense_tdata_i),
+      .sense_tlast_i     (sense_tlast_i),
+      .sense_tuser_i     (sense_tuser_i),
+      .claim_valid_o     (claim_valid),
+      .claim_tag_o       (claim_tag),
+      .claim_hit_i       (claim_hit),
+      .claim_slot_i      (claim_slot),
+      .claim_soft_slot_i (claim_soft_slot),
+      .tap_valid_o       (tap_valid_o),
+      .tap_ready_i       (tap_ready_i),
+      .tap_o             (tap_o),
+      .count_valid_i     (count_valid_i),
+      .count_i           (count_i),
+      .wr_req_valid_o    (wr_req_valid_o),
+      .wr_req_ready_i    (wr_req_ready_i),
+      .wr_req_o          (wr_req_o),
+      .wr_data_valid_o   (wr_data_valid_o),
+      .wr_data_ready_i   (wr_data_ready_i),
+      .wr_data_o         (wr_data_o),
+      .wr_resp_valid_i   (wr_resp_valid_i),
+      .wr_resp_ready_o   (wr_resp_ready_o),
+      .wr_resp_error_i   (wr_resp_error_i),
+      .burst_open_o      (burst_open),
+      .burst_open_owner_o(burst_open_owner),
+      .burst_end_o       (burst_end),
+      .burst_end_owner_o (burst_end_owner),
+      .meta_rd_en_o      (meta_rd_en),
+      .meta_rd_job_o     (meta_rd_job),
+      .meta_entry_i      (meta_entry),
+      .meta_offsets_i    (meta_offsets),
+      .done_valid_o      (ingest_done_valid),
+      .done_ready_i      (ingest_done_ready),
+      .done_o            (ingest_done),
+      .sense_error_o     (sense_error_o),
+      .log_valid_o       (log_valid_o),
+      .log_ready_i       (log_ready_i),
+      .log_o             (log_o)
   );
+
+  // Withdrawn senses, the request queue's head ahead of the plan
+  logic                                    withdrawn_push;
+  cl_sense_done_t                          withdrawn_push_data;
+  logic                                    withdrawn_valid;
+  logic                                    withdrawn_pop;
+  cl_sense_done_t                          withdrawn_head;
+  wire            [WithdrawnCountBits-1:0] unused_withdrawn_count;
+
+  assign withdrawn_push = head_withdraw || plan_withdraw_valid;
+  assign plan_withdraw_ready = withdrawn_push_ready && !head_withdraw;
+  assign withdrawn_push_data = head_withdraw ? withdrawn_done(
+      request_head.req.tag, request_head.staged, request_head.slot
+  ) : withdrawn_done(
+      issue_req.tag, issue_staged, issue_slot
+  );
+
+  cl_fifo #(
+      .T    (cl_sense_done_t),
+      .DEPTH(WithdrawnDepth)
+  ) u_withdrawn (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(withdrawn_push),
+      .push_ready_o(withdrawn_push_ready),
+      .push_data_i (withdrawn_push_data),
+      .pop_valid_o (withdrawn_valid),
+      .pop_ready_i (withdrawn_pop),
+      .pop_data_o  (withdrawn_head),
+      .count_o     (unused_withdrawn_count)
+  );
+
+  // Sense results, the ingest first unless a withdrawn one is already shown
+  logic hold_q;
+  logic hold_withdrawn_q;
+  logic pick_withdrawn;
+
+  assign pick_withdrawn = hold_q ? hold_withdrawn_q : !ingest_done_valid;
+  assign sense_done_valid_o = pick_withdrawn ? withdrawn_valid : ingest_done_valid;
+  assign sense_done_o = pick_withdrawn ? withdrawn_head : ingest_done;
+  assign ingest_done_ready = sense_done_ready_i && !pick_withdrawn;
+  assign withdrawn_pop = sense_done_ready_i && pick_withdrawn && withdrawn_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_withdrawn_q <= 1'b0;
+    end else begin
+      hold_q <= sense_done_valid_o && !sense_done_ready_i;
+      hold_withdrawn_q <= pick_withdrawn;
+    end
+  end
+
+  // Abort. What is in the command and request queues when the abort comes is
+  // counted out, since their entries cannot be searched, and so are the
+  // staging bursts open at that time. Bursts the job opens later are counted
+  // on their own, and they end after the earlier ones because responses
+  // return in order.
+  logic                        request_push;
+  logic [CommandCountBits-1:0] cmd_left_q;
+  logic [RequestCountBits-1:0] request_left_q;
+  logic [  BurstCountBits-1:0] bursts_q;
+  logic [  BurstCountBits-1:0] bursts_before_q;
+  logic [  BurstCountBits-1:0] bursts_after_q;
+  logic                        abort_done;
+  logic                        abort_ack_q;
+
+  assign request_push = issue;
+  assign abort_done = abort_active_q && (cmd_left_q == '0) && !plan_holds
+      && (request_left_q == '0) && !withdrawn_valid && (bursts_before_q == '0)
+      && (bursts_after_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_active_q <= 1'b0;
+      abort_owner_q <= '0;
+      abort_ack_q <= 1'b0;
+      cmd_left_q <= '0;
+      request_left_q <= '0;
+      bursts_q <= '0;
+      bursts_before_q <= '0;
+      bursts_after_q <= '0;
+    end else begin
+      bursts_q <= bursts_q + BurstCountBits'(burst_open) - BurstCountBits'(burst_end);
+      abort_ack_q <= abort_done;
+      if (abort_i.valid) begin
+        abort_active_q <= 1'b1;
+        abort_owner_q <= abort_i.owner;
+        cmd_left_q <= cmd_count + CommandCountBits'(cmd_push) - CommandCountBits'(cmd_pop);
+        request_left_q <= request_count + RequestCountBits'(request_push)
+            - RequestCountBits'(request_pop);
+        bursts_before_q <= bursts_q + BurstCountBits'(burst_open) - BurstCountBits'(burst_end);
+        bursts_after_q <= '0;
+      end else if (abort_active_q) begin
+        if (abort_done) abort_active_q <= 1'b0;
+        if (cmd_pop && (cmd_left_q != '0)) cmd_left_q <= cmd_left_q - 1'b1;
+        if (request_pop && (request_left_q != '0)) request_left_q <= request_left_q - 1'b1;
+        if (burst_end && (bursts_before_q != '0)) bursts_before_q <= bursts_before_q - 1'b1;
+        bursts_after_q <= bursts_after_q
+            + BurstCountBits'(burst_open && (burst_open_owner == abort_owner_q))
+            - BurstCountBits'(burst_end && (bursts_before_q == '0)
+                              && (burst_end_owner == abort_owner_q));
+      end
+    end
+  end
+
+  assign abort_ack_o = abort_ack_q;
 
 `ifndef CL_NO_ASSERT
   // Responses claimed and not yet reported, per job
@@ -305,6 +504,8 @@ module cl_sense
       for (int unsigned j = 0; j < CL_JOBS; j++) begin
         unreported_q[j] <= unreported_q[j]
             + (CL_ROLE_BITS + 1)'(claim_valid && claim_hit && (claim_tag.job == cl_job_t'(j)))
+            + (CL_ROLE_BITS + 1)'(withdrawn_push && withdrawn_push_ready
+                                  && (withdrawn_push_data.owner.job == cl_job_t'(j)))
             - (CL_ROLE_BITS + 1)'(sense_done_valid_o && sense_done_ready_i
                                   && (sense_done_o.owner.job == cl_job_t'(j)));
       end
@@ -313,7 +514,38 @@ module cl_sense
 
   `CL_ASSERT(cl_sense_done_claimed,
              sense_done_valid_o |-> (unreported_q[sense_done_o.owner.job] != '0))
+
+  // Aborts waiting for their acknowledge
+  logic abort_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_open_q <= 1'b0;
+    end else if (abort_i.valid) begin
+      abort_open_q <= 1'b1;
+    end else if (abort_ack_o) begin
+      abort_open_q <= 1'b0;
+    end
+  end
+
+  `CL_ASSERT(cl_sense_abort_one_at_a_time, abort_i.valid |-> !abort_open_q)
+  `CL_ASSERT(cl_sense_abort_ack_once, abort_ack_o |-> (abort_open_q && !abort_active_q))
 `endif
+
+  // Abort
+  `CL_ASSERT_KNOWN(cl_sense_abort_known, {abort_i.valid, abort_ack_o})
+  `CL_ASSERT(cl_sense_abort_no_request,
+             (sense_req_valid_o && !presented_q && abort_active_q) |-> !owned_by(
+             sense_req_o.tag.job, sense_req_o.tag.gen, abort_owner_q))
+  `CL_ASSERT(cl_sense_abort_withdrawn_owner,
+             (withdrawn_push && abort_active_q) |-> (withdrawn_push_data.owner == abort_owner_q))
+  `CL_ASSERT(cl_sense_abort_withdraw_in_abort, withdrawn_push |-> abort_active_q)
+  `CL_ASSERT(cl_sense_abort_no_issue, (issue && abort_active_q) |-> !owned_by(
+                                      issue_req.tag.job, issue_req.tag.gen, abort_owner_q))
+  `CL_ASSERT(cl_sense_abort_bursts_range,
+             (32'(bursts_q) <= 8) && (32'(bursts_before_q) <= 8) && (32'(bursts_after_q) <= 8))
+  `CL_ASSERT(cl_sense_abort_bursts_end, burst_end |-> (bursts_q != '0))
+  `CL_ASSERT_STABLE(cl_sense_done_stable, sense_done_valid_o, sense_done_ready_i, sense_done_o)
 
   // Handshakes
   `CL_ASSERT_STABLE(cl_sense_req_stable, sense_req_valid_o, sense_req_ready_i, sense_req_o)

@@ -43,6 +43,10 @@ module cl_sense_ingest
     input  logic                                     wr_resp_valid_i,
     output logic                                     wr_resp_ready_o,
     input  logic                                     wr_resp_error_i,
+    output logic                                     burst_open_o,
+    output cl_jobref_t                               burst_open_owner_o,
+    output logic                                     burst_end_o,
+    output cl_jobref_t                               burst_end_owner_o,
     output logic                                     meta_rd_en_o,
     output cl_job_t                                  meta_rd_job_o,
     input  logic           [CL_RETRY_INDEX_BITS-1:0] meta_entry_i,
@@ -421,6 +425,12 @@ module cl_sense_ingest
   assign finish = track_pop && track_head.last;
   assign ones_pop = finish && track_head.hit;
   assign write_error = write_error_q || (track_head.request && wr_resp_error_i);
+
+  // Staging bursts from their opening to their write response
+  assign burst_open_o = open_burst;
+  assign burst_open_owner_o = '{job: tag.job, gen: tag.gen};
+  assign burst_end_o = wr_resp_valid_i && wr_resp_ready_o;
+  assign burst_end_owner_o = '{job: track_head.tag.job, gen: track_head.tag.gen};
 
   assign meta_rd_en_o = finish;
   assign meta_rd_job_o = track_head.tag.job;

@@ -1,10 +1,12 @@
 // Per-job sense state: generation, awaited roles, outstanding count and staging slots
 //
-// A sense is awaited from its issue until the first beat of its response.
-// The ingest claims a response by its tag, which hits only when the job's
-// generation matches and the role is awaited. Reads to be decoded take one of
-// slots 0 to 6 at issue, given back only by the scheduler. Every other sense
-// is staged into slot 7, the job's scratch slot, which is never decoded.
+// A sense is awaited from its issue until the first beat of its response, or
+// until an abort withdraws it before it is requested. The ingest claims a
+// response by its tag, which hits only when the job's generation matches and
+// the role is awaited. Reads to be decoded and XOR member reads take one of
+// slots 0 to 6 at issue, given back only by the scheduler, and a member's
+// slot is found again by its role. Every other sense is staged into slot 7,
+// the job's scratch slot, which is never decoded.
 `include "cl_assert.svh"
 
 module cl_sense_jobs
@@ -18,6 +20,9 @@ module cl_sense_jobs
     input  cl_slot_t      issue_slot_i,
     input  logic          issue_soft_i,
     input  cl_soft_slot_t issue_soft_slot_i,
+    input  logic          hold_valid_i,
+    input  cl_job_t       hold_job_i,
+    input  cl_slot_t      hold_slot_i,
     input  cl_job_t       slot_job_i,
     output logic          slot_available_o,
     output cl_slot_t      slot_o,
@@ -26,6 +31,8 @@ module cl_sense_jobs
     output logic          claim_hit_o,
     output cl_slot_t      claim_slot_o,
     output cl_soft_slot_t claim_soft_slot_o,
+    input  logic          withdraw_valid_i,
+    input  cl_tag_t       withdraw_tag_i,
     input  logic          slot_free_valid_i,
     input  cl_slot_free_t slot_free_i
 );
@@ -33,6 +40,11 @@ module cl_sense_jobs
   localparam int unsigned Roles = 1 << CL_ROLE_BITS;
   localparam int unsigned CountBits = $clog2(Roles + 1);
   localparam cl_slot_t ScratchSlot = cl_slot_t'(CL_SLOTS_PER_JOB - 1);
+  localparam int unsigned Staged = CL_SLOTS_PER_JOB - 1;
+
+  function automatic logic is_member(cl_role_t role);
+    return role >= CL_ROLE_XOR_BASE;
+  endfunction
 
   typedef logic [CL_SLOTS_PER_JOB-1:0] slot_mask_t;
 
@@ -42,10 +54,12 @@ module cl_sense_jobs
   slot_mask_t    [CL_JOBS-1:0]                slots_q;
   cl_slot_t      [CL_JOBS-1:0]                read_slot_q;
   cl_soft_slot_t [CL_JOBS-1:0]                soft_slot_q;
+  cl_role_t      [CL_JOBS-1:0][   Staged-1:0] slot_role_q;
 
   slot_mask_t                                 job_slots;
   slot_mask_t                                 free_slots;
   logic                                       claim;
+  cl_slot_t                                   member_slot;
 
   // Lowest free slot of the job, the scratch slot never taken
   assign job_slots = slots_q[slot_job_i];
@@ -59,11 +73,25 @@ module cl_sense_jobs
     end
   end
 
+  // Slot of an XOR member read, among the job's taken slots
+  function automatic cl_slot_t member_slot_of(cl_job_t job, cl_role_t role);
+    cl_slot_t slot;
+    slot = ScratchSlot;
+    for (int s = Staged - 1; s >= 0; s--) begin
+      if (slots_q[job][s] && (slot_role_q[job][s] == role)) slot = cl_slot_t'(s);
+    end
+    return slot;
+  endfunction
+
+  assign member_slot = member_slot_of(claim_tag_i.job, claim_tag_i.role);
+
   // Response claim
   assign claim_hit_o = awaited_q[claim_tag_i.job][claim_tag_i.role]
       && (gen_q[claim_tag_i.job] == claim_tag_i.gen);
   assign claim_slot_o = (claim_tag_i.role == CL_ROLE_READ) ? read_slot_q[claim_tag_i.job]
-                                                           : ScratchSlot;
+                      : is_member(
+      claim_tag_i.role
+  ) ? member_slot : ScratchSlot;
   assign claim_soft_slot_o = soft_slot_q[claim_tag_i.job];
   assign claim = claim_valid_i && claim_hit_o;
 
@@ -75,27 +103,39 @@ module cl_sense_jobs
       slots_q <= '0;
       read_slot_q <= '0;
       soft_slot_q <= '0;
+      slot_role_q <= '0;
     end else begin
       if (issue_valid_i) begin
         gen_q[issue_tag_i.job] <= issue_tag_i.gen;
         awaited_q[issue_tag_i.job][issue_tag_i.role] <= 1'b1;
         if (issue_staged_i) begin
           slots_q[issue_tag_i.job][issue_slot_i] <= 1'b1;
-          read_slot_q[issue_tag_i.job] <= issue_slot_i;
+          slot_role_q[issue_tag_i.job][issue_slot_i] <= issue_tag_i.role;
+          if (issue_tag_i.role == CL_ROLE_READ) read_slot_q[issue_tag_i.job] <= issue_slot_i;
         end
         if (issue_soft_i) begin
           soft_slot_q[issue_tag_i.job] <= issue_soft_slot_i;
         end
       end
+
+      // A withdrawn read keeps its slot until the scheduler frees it
+      if (hold_valid_i) begin
+        slots_q[hold_job_i][hold_slot_i] <= 1'b1;
+        slot_role_q[hold_job_i][hold_slot_i] <= CL_ROLE_READ;
+      end
       if (claim) begin
         awaited_q[claim_tag_i.job][claim_tag_i.role] <= 1'b0;
       end
+      if (withdraw_valid_i) begin
+        awaited_q[withdraw_tag_i.job][withdraw_tag_i.role] <= 1'b0;
+      end
 
-      // Both ends may count the same job in one cycle
+      // Issue, claim and withdrawal may count the same job in one cycle
       for (int unsigned j = 0; j < CL_JOBS; j++) begin
         count_q[j] <= count_q[j]
             + CountBits'(issue_valid_i && (issue_tag_i.job == cl_job_t'(j)))
-            - CountBits'(claim && (claim_tag_i.job == cl_job_t'(j)));
+            - CountBits'(claim && (claim_tag_i.job == cl_job_t'(j)))
+            - CountBits'(withdraw_valid_i && (withdraw_tag_i.job == cl_job_t'(j)));
       end
 
       if (slot_free_valid_i) begin
@@ -119,6 +159,9 @@ module cl_sense_jobs
              (issue_valid_i && (count_q[issue_tag_i.job] != '0))
              |-> (gen_q[issue_tag_i.job] == issue_tag_i.gen))
   `CL_ASSERT(cl_sense_jobs_count_no_underflow, claim |-> (count_q[claim_tag_i.job] != '0))
+  `CL_ASSERT(cl_sense_jobs_count_withdraw_no_underflow,
+             withdraw_valid_i |-> (count_q[withdraw_tag_i.job]
+                                   > CountBits'(claim && (claim_tag_i.job == withdraw_tag_i.job))))
   `CL_ASSERT(cl_sense_jobs_count_no_overflow,
              issue_valid_i |-> (count_q[issue_tag_i.job] != CountBits'(Roles)))
   `CL_ASSERT(cl_sense_jobs_count_matches,
@@ -130,7 +173,21 @@ module cl_sense_jobs
   `CL_ASSERT(cl_sense_jobs_scratch_not_freed,
              slot_free_valid_i |-> (slot_free_i.slot != ScratchSlot))
   `CL_ASSERT(cl_sense_jobs_staged_reads_only,
-             (issue_valid_i && issue_staged_i) |-> (issue_tag_i.role == CL_ROLE_READ))
+             (issue_valid_i && issue_staged_i)
+             |-> ((issue_tag_i.role == CL_ROLE_READ) || is_member(issue_tag_i.role)))
+  `CL_ASSERT(cl_sense_jobs_hold_free, hold_valid_i |-> !slots_q[hold_job_i][hold_slot_i])
+  `CL_ASSERT(cl_sense_jobs_hold_alone, hold_valid_i |-> !issue_valid_i)
+  `CL_ASSERT(cl_sense_jobs_hold_not_scratch, hold_valid_i |-> (hold_slot_i != ScratchSlot))
+  `CL_ASSERT(cl_sense_jobs_withdraw_awaited,
+             withdraw_valid_i |-> (awaited_q[withdraw_tag_i.job][withdraw_tag_i.role]
+                                   && (gen_q[withdraw_tag_i.job] == withdraw_tag_i.gen)))
+  `CL_ASSERT(cl_sense_jobs_withdraw_not_claimed,
+             (withdraw_valid_i && claim)
+             |-> ((withdraw_tag_i.job != claim_tag_i.job) || (withdraw_tag_i.role != claim_tag_i.role)))
+  // Each member of a job is in at most one taken slot
+  `CL_ASSERT(cl_sense_jobs_member_once,
+             (issue_valid_i && issue_staged_i && is_member(issue_tag_i.role))
+             |-> (member_slot_of(issue_tag_i.job, issue_tag_i.role) == ScratchSlot))
   // The soft slot is kept per job, so every outstanding soft sense of a job shares it
   `CL_ASSERT(cl_sense_jobs_soft_slot_held,
              (issue_valid_i && issue_soft_i && (count_q[issue_tag_i.job] != '0)

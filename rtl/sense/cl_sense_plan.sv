@@ -6,6 +6,8 @@
 // arithmetic, retry table lookup and issue. The issue stage expands a valley
 // sweep or soft command into one request per cycle, each with its own role
 // and offsets, and a read to be decoded takes a free staging slot of its job.
+// While an abort runs, the job's senses leave the issue stage as withdrawn
+// instead of going to the request queue, a staged one with its slot.
 `include "cl_assert.svh"
 
 module cl_sense_plan
@@ -39,7 +41,12 @@ module cl_sense_plan
     output logic                                    issue_soft_o,
     output cl_soft_slot_t                           issue_soft_slot_o,
     output logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry_o,
-    output cl_offsets_t                             issue_center_o
+    output cl_offsets_t                             issue_center_o,
+    input  logic                                    abort_active_i,
+    input  cl_jobref_t                              abort_owner_i,
+    output logic                                    withdraw_valid_o,
+    input  logic                                    withdraw_ready_i,
+    output logic                                    abort_holds_o
 );
 
   localparam int unsigned SumBits = 7;
@@ -101,6 +108,11 @@ module cl_sense_plan
 
   function automatic logic is_sweep(cl_step_e step, cl_role_t role);
     return (step == CL_STEP_VALLEY) && (role == CL_ROLE_VALLEY_BASE);
+  endfunction
+
+  // An XOR member read is one sense at zero offsets, staged like a retry read
+  function automatic logic is_member(cl_step_e step, cl_role_t role);
+    return (step == CL_STEP_XOR) && (role >= CL_ROLE_XOR_BASE);
   endfunction
 
   function automatic logic is_soft(cl_step_e step, cl_role_t role);
@@ -191,6 +203,7 @@ module cl_sense_plan
   entry_t        [CL_JOBS-1:0] start_q;
 
   logic                        d_staged;
+  logic                        d_withdraw;
   logic                        d_final;
   logic                        d_take;
   logic                        d_free;
@@ -214,10 +227,14 @@ module cl_sense_plan
   cl_offsets_t                 d_offsets;
 
   // Stage flow
-  assign d_staged = !d_sweep_q && !d_soft_q && (d_cmd_q.role == CL_ROLE_READ);
+  assign d_staged = !d_sweep_q && !d_soft_q && ((d_cmd_q.role == CL_ROLE_READ) || is_member(
+      d_cmd_q.step, d_cmd_q.role
+  ));
+  assign d_withdraw = abort_active_i && (d_cmd_q.owner == abort_owner_i);
   assign d_final = (d_role_q == d_last_role_q);
-  assign issue_valid_o = d_valid_q && (!d_staged || slot_available_i);
-  assign d_take = issue_valid_o && issue_ready_i;
+  assign issue_valid_o = d_valid_q && !d_withdraw && (!d_staged || slot_available_i);
+  assign withdraw_valid_o = d_valid_q && d_withdraw && (!d_staged || slot_available_i);
+  assign d_take = (issue_valid_o && issue_ready_i) || (withdraw_valid_o && withdraw_ready_i);
   assign d_free = !d_valid_q || (d_take && d_final);
   assign c_move = c_valid_q && d_free;
   assign c_free = !c_valid_q || c_move;
@@ -270,6 +287,8 @@ module cl_sense_plan
     d_center = d_cmd_q.center;
     if (table_center(d_cmd_q.step, d_cmd_q.walk)) begin
       d_center = d_fresh_q ? retry_rd_offsets_i : d_offsets_q;
+    end else if (is_member(d_cmd_q.step, d_cmd_q.role)) begin
+      d_center = '0;
     end
   end
 
@@ -313,6 +332,12 @@ module cl_sense_plan
   assign issue_soft_slot_o = d_cmd_q.soft_slot;
   assign issue_entry_o = (d_cmd_q.step == CL_STEP_RETRY) ? d_entry_q : '0;
   assign issue_center_o = d_center;
+
+  // Commands of the aborted job still in stages B to D
+  assign abort_holds_o = abort_active_i
+      && ((b_valid_q && (b_cmd_q.owner == abort_owner_i))
+          || (c_valid_q && (c_cmd_q.owner == abort_owner_i))
+          || (d_valid_q && (d_cmd_q.owner == abort_owner_i)));
 
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,7 +407,17 @@ module cl_sense_plan
   end
 
   // verilog_format: off
-  `CL_ASSERT_STABLE(cl_sense_plan_issue_stable, issue_valid_o, issue_ready_i, issue_req_o)
+  // An abort may turn a waiting request into a withdrawn one
+  `CL_ASSERT(cl_sense_plan_issue_stable,
+             (issue_valid_o && !issue_ready_i)
+             |=> ((issue_valid_o || withdraw_valid_o) && $stable(issue_req_o)))
+  `CL_ASSERT(cl_sense_plan_withdraw_stable,
+             (withdraw_valid_o && !withdraw_ready_i)
+             |=> (withdraw_valid_o && $stable(issue_req_o)))
+  `CL_ASSERT(cl_sense_plan_one_way, !(issue_valid_o && withdraw_valid_o))
+  `CL_ASSERT(cl_sense_plan_member_command,
+             (cmd_valid_i && (cmd_i.step == CL_STEP_XOR))
+             |-> ((cmd_i.role >= CL_ROLE_XOR_BASE) && (cmd_i.walk == '0)))
   `CL_ASSERT(cl_sense_plan_page_type, cmd_valid_i |-> (2'(cmd_i.page_type) != 2'd3))
   `CL_ASSERT(cl_sense_plan_length_range,
              b_valid_q |-> ((cfg_i.retry_length[b_cmd_q.page_type] != '0)
