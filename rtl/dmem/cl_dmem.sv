@@ -3,7 +3,9 @@
 // Every engine owns two LLR banks, so one codeword loads while the other
 // decodes, and one set of private memories. The dispatcher assigns each decode
 // request to a free bank, has the loader fill it and hands it to the engine,
-// and the bank stays with that engine until cl_post releases it.
+// and the bank stays with that engine until cl_post releases it. An abort
+// withdraws the job's queued requests and banks in the dispatcher, which then
+// has the engines stop the job, and a bank an engine stopped comes back here.
 `include "cl_assert.svh"
 
 module cl_dmem
@@ -40,21 +42,26 @@ module cl_dmem
   input  cl_bank_t                                                         bank_release_i,
   output logic                                                             log_valid_o,
   input  logic                                                             log_ready_i,
-  output cl_log_t                                                          log_o
+  output cl_log_t                                                          log_o,
+  input  cl_abort_t                                                        abort_i,
+  output logic                                                             abort_ack_o
 );
 
   localparam int unsigned Banks = CL_ENGINES * CL_BANKS_PER_ENGINE;
 
-  logic     [     Banks-1:0] bank_loading;
-  logic     [     Banks-1:0] bank_decoding;
+  logic       [     Banks-1:0] bank_loading;
+  logic       [     Banks-1:0] bank_decoding;
+  logic       [CL_ENGINES-1:0] eng_abort_valid;
+  cl_jobref_t                  eng_abort_owner;
+  logic       [CL_ENGINES-1:0] eng_abort_ack;
 
   // Bank releases from cl_post and from engine aborts
-  logic     [CL_ENGINES-1:0] abort_release_q;
-  logic     [CL_ENGINES-1:0] abort_bank_q;
-  logic     [CL_ENGINES-1:0] abort_stopped;
-  logic                      abort_pick;
-  logic                      release_valid;
-  cl_bank_t                  release_bank;
+  logic       [CL_ENGINES-1:0] abort_release_q;
+  logic       [CL_ENGINES-1:0] abort_bank_q;
+  logic       [CL_ENGINES-1:0] abort_stopped;
+  logic                        abort_pick;
+  logic                        release_valid;
+  cl_bank_t                    release_bank;
 
   // A stopped codeword's bank is held until a cycle without a release from
   // cl_post, which sends at most one per codeword
@@ -111,8 +118,19 @@ module cl_dmem
     .log_ready_i         (log_ready_i),
     .log_o               (log_o),
     .bank_loading_o      (bank_loading),
-    .bank_decoding_o     (bank_decoding)
+    .bank_decoding_o     (bank_decoding),
+    .abort_i             (abort_i),
+    .abort_ack_o         (abort_ack_o),
+    .eng_abort_valid_o   (eng_abort_valid),
+    .eng_abort_owner_o   (eng_abort_owner),
+    .eng_abort_ack_i     (eng_abort_ack)
   );
+
+  always_comb begin
+    for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+      eng_abort_ack[e] = emem_req_i[e].abort_ack.ack;
+    end
+  end
 
   // Per-engine banks and private memories
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_engine
@@ -129,12 +147,20 @@ module cl_dmem
       .rd_data_o  (eng_llr_rd_data_o[e])
     );
 
+    cl_ldpc_pkg::cl_emem_rsp_t emem_rsp;
+
     cl_dmem_emem u_emem (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .req_i (emem_req_i[e]),
-      .rsp_o (emem_rsp_o[e])
+      .rsp_o (emem_rsp)
     );
+
+    // The engine abort comes from the dispatcher, not the memories
+    always_comb begin
+      emem_rsp_o[e] = emem_rsp;
+      emem_rsp_o[e].abort_req = '{valid: eng_abort_valid[e], owner: eng_abort_owner};
+    end
 
     `CL_ASSERT(
       cl_dmem_read_own_decoding,

@@ -6,6 +6,11 @@
 // load is done the bank is queued to its engine, or released with an event
 // on a load error or an erased page. Engines take their banks in load
 // completion order, and cl_post releases a bank once it is finished with it.
+//
+// An abort kills the job's queued requests, drops its banks as their loads
+// finish or, once loaded, before they are shown to an engine, and then asks
+// both engines to stop the job. A bank already shown to an engine must be
+// taken first, because a start request is never taken back.
 `include "cl_assert.svh"
 
 module cl_dmem_dispatch
@@ -36,7 +41,12 @@ module cl_dmem_dispatch
   input  logic                                               log_ready_i,
   output cl_log_t                                            log_o,
   output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_loading_o,
-  output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_decoding_o
+  output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_decoding_o,
+  input  cl_abort_t                                          abort_i,
+  output logic                                               abort_ack_o,
+  output logic          [                    CL_ENGINES-1:0] eng_abort_valid_o,
+  output cl_jobref_t                                         eng_abort_owner_o,
+  input  logic          [                    CL_ENGINES-1:0] eng_abort_ack_i
 );
 
   localparam int unsigned Engines = CL_ENGINES;
@@ -52,41 +62,59 @@ module cl_dmem_dispatch
   typedef logic [EngineBits-1:0] engine_t;
   typedef logic [ScoreBits-1:0] score_t;
 
+  // Abort in progress, from the cycle of the request
+  logic       abort_active_q;
+  cl_jobref_t abort_owner_q;
+  logic       aborting;
+  cl_jobref_t abort_owner;
+
+  assign aborting = abort_i.valid || abort_active_q;
+  assign abort_owner = abort_i.valid ? abort_i.owner : abort_owner_q;
+
   // Request queues
-  logic                                  request_soft;
-  logic                                  soft_push_ready;
-  logic                                  hard_push_ready;
-  logic                                  soft_valid;
-  logic                                  hard_valid;
-  cl_dec_req_t                           soft_head;
-  cl_dec_req_t                           hard_head;
-  logic                                  head_valid;
-  cl_dec_req_t                           head;
-  logic                                  allocate;
-  logic        [$clog2(SoftDepth+1)-1:0] unused_soft_count;
+  logic        request_soft;
+  logic        soft_push_ready;
+  logic        hard_push_ready;
+  logic        soft_valid;
+  logic        hard_valid;
+  logic        soft_alive;
+  logic        hard_alive;
+  logic        soft_live;
+  logic        hard_live;
+  cl_dec_req_t soft_head;
+  cl_dec_req_t hard_head;
+  logic        head_valid;
+  cl_dec_req_t head;
+  logic        allocate;
 
   assign request_soft = (dec_req_i.src == CL_SRC_SLOT) && (dec_req_i.mode != CL_MODE_HARD);
   assign dec_req_ready_o = request_soft ? soft_push_ready : hard_push_ready;
 
-  cl_fifo #(
+  // Four soft requests, as two in the RAM and two at the head
+  cl_dmem_queue #(
     .T    (cl_dec_req_t),
-    .DEPTH(SoftDepth)
+    .K    (cl_jobref_t),
+    .DEPTH(SoftDepth - 2)
   ) u_soft_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(dec_req_valid_i && request_soft),
     .push_ready_o(soft_push_ready),
     .push_data_i (dec_req_i),
+    .push_key_i  (dec_req_i.ctx.owner),
     .pop_valid_o (soft_valid),
-    .pop_ready_i (allocate && soft_valid),
+    .pop_ready_i (soft_valid && (!soft_alive || allocate)),
     .pop_data_o  (soft_head),
-    .count_o     (unused_soft_count)
+    .pop_alive_o (soft_alive),
+    .kill_valid_i(aborting),
+    .kill_key_i  (abort_owner)
   );
 
   // Every job can have its one decode waiting here, so a soft request never
   // queues behind hard ones outside the block.
   cl_dmem_queue #(
     .T    (cl_dec_req_t),
+    .K    (cl_jobref_t),
     .DEPTH(HardDepth)
   ) u_hard_queue (
     .clk_i       (clk_i),
@@ -94,13 +122,20 @@ module cl_dmem_dispatch
     .push_valid_i(dec_req_valid_i && !request_soft),
     .push_ready_o(hard_push_ready),
     .push_data_i (dec_req_i),
+    .push_key_i  (dec_req_i.ctx.owner),
     .pop_valid_o (hard_valid),
-    .pop_ready_i (allocate && !soft_valid),
-    .pop_data_o  (hard_head)
+    .pop_ready_i (hard_valid && (!hard_alive || (allocate && !soft_live))),
+    .pop_data_o  (hard_head),
+    .pop_alive_o (hard_alive),
+    .kill_valid_i(aborting),
+    .kill_key_i  (abort_owner)
   );
 
-  assign head_valid = soft_valid || hard_valid;
-  assign head = soft_valid ? soft_head : hard_head;
+  // Withdrawn requests leave the heads without a bank
+  assign soft_live = soft_valid && soft_alive;
+  assign hard_live = hard_valid && hard_alive;
+  assign head_valid = soft_live || hard_live;
+  assign head = soft_live ? soft_head : hard_head;
 
   // Bank states, one bit per bank in each set
   bank_set_t                                         free_q;
@@ -202,11 +237,13 @@ module cl_dmem_dispatch
   cl_bank_t           done_bank;
   logic               done_erased;
   logic               done_failed;
+  logic               done_dropped;
+  bank_set_t          drop_set;
   logic               evt_push_ready;
   logic               log_push_ready;
   cl_dmem_evt_t       evt_push_data;
   cl_log_t            log_push_data;
-  logic         [1:0] unused_evt_count;
+  logic         [1:0] evt_count;
   logic         [1:0] unused_log_count;
 
   assign done_bank = load_done_i.bank;
@@ -215,8 +252,11 @@ module cl_dmem_dispatch
   assign done_erased = erased_check_q[done_bank]
                     && (32'(load_done_i.zero_count) < 32'(cfg_i.erased_threshold));
   assign done_failed = load_done_i.error || load_done_i.mem_error || done_erased;
-  assign done_ok_set = (done_accept && !done_failed) ? bank_set_t'(1) << done_bank : '0;
-  assign done_fail_set = (done_accept && done_failed) ? bank_set_t'(1) << done_bank : '0;
+  assign done_dropped = aborting && (ctx_q[done_bank].owner == abort_owner);
+  assign done_ok_set = (done_accept && !done_failed && !done_dropped) ? bank_set_t'(1) << done_bank
+                                                                       : '0;
+  assign done_fail_set = (done_accept && (done_failed || done_dropped)) ? bank_set_t'(1) << done_bank
+                                                                         : '0;
 
   always_comb begin
     evt_push_data.owner = ctx_q[done_bank].owner;
@@ -243,28 +283,29 @@ module cl_dmem_dispatch
   ) u_evt_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .push_valid_i(done_accept && done_failed),
+    .push_valid_i(done_accept && done_failed && !done_dropped),
     .push_ready_o(evt_push_ready),
     .push_data_i (evt_push_data),
     .pop_valid_o (dmem_evt_valid_o),
     .pop_ready_i (dmem_evt_ready_i),
     .pop_data_o  (dmem_evt_o),
-    .count_o     (unused_evt_count)
+    .count_o     (evt_count)
   );
 
   cl_fifo #(
     .T    (cl_log_t),
     .DEPTH(2)
   ) u_log_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(done_accept && done_failed && !load_done_i.mem_error),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .push_valid_i(done_accept && done_failed && !load_done_i.mem_error
+                  && (!done_dropped || load_done_i.error)),
     .push_ready_o(log_push_ready),
-    .push_data_i (log_push_data),
-    .pop_valid_o (log_valid_o),
-    .pop_ready_i (log_ready_i),
-    .pop_data_o  (log_o),
-    .count_o     (unused_log_count)
+    .push_data_i(log_push_data),
+    .pop_valid_o(log_valid_o),
+    .pop_ready_i(log_ready_i),
+    .pop_data_o(log_o),
+    .count_o(unused_log_count)
   );
 
   // Hand-over to the engines, oldest load first
@@ -302,6 +343,85 @@ module cl_dmem_dispatch
   // Release from cl_post
   assign release_set = bank_release_valid_i ? bank_set_t'(1) << bank_release_i : '0;
 
+  // Banks of the aborted job, and those shown to an engine now
+  bank_set_t               job_set;
+  bank_set_t               shown_set;
+  logic      [Engines-1:0] engine_wait_q;
+  logic      [        1:0] evt_left_q;
+  logic                    abort_done;
+  logic                    abort_ack_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < Banks; b++) begin
+      job_set[b] = aborting && (ctx_q[b].owner == abort_owner);
+    end
+    for (int unsigned e = 0; e < Engines; e++) begin
+      shown_set[e*PerEngine+:PerEngine] = eng_start_valid_o[e] ? PerEngine'(1) << start_index[e]
+                                                                : '0;
+    end
+  end
+
+  assign drop_set = loaded_q & job_set & ~shown_set;
+
+  // Both engines are asked at once, and an engine is asked again when it
+  // takes a bank of the job later, which only a bank shown before the abort
+  // can be. The queued event count is taken when the abort comes, so the
+  // job's earlier events have left before the acknowledge.
+  logic [Engines-1:0] engine_again_q;
+  logic [Engines-1:0] engine_took;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Engines; e++) begin
+      engine_took[e] = (start_set[e*PerEngine+:PerEngine] & job_set[e*PerEngine+:PerEngine]) != '0;
+    end
+  end
+
+  assign abort_done = abort_active_q && (engine_wait_q == '0) && (engine_again_q == '0)
+      && (((loading_q | loaded_q) & job_set) == '0) && (evt_left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_active_q <= 1'b0;
+      abort_owner_q <= '0;
+      engine_wait_q <= '0;
+      engine_again_q <= '0;
+      evt_left_q <= '0;
+      abort_ack_q <= 1'b0;
+    end else begin
+      abort_ack_q <= abort_done;
+      if (abort_i.valid) begin
+        abort_active_q <= 1'b1;
+        abort_owner_q <= abort_i.owner;
+        engine_wait_q <= '1;
+        engine_again_q <= engine_took;
+        evt_left_q <= evt_count + 2'(done_accept && done_failed && !done_dropped)
+            - 2'(dmem_evt_valid_o && dmem_evt_ready_i);
+      end else if (abort_active_q) begin
+        if (abort_done) abort_active_q <= 1'b0;
+        for (int unsigned e = 0; e < Engines; e++) begin
+          if (engine_wait_q[e]) begin
+            if (eng_abort_ack_i[e]) begin
+              engine_wait_q[e]  <= engine_again_q[e] || engine_took[e];
+              engine_again_q[e] <= 1'b0;
+            end else if (engine_took[e]) begin
+              engine_again_q[e] <= 1'b1;
+            end
+          end else if (engine_again_q[e] || engine_took[e]) begin
+            engine_wait_q[e]  <= 1'b1;
+            engine_again_q[e] <= 1'b0;
+          end
+        end
+        if (dmem_evt_valid_o && dmem_evt_ready_i && (evt_left_q != '0)) begin
+          evt_left_q <= evt_left_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign eng_abort_valid_o = engine_wait_q;
+  assign eng_abort_owner_o = abort_owner_q;
+  assign abort_ack_o = abort_ack_q;
+
   // State update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,9 +430,9 @@ module cl_dmem_dispatch
       loaded_q <= '0;
       decoding_q <= '0;
     end else begin
-      free_q <= (free_q & ~alloc_set) | done_fail_set | release_set;
+      free_q <= (free_q & ~alloc_set) | done_fail_set | release_set | drop_set;
       loading_q <= (loading_q | alloc_set) & ~(done_ok_set | done_fail_set);
-      loaded_q <= (loaded_q | done_ok_set) & ~start_set;
+      loaded_q <= (loaded_q | done_ok_set) & ~(start_set | drop_set);
       decoding_q <= (decoding_q | start_set) & ~release_set;
     end
   end
@@ -351,11 +471,42 @@ module cl_dmem_dispatch
                {free_q[b], loading_q[b], loaded_q[b], decoding_q[b]}))
   end
   `CL_ASSERT(cl_dmem_dispatch_alloc_free, (alloc_set & ~free_q) == '0)
-  `CL_ASSERT(cl_dmem_dispatch_alloc_owner, allocate |-> !owner_held(head.ctx.owner))
+  // Only XOR members of one job decode side by side
+  `CL_ASSERT(cl_dmem_dispatch_alloc_owner, (allocate && !head.ctx.xor_member) |-> !owner_held(
+                                           head.ctx.owner))
   `CL_ASSERT(cl_dmem_dispatch_done_loading, load_done_valid_i |-> loading_q[done_bank])
   `CL_ASSERT(cl_dmem_dispatch_start_loaded, (start_set & ~loaded_q) == '0)
   `CL_ASSERT(cl_dmem_dispatch_release_decoding, bank_release_valid_i |-> decoding_q[bank_release_i])
   `CL_ASSERT(cl_dmem_dispatch_load_loading, load_valid_o |-> loading_q[load_o.bank])
-  `CL_ASSERT(cl_dmem_dispatch_soft_first, (soft_valid && allocate) |-> (head.src == CL_SRC_SLOT))
+  `CL_ASSERT(cl_dmem_dispatch_soft_first, (soft_live && allocate) |-> (head.src == CL_SRC_SLOT))
+
+  // Abort
+  `CL_ASSERT_KNOWN(cl_dmem_dispatch_abort_known, {abort_i.valid, abort_ack_o, eng_abort_ack_i})
+  `CL_ASSERT(cl_dmem_dispatch_abort_one_at_a_time, abort_i.valid |-> !abort_active_q)
+  `CL_ASSERT(cl_dmem_dispatch_abort_ack_once, abort_ack_o |-> !abort_active_q)
+  `CL_ASSERT(cl_dmem_dispatch_abort_no_allocate,
+             allocate |-> !(aborting && (head.ctx.owner == abort_owner)))
+  `CL_ASSERT(
+    cl_dmem_dispatch_abort_no_event,
+    dmem_evt_valid_o |-> !(abort_active_q && (evt_left_q == '0) && (dmem_evt_o.owner == abort_owner_q)))
+  `CL_ASSERT(cl_dmem_dispatch_drop_shown, (drop_set & shown_set) == '0)
+
+`ifndef CL_NO_ASSERT
+  // A bank of the job reaches an engine during the abort only when it was
+  // already shown to it when the abort came
+  bank_set_t shown_at_abort_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shown_at_abort_q <= '0;
+    end else if (abort_i.valid) begin
+      shown_at_abort_q <= shown_set & loaded_q & job_set;
+    end
+  end
+
+  `CL_ASSERT(cl_dmem_dispatch_abort_no_start,
+             abort_active_q |-> ((start_set & job_set & ~shown_at_abort_q) == '0))
+`endif
+  `CL_ASSERT(cl_dmem_dispatch_abort_no_load, abort_active_q |-> ((done_ok_set & job_set) == '0))
 
 endmodule
