@@ -396,6 +396,10 @@ offset vector.
    * - SOFT3, SOFT_MINUS2
      - roles 4 and 5
      - slot 7
+   * - XOR, 32 + m
+     - one at zero offsets, at the die, block, page, page type and codeword
+       of the command
+     - a free slot, 0 to 6
 
 Shifted offsets saturate to -128 and 127. A VALLEY, SOFT2 or SOFT3 command
 with a non-zero ``walk`` field ignores its center and takes the retry table
@@ -430,6 +434,46 @@ A staging write error is only known once the write response returns, after
 the last tap went out with ``ok`` set, so cl_soft can mark that plane valid.
 The sense result fails with reason AXI, and cl_sched releases the soft slot
 when the step fails, so that plane is never decoded.
+
+An XOR member read is staged like a retry read, but several members of one
+job can wait for their responses at once. Each taken slot therefore keeps
+the role of the sense that took it, and a member's response finds its slot
+by role. Its result reports that slot, entry 0, zero offsets and the ones
+disparity.
+
+Abort
+^^^^^
+
+An abort (``abort_i``, a one-cycle ``cl_abort_t`` naming the job and
+generation) withdraws every sense of the job that the channel has not seen
+yet. A sense that reaches the issue stage of the plan while the abort runs
+is withdrawn there instead of being queued. A request at the head of the
+request queue is withdrawn when it has not been shown on the port yet. Once
+``sense_req_valid_o`` has shown a request, it stays until the channel takes
+it, because a valid is never taken back.
+
+Each withdrawn sense gets one sense result with ``ok`` = 0 and reason NONE,
+so cl_sched's count of outstanding senses stays exact. A read to be decoded
+(role 0 or an XOR member) takes its staging slot even when it is withdrawn,
+and its result names that slot, so cl_sched frees it as it would for a
+failed read. Entry, offsets and disparity are zero. Withdrawn results share
+the result port with the ingest, which goes first unless a withdrawn result
+is already shown.
+
+Senses already requested stay outstanding. Their responses are claimed,
+tapped, staged and reported as usual, and cl_sched keeps the context in
+quarantine until the last one is in.
+
+Neither queue can be searched, so cl_sense counts out the entries that the
+command queue and the request queue held when the abort came. The
+acknowledge (``abort_ack_o``, one cycle) is raised when both counts are
+out, no plan stage holds a command of the job, cl_sched has taken every
+withdrawn result, and no staging burst of the job is between its request
+and its write response. Bursts open when the abort came are counted out in
+the same way. Bursts that the job opens later, for a response already
+streaming in, are counted on their own and end after the earlier ones,
+because write responses come back in order. With empty queues and no burst
+open, the acknowledge comes 2 cycles after the request.
 
 Soft slots and the slot loader
 ------------------------------
@@ -489,6 +533,86 @@ words of 256 bits (144 words at Z = 512), twelve RAMs in all. At Z = 512
 each maps to one fakeram7_256x256 macro, 12 macros, of which 144 of the 256
 words are used. At Z = 256 the wrapper picks four fakeram7_128x64 macros per
 plane, 48 macros.
+
+Decode dispatch
+---------------
+
+cl_dmem keeps decode requests in two queues, a soft one of 4 entries and a
+hard one of 66 (64 in a RAM and 2 at the head), and serves the soft queue
+first. The head request takes a free bank on the engine with the least work
+ahead of it, counting a loading or loaded bank twice and a decoding one
+once, and its load command goes to the loader. When the load is done, the
+bank is queued to its engine, or released with an event on a load error, a
+soft slot memory error or an erased page. Each engine takes its loaded banks
+in load completion order, and cl_post releases a bank when it is finished
+with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - bank state
+     - entered
+     - left
+   * - free
+     - at reset, on a release, on a failed or dropped load, on an abort
+     - when a request takes it
+   * - loading
+     - when a request takes it
+     - when the loader reports the load done
+   * - loaded
+     - on a good load
+     - when its engine takes it, or dropped by an abort
+   * - decoding
+     - when its engine takes it
+     - on a release from cl_post, or when the engine stops it for an abort
+
+The members of an XOR step can decode side by side, so one job may hold
+several banks. Every other job holds at most one.
+
+Abort
+^^^^^
+
+An abort (``abort_i``) withdraws what the job has in cl_dmem, and
+``abort_ack_o`` is raised for one cycle when all of it is gone. Neither a
+withdrawn nor a stopped decode gives a decode result or a ``dmem_evt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - where the decode is
+     - what the abort does
+   * - in a request queue
+     - killed in place. Every queue entry keeps its owner and an alive bit
+       in flops beside the RAM, and the abort clears the alive bit of every
+       entry of the job in one cycle. A dead entry leaves the head without
+       taking a bank. Requests of the job pushed during the abort are dead
+       on arrival.
+   * - loading
+     - the load runs to its end, so its AXI bursts finish, and the bank is
+       then freed without an event. An AXI read error on it is still logged.
+   * - loaded, not shown to the engine
+     - the bank is freed at once
+   * - loaded and shown to the engine
+     - the bank stays until the engine takes it, because a start request is
+       never taken back, and the engine is then asked again to stop the job.
+       This waits until the engine's current decode has ended and moved to
+       its output pass.
+   * - in an engine
+     - both engines are asked to stop the job (``abort_req`` in
+       ``cl_emem_rsp_t``) as soon as the abort comes, each request held
+       until its acknowledge. A codeword being initialized or decoded is
+       stopped and its bank comes back as a release. A codeword in its
+       output pass goes on to cl_post, which discards it and releases the
+       bank.
+
+Events of the job that already wait for cl_sched when the abort comes leave
+before the acknowledge, because the acknowledge waits for the event queue
+to move every entry it held then. Assertions check that a killed request
+never takes a bank, that no bank of the job completes a good load during
+the abort, that only a bank shown to an engine before the abort starts
+there afterwards, and that each abort gets exactly one acknowledge.
 
 Decoder engine
 --------------
