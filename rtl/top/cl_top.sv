@@ -490,7 +490,9 @@ module cl_top
       .sense_error_o       (sense_error),
       .log_valid_o         (log_valid[CL_LOG_SENSE]),
       .log_ready_i         (log_ready[CL_LOG_SENSE]),
-      .log_o               (log_entry[CL_LOG_SENSE])
+      .log_o               (log_entry[CL_LOG_SENSE]),
+      .abort_i             (abort),
+      .abort_ack_o         (abort_ack[CL_ABORT_SENSE])
   );
 
   cl_vref u_vref (
@@ -585,7 +587,9 @@ module cl_top
       .inject_i                (inject),
       .inject_done_o           (dmem_inject_done),
       .mem_corrected_o         (dmem_mem_corrected),
-      .mem_uncorrected_o       (dmem_mem_uncorrected)
+      .mem_uncorrected_o       (dmem_mem_uncorrected),
+      .abort_i                 (abort),
+      .abort_ack_o             (abort_ack[CL_ABORT_DMEM])
   );
 
   cl_ldpc u_ldpc (
@@ -719,20 +723,6 @@ module cl_top
 
     `CL_ASSERT_CLK(cl_top_no_xor_cmd, !xor_cmd_valid && !xor_beat_valid, clk_i, rst_sync_n)
   end
-
-  // cl_sense and cl_dmem take the abort and injection once merged
-  logic [1:0] pending_ack_q;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      pending_ack_q <= '0;
-    end else begin
-      pending_ack_q <= {2{abort.valid}};
-    end
-  end
-
-  assign abort_ack[CL_ABORT_SENSE] = pending_ack_q[0];
-  assign abort_ack[CL_ABORT_DMEM]  = pending_ack_q[1];
 
   cl_axi u_axi (
       .clk_i          (clk_i),
