@@ -383,7 +383,8 @@ The write that takes the flip depends on the memory:
      - cl_dmem
      - with AT_ITER clear the next write on engine ENGINE; with AT_ITER
        set the first write in iteration ITER (0 is the first iteration) of
-       a decode on engine ENGINE
+       a decode on engine ENGINE, where the writes that initialize APP
+       belong to no iteration
    * - 5 SOFT
      - cl_soft
      - the next soft slot write
