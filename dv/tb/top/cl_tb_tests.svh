@@ -1563,7 +1563,7 @@
   task automatic test_xor();
     int counts[4];
     tb_job job;
-    cycle_budget = 20_000_000;
+    cycle_budget = 4_000_000;
     reset_dut();
     configure(8);
     start_reader();
@@ -1673,7 +1673,7 @@
     int stopped_count;
     int starts;
     logic [31:0] value;
-    cycle_budget = 20_000_000;
+    cycle_budget = 6_000_000;
     reset_dut();
     configure(20);
     start_reader();
@@ -1813,7 +1813,7 @@
     tb_job stuck;
     int stopped_count;
     logic [31:0] value;
-    cycle_budget = 20_000_000;
+    cycle_budget = 6_000_000;
     reset_dut();
     configure(20);
     start_reader();
@@ -1990,7 +1990,7 @@
     tb_job job;
     bit taken;
     int engine;
-    cycle_budget = 20_000_000;
+    cycle_budget = 4_000_000;
     reset_dut();
     configure(12);
     start_reader();

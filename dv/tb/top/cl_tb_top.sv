@@ -260,6 +260,8 @@ module cl_tb_top;
   int live_by_tag[int];
   int live_by_addr[longint unsigned];
   int member_owner[longint unsigned];
+  int stopped_by_addr[longint unsigned];
+  int late_requests = 0;
   int member_index[longint unsigned];
   int list_owner[longint unsigned];
   int out_owner[longint unsigned];
@@ -411,6 +413,11 @@ module cl_tb_top;
     tb_job job;
     int n;
     key = addr_key(request.address);
+    // A sense that an aborted job had queued may reach the port after its completion
+    if (!live_by_addr.exists(key) && stopped_by_addr.exists(key)) begin
+      late_requests++;
+      return;
+    end
     if (!live_by_addr.exists(key) && member_owner.exists(key)) begin
       handle_member_request(request, jobs[member_owner[key]], member_index[key]);
       return;
@@ -951,6 +958,7 @@ module cl_tb_top;
     end
     live_by_tag.delete();
     live_by_addr.delete();
+    stopped_by_addr.delete();
     member_owner.delete();
     member_index.delete();
     list_owner.delete();
@@ -1536,6 +1544,7 @@ module cl_tb_top;
 
     live_by_tag.delete(int'(job.tag));
     live_by_addr.delete(addr_key(job.address));
+    if (job.aborted_check) stopped_by_addr[addr_key(job.address)] = job.index;
     for (int b = 0; b < CL_PAYLOAD_BEATS; b++) out_owner.delete(longint'(job.out_addr) / 32 + b);
     for (int b = 0; b < CL_CW_BEATS; b++) hard_owner.delete(longint'(job.hard_addr) / 32 + b);
     slot_owner.delete(job.group_slot);
@@ -1845,8 +1854,8 @@ module cl_tb_top;
         u_sense.requests_total, u_sense.failed_sent, u_sense.length_errors_sent,
         u_sense.spurious_sent, u_sense.stale_sent, u_sense.withheld);
     $display(
-        "summary: %0d jobs with soft senses outstanding at once at most; %0d scratch slot writes; %0d decoder starts",
-        soft_jobs_max, scratch_writes, eng_starts);
+        "summary: %0d jobs with soft senses outstanding at once at most; %0d scratch slot writes; %0d decoder starts; %0d senses of stopped jobs requested after their completion",
+        soft_jobs_max, scratch_writes, eng_starts, late_requests);
     $display(
         "bit-exact: %0d completions equal to the model in every field; decodes behind them HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d XOR %0d; delivered payloads HARD %0d RETRY %0d VALLEY %0d SOFT2 %0d SOFT3 %0d XOR %0d",
         exact_jobs, exact_decodes[0], exact_decodes[1], exact_decodes[2], exact_decodes[3],
