@@ -417,6 +417,12 @@ module cl_top
       .abort_req_tag_i     (abort_req_tag),
       .abort_o             (abort),
       .abort_ack_i         (abort_ack),
+      .xor_cmd_valid_o     (xor_cmd_valid),
+      .xor_cmd_ready_i     (xor_cmd_ready),
+      .xor_cmd_o           (xor_cmd),
+      .xor_evt_valid_i     (xor_evt_valid),
+      .xor_evt_ready_o     (xor_evt_ready),
+      .xor_evt_i           (xor_evt),
       .soft_claim_valid_o  (soft_claim_valid),
       .soft_claim_o        (soft_claim),
       .soft_release_valid_o(soft_release_valid),
@@ -535,7 +541,11 @@ module cl_top
       .rd_data_ready_o     (rd_data_ready[CL_RD_CLIENT_LOAD]),
       .rd_data_i           (rd_data[CL_RD_CLIENT_LOAD]),
       .rd_data_last_i      (rd_data_last[CL_RD_CLIENT_LOAD]),
-      .rd_data_error_i     (rd_data_error[CL_RD_CLIENT_LOAD])
+      .rd_data_error_i     (rd_data_error[CL_RD_CLIENT_LOAD]),
+      .inject_i            (inject),
+      .inject_done_o       (soft_inject_done),
+      .mem_corrected_o     (soft_mem_corrected),
+      .mem_uncorrected_o   (soft_mem_uncorrected)
   );
 
   cl_dmem u_dmem (
@@ -601,11 +611,18 @@ module cl_top
       .in_ready_o          (dec_out_ready),
       .in_head_i           (dec_out_head),
       .in_beat_i           (dec_out_beat),
+      .rebuild_valid_i     (rebuild_valid),
+      .rebuild_ready_o     (rebuild_ready),
+      .rebuild_head_i      (rebuild_head),
+      .rebuild_beat_i      (rebuild_beat),
       .bank_release_valid_o(bank_release_valid),
       .bank_release_o      (bank_release),
       .post_result_valid_o (post_result_valid),
       .post_result_ready_i (post_result_ready),
       .post_result_o       (post_result),
+      .xor_beat_valid_o    (xor_beat_valid),
+      .xor_beat_ready_i    (xor_beat_ready),
+      .xor_beat_o          (xor_beat),
       .wr_req_valid_o      (wr_req_valid[CL_WR_CLIENT_POST]),
       .wr_req_ready_i      (wr_req_ready[CL_WR_CLIENT_POST]),
       .wr_req_o            (wr_req[CL_WR_CLIENT_POST]),
@@ -615,6 +632,12 @@ module cl_top
       .wr_resp_valid_i     (wr_resp_valid[CL_WR_CLIENT_POST]),
       .wr_resp_ready_o     (wr_resp_ready[CL_WR_CLIENT_POST]),
       .wr_resp_error_i     (wr_resp_error[CL_WR_CLIENT_POST]),
+      .abort_i             (abort),
+      .abort_ack_o         (abort_ack[CL_ABORT_POST]),
+      .inject_i            (inject),
+      .inject_done_o       (post_inject_done),
+      .mem_corrected_o     (post_mem_corrected),
+      .mem_uncorrected_o   (post_mem_uncorrected),
       .miscorrection_o     (miscorrection),
       .log_valid_o         (log_valid[CL_LOG_POST]),
       .log_ready_i         (log_ready[CL_LOG_POST]),
@@ -623,7 +646,39 @@ module cl_top
 
   // Stripe rebuild. A build without XOR has no stripe job, so cl_top
   // answers the abort for the missing unit one cycle after each request.
-  if (1'b1) begin : g_no_xor
+  if (CL_XOR_EN) begin : g_xor
+    cl_xor u_xor (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_sync_n),
+        .xor_cmd_valid_i  (xor_cmd_valid),
+        .xor_cmd_ready_o  (xor_cmd_ready),
+        .xor_cmd_i        (xor_cmd),
+        .xor_evt_valid_o  (xor_evt_valid),
+        .xor_evt_ready_i  (xor_evt_ready),
+        .xor_evt_o        (xor_evt),
+        .xor_beat_valid_i (xor_beat_valid),
+        .xor_beat_ready_o (xor_beat_ready),
+        .xor_beat_i       (xor_beat),
+        .rebuild_valid_o  (rebuild_valid),
+        .rebuild_ready_i  (rebuild_ready),
+        .rebuild_head_o   (rebuild_head),
+        .rebuild_beat_o   (rebuild_beat),
+        .rd_req_valid_o   (rd_req_valid[CL_RD_CLIENT_XOR]),
+        .rd_req_ready_i   (rd_req_ready[CL_RD_CLIENT_XOR]),
+        .rd_req_o         (rd_req[CL_RD_CLIENT_XOR]),
+        .rd_data_valid_i  (rd_data_valid[CL_RD_CLIENT_XOR]),
+        .rd_data_ready_o  (rd_data_ready[CL_RD_CLIENT_XOR]),
+        .rd_data_i        (rd_data[CL_RD_CLIENT_XOR]),
+        .rd_data_last_i   (rd_data_last[CL_RD_CLIENT_XOR]),
+        .rd_data_error_i  (rd_data_error[CL_RD_CLIENT_XOR]),
+        .abort_i          (abort),
+        .abort_ack_o      (abort_ack[CL_ABORT_XOR]),
+        .inject_i         (inject),
+        .inject_done_o    (xor_inject_done),
+        .mem_corrected_o  (xor_mem_corrected),
+        .mem_uncorrected_o(xor_mem_uncorrected)
+    );
+  end else begin : g_no_xor
     logic abort_ack_q;
 
     always_ff @(posedge clk_i or negedge rst_sync_n) begin
@@ -658,40 +713,22 @@ module cl_top
     `CL_ASSERT_CLK(cl_top_no_xor_cmd, !xor_cmd_valid && !xor_beat_valid, clk_i, rst_sync_n)
   end
 
-  // Units whose abort, injection and XOR ports are not merged yet
-  logic [CL_ABORT_UNITS-1:0] pending_ack_q;
+  // cl_sense and cl_dmem take the abort and injection once merged
+  logic [1:0] pending_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       pending_ack_q <= '0;
     end else begin
-      pending_ack_q <= {CL_ABORT_UNITS{abort.valid}};
+      pending_ack_q <= {2{abort.valid}};
     end
   end
 
-  assign abort_ack[CL_ABORT_SENSE] = pending_ack_q[CL_ABORT_SENSE];
-  assign abort_ack[CL_ABORT_DMEM] = pending_ack_q[CL_ABORT_DMEM];
-  assign abort_ack[CL_ABORT_POST] = pending_ack_q[CL_ABORT_POST];
+  assign abort_ack[CL_ABORT_SENSE] = pending_ack_q[0];
+  assign abort_ack[CL_ABORT_DMEM] = pending_ack_q[1];
   assign dmem_inject_done = 1'b0;
-  assign soft_inject_done = 1'b0;
-  assign post_inject_done = 1'b0;
   assign dmem_mem_corrected = '0;
   assign dmem_mem_uncorrected = '0;
-  assign soft_mem_corrected = '0;
-  assign soft_mem_uncorrected = '0;
-  assign post_mem_corrected = '0;
-  assign post_mem_uncorrected = '0;
-  assign xor_cmd_valid = 1'b0;
-  assign xor_cmd = '0;
-  assign xor_evt_ready = 1'b1;
-  assign xor_beat_valid = 1'b0;
-  assign xor_beat = '0;
-  assign rebuild_ready = 1'b0;
-
-  logic unused_pending;
-  assign unused_pending = ^{pending_ack_q[CL_ABORT_XOR], abort.owner, inject, xor_evt_valid, xor_evt,
-                            xor_cmd_ready, xor_beat_ready, rebuild_valid, rebuild_head,
-                            rebuild_beat};
 
   cl_axi u_axi (
       .clk_i          (clk_i),
