@@ -52,10 +52,12 @@ Units
    * - cl_sched
      - the per-job step machine as one event pipeline, context allocation
        with generations, decode and sense commands, staging slot release,
-       history updates, completion records
+       history updates, XOR member sequencing, restarts after double-bit
+       errors, software aborts and the watchdog, completion records
      - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list,
-       the soft slot pool
-     - every step but XOR, no watchdog or abort yet
+       the soft slot pool, two XOR lanes of seven member positions, the
+       abort mask and the watchdog start times
+     - yes
    * - cl_sense
      - sense plan (history and retry lookups, walk arithmetic, sweep and
        soft expansion, slot allocation), sense requests, ingest of sense data
@@ -75,7 +77,7 @@ Units
      - the decode-input loader (LLR table lookup, descrambling, mapping to
        4-bit LLRs, bank writes), and the soft slots that accumulate sense
        planes
-     - the four soft slots
+     - the four soft slots, behind SECDED
      - yes
    * - cl_dmem
      - dispatch of decode requests to free LLR banks and of loaded banks to
@@ -92,13 +94,15 @@ Units
      - yes
    * - cl_post
      - syndrome, CRC-32, shortened-bit and corrected-bit checks, data out,
-       bank release, decode results
-     - two output buffers
+       bank release, decode results, member readout to cl_xor, checks of
+       the rebuilt codeword
+     - two output buffers of 72 columns, behind SECDED
      - yes
    * - cl_xor
-     - stripe list fetch, member sequencing, XOR accumulation
-     - two accumulators
-     - no
+     - stripe list fetch, XOR accumulation of the members, rebuild with K
+       into cl_post
+     - two accumulators, behind SECDED
+     - yes
    * - cl_axi
      - 256-bit AXI4 manager for two read and two write clients, burst
        splitting, response routing
