@@ -591,6 +591,7 @@ module cl_xor
              (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))
   `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
+  `CL_ASSERT(cl_xor_abort_ack_requested, abort_ack_o |-> abort_pending_q)
   `CL_ASSERT(cl_xor_in_count_range, (in_count_q[0] <= 2'd2) && (in_count_q[1] <= 2'd2))
 
 endmodule
