@@ -1001,6 +1001,175 @@ module cl_tb_xor;
     inject.armed = 1'b0;
   endtask
 
+  // Random stripes, two at a time, each ending normally or with a list
+  // error, a member error, a release or an abort at a random point. The
+  // command channel, the member stream and the abort port are shared, so
+  // each has a lock.
+  bit cmd_lock;
+  bit beat_lock;
+  bit abort_lock;
+
+  task automatic locked_cmd(cl_xor_cmd_e kind, key_t owner, int unsigned list_addr,
+                            int unsigned members, bit even, int unsigned out_addr);
+    while (cmd_lock) @(negedge clk);
+    cmd_lock = 1'b1;
+    send_cmd(kind, owner, list_addr, members, even, out_addr);
+    cmd_lock = 1'b0;
+  endtask
+
+  task automatic locked_member(key_t owner, codeword_t data, int error_column = -1);
+    while (beat_lock) @(negedge clk);
+    beat_lock = 1'b1;
+    send_member(owner, data, error_column);
+    beat_lock = 1'b0;
+  endtask
+
+  task automatic locked_abort(key_t owner);
+    while (abort_lock) @(negedge clk);
+    abort_lock = 1'b1;
+    send_abort(owner);
+    abort_lock = 1'b0;
+  endtask
+
+  typedef enum int {
+    END_NORMAL,
+    END_LIST_ERROR,
+    END_MEMBER_ERROR,
+    END_RELEASE,
+    END_ABORT_LIST,
+    END_ABORT_MEMBERS,
+    END_ABORT_REBUILD
+  } ending_e;
+
+  int unsigned random_stripes;
+  int unsigned random_endings [7];
+
+  task automatic random_stripe(key_t owner, int unsigned list_addr);
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    codeword_t data;
+    bit found;
+    ending_e ending;
+    int unsigned members;
+    int unsigned roll;
+    int unsigned stop_at;
+    string name;
+
+    roll = below(100);
+    ending = roll < 55 ? END_NORMAL : roll < 62 ? END_LIST_ERROR : roll < 69 ? END_MEMBER_ERROR :
+        roll < 76 ? END_RELEASE : roll < 83 ? END_ABORT_LIST : roll < 91 ? END_ABORT_MEMBERS :
+        END_ABORT_REBUILD;
+    members = 1 + below(ending == END_LIST_ERROR ? 30 : 8);
+    if (ending == END_LIST_ERROR && members < 2) members = 2;
+    stop_at = below(members);
+    name = $sformatf("random stripe %h (%s, %0d members)", owner, ending.name(), members);
+    random_stripes++;
+    random_endings[ending]++;
+
+    write_list(list_addr, members, records);
+    if (ending == END_LIST_ERROR) list_bad[(list_addr>>5)+stop_at] = 1'b1;
+    locked_cmd(CL_XOR_START, owner, list_addr, members, 1'b0, 32'h1000_0000 + owner);
+
+    if (ending == END_ABORT_LIST) begin
+      idle(below(40));
+      locked_abort(owner);
+      return;
+    end
+    if (ending == END_LIST_ERROR) begin
+      cl_xor_evt_t e;
+      wait_events(owner, 1);
+      idle(300);
+      while (event_count(
+          owner
+      ) > 1) begin
+        e = event_pop(owner);
+        check(e.kind == CL_XOR_EVT_MEMBER, $sformatf("%s: member before the error", name));
+      end
+      e = event_pop(owner);
+      check(e.kind == CL_XOR_EVT_LIST_ERROR, $sformatf("%s: LIST_ERROR last", name));
+      locked_cmd(CL_XOR_RELEASE, owner, 0, 0, 1'b0, 0);
+      return;
+    end
+
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = (members % 2 == 0) ? CL_XOR_K[c] : '0;
+    for (int unsigned m = 0; m < members; m++) begin
+      if (m == stop_at && ending == END_ABORT_MEMBERS) begin
+        locked_abort(owner);
+        return;
+      end
+      if (m == stop_at && ending == END_RELEASE) begin
+        locked_cmd(CL_XOR_RELEASE, owner, 0, 0, 1'b0, 0);
+        return;
+      end
+      data = random_codeword();
+      if (m == stop_at && ending == END_MEMBER_ERROR) begin
+        int unsigned error_column;
+        error_column = below(Columns);
+        add_to(expected, data, error_column);
+        locked_member(owner, data, error_column);
+      end else begin
+        add_to(expected, data, Columns);
+        locked_member(owner, data);
+      end
+    end
+    locked_cmd(CL_XOR_REBUILD, owner, 0, 0, members % 2 == 0, 0);
+    if (ending == END_ABORT_REBUILD) begin
+      idle(below(150));
+      locked_abort(owner);
+      if (rebuilds(owner) != 0) begin
+        wait_rebuild(owner, result, found);
+        check(result == expected, $sformatf("%s: rebuilt before the abort", name));
+      end
+      return;
+    end
+    wait_rebuild(owner, result, found);
+    check(found && result == expected, $sformatf("%s: rebuilt codeword", name));
+    check(event_count(owner) == 0, $sformatf("%s: no extra events", name));
+  endtask
+
+  task automatic test_random(int unsigned rounds);
+    cmd_lock = 1'b0;
+    beat_lock = 1'b0;
+    abort_lock = 1'b0;
+    random_stripes = 0;
+    for (int unsigned r = 0; r < rounds; r++) begin
+      key_t a;
+      key_t b;
+      int unsigned base_a;
+      int unsigned base_b;
+      a = key_t'(10'h300 + 2 * r);
+      b = key_t'(10'h301 + 2 * r);
+      // List bases near 4 KB boundaries now and then
+      base_a = 32'h0010_0000 + r * 32'h2000 + (below(2) ? 32'h1000 - 32 * below(8) : 0);
+      base_b = base_a + 32'h8_0000;
+      evt_ready_pct = 40 + below(61);
+      rebuild_ready_pct = 30 + below(71);
+      beat_gap_pct = below(40);
+      fork
+        random_stripe(a, base_a);
+        begin
+          idle(below(200));
+          random_stripe(b, base_b);
+        end
+      join
+      idle(50);
+    end
+    evt_ready_pct = 70;
+    rebuild_ready_pct = 70;
+    beat_gap_pct = 20;
+    // Both accumulators come back
+    run_stripe(10'h3f0, 2, 32'h000d_0000, "after the random stripes, first");
+    run_stripe(10'h3f1, 3, 32'h000d_1000, "after the random stripes, second");
+    $display(
+        "random: %0d stripes, endings normal %0d, list error %0d, member error %0d, release %0d, abort in list %0d, in members %0d, in rebuild %0d",
+        random_stripes, random_endings[END_NORMAL], random_endings[END_LIST_ERROR],
+        random_endings[END_MEMBER_ERROR], random_endings[END_RELEASE],
+        random_endings[END_ABORT_LIST], random_endings[END_ABORT_MEMBERS],
+        random_endings[END_ABORT_REBUILD]);
+  endtask
+
   // Protocol errors that the assertions must catch; these runs must fail
   task automatic test_bad_order();
     bit [255:0] records[$];
@@ -1065,6 +1234,7 @@ module cl_tb_xor;
     if (test == "all" || test == "abort_start") test_abort_start();
     if (test == "all" || test == "rebuild_race") test_rebuild_race();
     if (test == "all" || test == "inject") test_inject();
+    if (test == "all" || test == "random") test_random(60);
     if (test == "bad_order") test_bad_order();
     if (test == "bad_owner") test_bad_owner();
 
