@@ -1153,7 +1153,20 @@ module cl_tb_xor;
           idle(below(200));
           random_stripe(b, base_b);
         end
+        // A single-bit error now and then, which must never show in the data
+        if (below(100) < 30) begin
+          idle(below(400));
+          inject = '{
+              armed: 1'b1,
+              mem: CL_MEM_XOR,
+              engine: 1'b0,
+              double_bit: 1'b0,
+              at_iter: 1'b0,
+              iter: '0
+          };
+        end
       join
+      inject.armed = 1'b0;
       idle(50);
     end
     evt_ready_pct = 70;
@@ -1233,13 +1246,16 @@ module cl_tb_xor;
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "abort_start") test_abort_start();
     if (test == "all" || test == "rebuild_race") test_rebuild_race();
-    if (test == "all" || test == "inject") test_inject();
+    if (test == "all" || test == "inject") begin
+      test_inject();
+      check(inject_count == 5, $sformatf("%0d injections applied", inject_count));
+    end
     if (test == "all" || test == "random") test_random(60);
     if (test == "bad_order") test_bad_order();
     if (test == "bad_owner") test_bad_owner();
 
     idle(50);
-    if (test == "all") check(inject_count == 5, $sformatf("%0d injections applied", inject_count));
+
     $display("tb_xor: test %s, seed %0d, %0d checks, %0d failures", test, seed, checks, failures);
     if (failures != 0) $fatal(1, "FAIL");
     $display("PASS");
