@@ -735,8 +735,9 @@ taken.
 
 REBUILD and RELEASE of a job that holds no accumulator are ignored. The
 command channel is shared, so a START that waits also holds back any
-command behind it. cl_sched therefore counts the accumulators it holds and
-presents START only when one is free.
+command behind it. cl_sched therefore keeps one lane per accumulator and
+presents START only from a free lane, so a START can wait only for an
+accumulator that is draining, which needs no further command.
 
 Stripe list
 ^^^^^^^^^^^
@@ -827,9 +828,9 @@ always a member write.
 An abort frees the job's accumulator, stops its list read and drops the
 data of the bursts still outstanding. A rebuild stream already started is
 finished, because cl_post drops a codeword of an aborted job only at its
-end. We acknowledge once the accumulator is drained (no list burst, member
-write or pass read of it left) and no event of the job waits in the output
-register. An abort of a job that holds no accumulator is acknowledged in
+end. We acknowledge once the accumulator is drained (no list burst, queued
+member column, member write or pass read of it left) and no event of the
+job waits in the output register. An abort of a job that holds no accumulator is acknowledged in
 the next cycle.
 
 ``make tb-xor`` (unit testbench, Z = 256 and 512) measures zero stalls for
