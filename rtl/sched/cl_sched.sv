@@ -215,19 +215,32 @@ module cl_sched
   assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
 
   // Soft slot pool
-  logic          soft_available;
-  cl_soft_slot_t soft_pick;
-  logic          soft_claim;
-  logic          soft_release;
-  logic          soft_return;
-  cl_soft_slot_t e1_soft_q;
+  logic                        soft_available;
+  cl_soft_slot_t               soft_pick;
+  logic                        soft_claim;
+  logic                        soft_release;
+  logic                        soft_return;
+  cl_soft_slot_t               e1_soft_q;
+  logic                        e1_soft_took_q;
+
+  // A queue head whose job ended or was aborted while it waited leaves the
+  // queue without taking a soft slot or an XOR lane, so such heads never pile
+  // up behind jobs that hold every slot
+  logic          [CL_JOBS-1:0] jobs_open;
+  logic                        soft_head_waits;
+  logic                        xor_head_waits;
+
+  assign soft_head_waits = jobs_open[queue_head[CL_QUEUE_SOFT].job]
+      && (gen_q[queue_head[CL_QUEUE_SOFT].job] == queue_head[CL_QUEUE_SOFT].gen);
+  assign xor_head_waits = jobs_open[queue_head[CL_QUEUE_XOR].job]
+      && (gen_q[queue_head[CL_QUEUE_XOR].job] == queue_head[CL_QUEUE_XOR].gen);
 
   cl_sched_soft u_soft_pool (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .available_o    (soft_available),
       .pick_o         (soft_pick),
-      .take_i         (grant[CL_EVT_SOFT_GRANT]),
+      .take_i         (grant[CL_EVT_SOFT_GRANT] && soft_available),
       .return_valid_i (soft_return),
       .return_i       (e1_soft_q),
       .claim_valid_i  (soft_claim),
@@ -278,11 +291,11 @@ module cl_sched
     request[CL_EVT_XOR] = xor_in_valid && xor_take && side_room && !e1_xor;
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
-    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && soft_available;
+    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && (soft_available || !soft_head_waits);
     request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_valid_o && !e1_issue_cpl;
     request[CL_EVT_XOR_LANE] = xor_lane_request && side_room && !e1_xor_lane;
-    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && xor_lane_free && xor_cmd_room
-        && !e1_xor_lane;
+    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && (xor_lane_free || !xor_head_waits)
+        && xor_cmd_room && !e1_xor_lane;
     request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_req_valid_o && !e1_issue_decode;
     request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_req_valid_o && !e1_issue_valley;
     request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_cmd_valid_o && !e1_issue_sense;
@@ -348,10 +361,12 @@ module cl_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= 1'b0;
-      e1_evt_q   <= '{kind: CL_EVT_WRITTEN, owner: '0};
+      e1_soft_took_q <= 1'b0;
+      e1_evt_q <= '{kind: CL_EVT_WRITTEN, owner: '0};
     end else begin
       e1_valid_q <= grant_any;
       if (grant_any) e1_evt_q <= e0_evt;
+      e1_soft_took_q <= grant[CL_EVT_SOFT_GRANT] && soft_available;
     end
   end
 
@@ -553,6 +568,7 @@ module cl_sched
       .timeout_o        (abort_timeout),
       .take_i           (abort_take),
       .take_owner_i     (e1_evt_q.owner),
+      .open_o           (jobs_open),
       .drop_i           (abort_drop),
       .hold_i           (abort_hold),
       .sent_o           (abort_sent),
@@ -565,7 +581,8 @@ module cl_sched
 
 
   // A grant the job no longer takes goes back to the pool
-  assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && !soft_claim;
+  assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
+      && !soft_claim;
   assign soft_claim_valid_o = soft_claim;
   assign soft_release_valid_o = soft_release;
 
@@ -664,6 +681,8 @@ module cl_sched
              !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o
                          || post_result_ready_o || valley_rsp_ready_o))
   // verilog_format: on
+
+  `CL_ASSERT(cl_sched_soft_claim_took, soft_claim |-> e1_soft_took_q)
 
   // One loader of each register and side output a cycle
   `CL_ASSERT(cl_sched_one_dec_load, !(step_dec_load && xor_dec_load))

@@ -12,31 +12,32 @@
 module cl_sched_abort
   import cl_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic          [23:0] watchdog_i,
-    input  logic                 abort_req_valid_i,
-    output logic                 abort_req_ready_o,
-    input  logic          [15:0] abort_req_tag_i,
-    input  logic                 open_valid_i,
-    input  cl_job_t              open_job_i,
-    input  logic          [15:0] open_tag_i,
-    input  logic                 close_valid_i,
-    input  cl_job_t              close_job_i,
-    output logic                 request_o,
-    output cl_job_t              request_job_o,
-    input  logic                 grant_i,
-    output logic                 timeout_o,
-    input  logic                 take_i,
-    input  cl_jobref_t           take_owner_i,
-    input  logic                 drop_i,
-    input  logic                 hold_i,
-    output logic                 sent_o,
-    output cl_jobref_t           owner_o,
-    output cl_abort_t            abort_o,
-    input  cl_abort_ack_t        abort_ack_i,
-    output logic                 done_request_o,
-    input  logic                 done_grant_i
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic          [       23:0] watchdog_i,
+    input  logic                        abort_req_valid_i,
+    output logic                        abort_req_ready_o,
+    input  logic          [       15:0] abort_req_tag_i,
+    input  logic                        open_valid_i,
+    input  cl_job_t                     open_job_i,
+    input  logic          [       15:0] open_tag_i,
+    input  logic                        close_valid_i,
+    input  cl_job_t                     close_job_i,
+    output logic                        request_o,
+    output cl_job_t                     request_job_o,
+    input  logic                        grant_i,
+    output logic                        timeout_o,
+    input  logic                        take_i,
+    input  cl_jobref_t                  take_owner_i,
+    output logic          [CL_JOBS-1:0] open_o,
+    input  logic                        drop_i,
+    input  logic                        hold_i,
+    output logic                        sent_o,
+    output cl_jobref_t                  owner_o,
+    output cl_abort_t                   abort_o,
+    input  cl_abort_ack_t               abort_ack_i,
+    output logic                        done_request_o,
+    input  logic                        done_grant_i
 );
 
   localparam int unsigned PrescaleBits = 10;
@@ -168,6 +169,7 @@ module cl_sched_abort
   end
 
   assign request_o = (state_q == AbortIdle) && (pending_q != '0);
+  assign open_o = open_q;
   assign timeout_o = kind_timeout_q;
 
   // Abort handshake
