@@ -447,10 +447,12 @@ Abort
 An abort (``abort_i``, a one-cycle ``cl_abort_t`` naming the job and
 generation) withdraws every sense of the job that the channel has not seen
 yet. A sense that reaches the issue stage of the plan while the abort runs
-is withdrawn there instead of being queued. A request at the head of the
-request queue is withdrawn when it has not been shown on the port yet. Once
-``sense_req_valid_o`` has shown a request, it stays until the channel takes
-it, because a valid is never taken back.
+is withdrawn there instead of being queued. The request queue toward the
+channel holds its four entries in flops, each with a live bit, so the job's
+requests are withdrawn from any place in it, one per cycle, and a withdrawn
+entry is dropped when it reaches the head. Only a head that
+``sense_req_valid_o`` has already shown stays, because a valid is never
+taken back, and it counts as requested.
 
 Each withdrawn sense gets one sense result with ``ok`` = 0 and reason NONE,
 so cl_sched's count of outstanding senses stays exact. A read to be decoded
@@ -464,12 +466,12 @@ Senses already requested stay outstanding. Their responses are claimed,
 tapped, staged and reported as usual, and cl_sched keeps the context in
 quarantine until the last one is in.
 
-Neither queue can be searched, so cl_sense counts out the entries that the
-command queue and the request queue held when the abort came. The
-acknowledge (``abort_ack_o``, one cycle) is raised when both counts are
-out, no plan stage holds a command of the job, cl_sched has taken every
-withdrawn result, and no staging burst of the job is between its request
-and its write response. Bursts open when the abort came are counted out in
+The command queue cannot be searched, so cl_sense counts out the entries it
+held when the abort came. The acknowledge (``abort_ack_o``, one cycle) is
+raised when that count is out, no plan stage holds a command of the job, no
+request of the job is left in the request queue apart from a shown head,
+cl_sched has taken every withdrawn result, and no staging burst of the job
+is between its request and its write response. Bursts open when the abort came are counted out in
 the same way. Bursts that the job opens later, for a response already
 streaming in, are counted on their own and end after the earlier ones,
 because write responses come back in order. With empty queues and no burst
@@ -607,9 +609,12 @@ withdrawn nor a stopped decode gives a decode result or a ``dmem_evt``.
        output pass goes on to cl_post, which discards it and releases the
        bank.
 
-Events of the job that already wait for cl_sched when the abort comes leave
-before the acknowledge, because the acknowledge waits for the event queue
-to move every entry it held then. Assertions check that a killed request
+The acknowledge waits until every bank of the job is free again, so a
+codeword that was in its output pass has also left cl_post, and no late
+codeword of the job can follow the completion. Events of the job that
+already wait for cl_sched when the abort comes leave before the
+acknowledge, because the acknowledge waits for the event queue to move
+every entry it held then. Assertions check that a killed request
 never takes a bank, that no bank of the job completes a good load during
 the abort, that only a bank shown to an engine before the abort starts
 there afterwards, and that each abort gets exactly one acknowledge.

@@ -365,8 +365,10 @@ module cl_dmem_dispatch
 
   // Both engines are asked at once, and an engine is asked again when it
   // takes a bank of the job later, which only a bank shown before the abort
-  // can be. The queued event count is taken when the abort comes, so the
-  // job's earlier events have left before the acknowledge.
+  // can be. The acknowledge waits until every bank of the job is free, so a
+  // codeword that was already in its output pass has left cl_post too. The
+  // queued event count is taken when the abort comes, so the job's earlier
+  // events have left before the acknowledge.
   logic [Engines-1:0] engine_again_q;
   logic [Engines-1:0] engine_took;
 
@@ -377,7 +379,7 @@ module cl_dmem_dispatch
   end
 
   assign abort_done = abort_active_q && (engine_wait_q == '0) && (engine_again_q == '0)
-      && (((loading_q | loaded_q) & job_set) == '0) && (evt_left_q == '0);
+      && ((~free_q & job_set) == '0) && (evt_left_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -117,7 +117,6 @@ module cl_sense
   // Commands
   logic                                 cmd_push_ready;
   logic          [CommandCountBits-1:0] cmd_count;
-  logic          [RequestCountBits-1:0] request_count;
   logic                                 cmd_push;
   logic                                 cmd_pop;
   logic                                 cmd_valid;
@@ -230,48 +229,78 @@ module cl_sense
   assign issue = issue_valid && issue_ready;
   assign plan_withdraw = plan_withdraw_valid && plan_withdraw_ready;
 
-  // Request queue to the channel
-  logic     request_valid;
-  logic     request_pop;
-  request_t request_head;
-  logic     presented_q;
-  logic     head_withdraw;
-  logic     withdrawn_push_ready;
-  request_t request_push_data;
+  // Request queue to the channel. Its entries are flops, so an abort finds
+  // the job's requests anywhere in it, and a withdrawn entry is dropped when
+  // it reaches the head. A head already shown on the port stays there,
+  // because a valid is never taken back.
+  localparam int unsigned RequestPtrBits = $clog2(RequestDepth);
 
-  cl_fifo #(
-      .T    (request_t),
-      .DEPTH(RequestDepth)
-  ) u_request (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(issue_valid),
-      .push_ready_o(issue_ready),
-      .push_data_i (request_push_data),
-      .pop_valid_o (request_valid),
-      .pop_ready_i (request_pop),
-      .pop_data_o  (request_head),
-      .count_o     (request_count)
-  );
+  request_t [    RequestDepth-1:0] request_q;
+  logic     [    RequestDepth-1:0] request_live_q;
+  logic     [  RequestPtrBits-1:0] request_read_q;
+  logic     [  RequestPtrBits-1:0] request_write_q;
+  logic     [RequestCountBits-1:0] request_count_q;
+  logic                            presented_q;
+  logic                            request_valid;
+  logic                            request_pop;
+  logic     [    RequestDepth-1:0] withdraw_candidate;
+  logic     [    RequestDepth-1:0] withdraw_pick;
+  logic                            queue_withdraw;
+  request_t                        withdraw_entry;
+  logic                            withdrawn_push_ready;
 
-  assign request_push_data = '{req: issue_req, staged: issue_staged, slot: issue_slot};
+  assign issue_ready   = (request_count_q != RequestCountBits'(RequestDepth));
+  assign request_valid = (request_count_q != '0);
 
-  // A request already shown to the channel stays there, so only one that has
-  // not been shown yet is withdrawn
-  assign head_withdraw = request_valid && !presented_q && abort_active_q && owned_by(
-      request_head.req.tag.job, request_head.req.tag.gen, abort_owner_q
-  );
-  assign sense_req_valid_o = request_valid && !head_withdraw;
-  assign sense_req_o = request_head.req;
-  assign request_pop = (sense_req_valid_o && sense_req_ready_i)
-      || (head_withdraw && withdrawn_push_ready);
+  always_comb begin
+    for (int unsigned i = 0; i < RequestDepth; i++) begin
+      withdraw_candidate[i] = abort_active_q && request_live_q[i] &&
+          owned_by(request_q[i].req.tag.job, request_q[i].req.tag.gen, abort_owner_q) &&
+          !((RequestPtrBits'(i) == request_read_q) && presented_q);
+    end
+    withdraw_pick  = withdraw_candidate & (~withdraw_candidate + 1'b1);
+    withdraw_entry = '0;
+    for (int unsigned i = 0; i < RequestDepth; i++) begin
+      if (withdraw_pick[i]) withdraw_entry = request_q[i];
+    end
+  end
+
+  assign queue_withdraw = (withdraw_candidate != '0) && withdrawn_push_ready;
+  assign sense_req_valid_o = request_valid && request_live_q[request_read_q]
+      && !withdraw_candidate[request_read_q];
+  assign sense_req_o = request_q[request_read_q].req;
+  assign request_pop = request_valid
+      && (!request_live_q[request_read_q] || (sense_req_valid_o && sense_req_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      request_live_q <= '0;
+      request_read_q <= '0;
+      request_write_q <= '0;
+      request_count_q <= '0;
       presented_q <= 1'b0;
     end else begin
       presented_q <= sense_req_valid_o && !sense_req_ready_i;
+      request_count_q <= request_count_q + RequestCountBits'(issue)
+          - RequestCountBits'(request_pop);
+      if (request_pop) begin
+        request_live_q[request_read_q] <= 1'b0;
+        request_read_q <= request_read_q + 1'b1;
+      end
+      if (queue_withdraw) request_live_q <= request_live_q & ~withdraw_pick;
+      if (request_pop && queue_withdraw) begin
+        request_live_q <= request_live_q & ~withdraw_pick & ~(RequestDepth'(1) << request_read_q);
+      end
+      if (issue) begin
+        request_live_q[request_write_q] <= 1'b1;
+        request_write_q <= request_write_q + 1'b1;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue)
+      request_q[request_write_q] <= '{req: issue_req, staged: issue_staged, slot: issue_slot};
   end
 
   // Per-job state
@@ -301,8 +330,8 @@ module cl_sense
       .claim_hit_o      (claim_hit),
       .claim_slot_o     (claim_slot),
       .claim_soft_slot_o(claim_soft_slot),
-      .withdraw_valid_i (head_withdraw && withdrawn_push_ready),
-      .withdraw_tag_i   (request_head.req.tag),
+      .withdraw_valid_i (queue_withdraw),
+      .withdraw_tag_i   (withdraw_entry.req.tag),
       .slot_free_valid_i(slot_free_valid_i && up_q),
       .slot_free_i      (slot_free_i)
   );
@@ -386,7 +415,7 @@ module cl_sense
       .log_o             (log_o)
   );
 
-  // Withdrawn senses, the request queue's head ahead of the plan
+  // Withdrawn senses, the request queue ahead of the plan
   logic                                    withdrawn_push;
   cl_sense_done_t                          withdrawn_push_data;
   logic                                    withdrawn_valid;
@@ -394,10 +423,10 @@ module cl_sense
   cl_sense_done_t                          withdrawn_head;
   wire            [WithdrawnCountBits-1:0] unused_withdrawn_count;
 
-  assign withdrawn_push = head_withdraw || plan_withdraw_valid;
-  assign plan_withdraw_ready = withdrawn_push_ready && !head_withdraw;
-  assign withdrawn_push_data = head_withdraw ? withdrawn_done(
-      request_head.req.tag, request_head.staged, request_head.slot
+  assign withdrawn_push = (withdraw_candidate != '0) || plan_withdraw_valid;
+  assign plan_withdraw_ready = withdrawn_push_ready && (withdraw_candidate == '0);
+  assign withdrawn_push_data = (withdraw_candidate != '0) ? withdrawn_done(
+      withdraw_entry.req.tag, withdraw_entry.staged, withdraw_entry.slot
   ) : withdrawn_done(
       issue_req.tag, issue_staged, issue_slot
   );
@@ -438,23 +467,19 @@ module cl_sense
     end
   end
 
-  // Abort. What is in the command and request queues when the abort comes is
-  // counted out, since their entries cannot be searched, and so are the
-  // staging bursts open at that time. Bursts the job opens later are counted
-  // on their own, and they end after the earlier ones because responses
-  // return in order.
-  logic                        request_push;
+  // Abort. What is in the command queue when the abort comes is counted out,
+  // since its entries cannot be searched, and so are the staging bursts open
+  // at that time. Bursts the job opens later are counted on their own, and
+  // they end after the earlier ones because responses return in order.
   logic [CommandCountBits-1:0] cmd_left_q;
-  logic [RequestCountBits-1:0] request_left_q;
   logic [  BurstCountBits-1:0] bursts_q;
   logic [  BurstCountBits-1:0] bursts_before_q;
   logic [  BurstCountBits-1:0] bursts_after_q;
   logic                        abort_done;
   logic                        abort_ack_q;
 
-  assign request_push = issue;
   assign abort_done = abort_active_q && (cmd_left_q == '0) && !plan_holds
-      && (request_left_q == '0) && !withdrawn_valid && (bursts_before_q == '0)
+      && (withdraw_candidate == '0) && !withdrawn_valid && (bursts_before_q == '0)
       && (bursts_after_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,7 +488,6 @@ module cl_sense
       abort_owner_q <= '0;
       abort_ack_q <= 1'b0;
       cmd_left_q <= '0;
-      request_left_q <= '0;
       bursts_q <= '0;
       bursts_before_q <= '0;
       bursts_after_q <= '0;
@@ -474,14 +498,11 @@ module cl_sense
         abort_active_q <= 1'b1;
         abort_owner_q <= abort_i.owner;
         cmd_left_q <= cmd_count + CommandCountBits'(cmd_push) - CommandCountBits'(cmd_pop);
-        request_left_q <= request_count + RequestCountBits'(request_push)
-            - RequestCountBits'(request_pop);
         bursts_before_q <= bursts_q + BurstCountBits'(burst_open) - BurstCountBits'(burst_end);
         bursts_after_q <= '0;
       end else if (abort_active_q) begin
         if (abort_done) abort_active_q <= 1'b0;
         if (cmd_pop && (cmd_left_q != '0)) cmd_left_q <= cmd_left_q - 1'b1;
-        if (request_pop && (request_left_q != '0)) request_left_q <= request_left_q - 1'b1;
         if (burst_end && (bursts_before_q != '0)) bursts_before_q <= bursts_before_q - 1'b1;
         bursts_after_q <= bursts_after_q
             + BurstCountBits'(burst_open && (burst_open_owner == abort_owner_q))
