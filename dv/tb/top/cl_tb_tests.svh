@@ -468,7 +468,7 @@
       if (value[0]) return;
       expect_mem_corrected[flip_memory]++;
     end
-    flip_memory = rng.range(0, CL_XOR_EN ? int'(CL_MEMS) - 1 : int'(CL_MEMS) - 2);
+    flip_memory = rng.range(0, int'(CL_MEM_OUT));
     arm_inject(flip_memory, rng.range(0, 1), 1'b0, rng.chance(50), rng.range(0, 3));
     flips_armed++;
   endtask
@@ -518,6 +518,8 @@
     u_sense.inject_spurious(rng.range(2, 6));
     flips_armed = 0;
     log_internal_free = stops;
+    // A flip in a decode that is stopped or not delivered may never be read
+    mem_corrected_loose = stops;
 
     // The first 64 descriptors are posted with fetching off, so all contexts start at once
     prefill = (total < RING_ENTRIES) ? total : RING_ENTRIES;
@@ -1959,6 +1961,9 @@
     if (taken && double_bit && !up_front) begin
       job.mem_events = 1;
       expect_job(job);
+      // In a stripe the member that took the flip is not known, so the fields that
+      // depend on it are left out as for a stopped job
+      if (job.members.size() != 0) job.aborted_check = 1'b1;
     end
     reader_hold = 1'b0;
     while (!job.completed) repeat (16) @(posedge clk);
@@ -1969,8 +1974,16 @@
     tb_job job;
     bit taken;
     int kind;
+    int started;
     taken = 1'b0;
     kind = (mem == int'(CL_MEM_OUT)) ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+    // Iterations the stopped decode had started: an APP or Q word written in iteration i is
+    // read again in i, a SIGN or ROW word in i + 1, an LLR word during initialization
+    case (mem)
+      int'(CL_MEM_APP), int'(CL_MEM_Q): started = iter + 1;
+      int'(CL_MEM_SIGN), int'(CL_MEM_ROW): started = iter + 2;
+      default: started = 0;
+    endcase
     arm_inject(mem, engine, double_bit, at_iter, iter);
     /* verilator unroll_disable */
     for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
@@ -1980,7 +1993,7 @@
         expect_job(job);
         if (!at_iter || job.result[RES_ITERATIONS] > iter + 1) break;
       end
-      inject_job(job, mem, double_bit, kind, 0, at_iter ? iter : 0, 3, taken);
+      inject_job(job, mem, double_bit, kind, 0, started, 0, taken);
     end
     void'(tb_check(taken, $sformatf("%s taken by one of four jobs", what)));
     if (!taken) arm_inject(0, 0, 1'b0, 1'b0, 0);
@@ -2022,7 +2035,7 @@
     for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
       long_hard_job(job);
       arm_inject(int'(CL_MEM_APP), attempt % 2, 1'b1, 1'b1, cfg_iter_limit - 1);
-      inject_job(job, int'(CL_MEM_APP), 1'b1, MEM_FAULT_DECODE, 0, cfg_iter_limit - 1, 3, taken);
+      inject_job(job, int'(CL_MEM_APP), 1'b1, MEM_FAULT_DECODE, 0, cfg_iter_limit, 0, taken);
     end
     void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
 
@@ -2054,8 +2067,21 @@
       void'(tb_check(taken, $sformatf("%s-bit error in a soft slot taken", d == 1 ? "double" : "single")));
     end
 
-    // XOR accumulator: the step fails with MEMORY
+    // XOR accumulator, and an LLR error in a member decode while later members are staged:
+    // the step fails with MEMORY without a restart
     if (CL_XOR_EN) begin
+      taken = 1'b0;
+      /* verilator unroll_disable */
+      for (int attempt = 0; attempt < 2 && !taken; attempt++) begin
+        xor_job(job, MaskXor, 1'b0, 4);
+        arm_inject(int'(CL_MEM_LLR), attempt, 1'b1, 1'b0, 0);
+        inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 0, taken);
+        // Which member took it depends on the engine it ran on, so only the outcome is
+        // compared: status, step XOR, reason MEMORY, no restart
+        if (taken) void'(tb_check(job.completed && job.result[RES_REASON] == int'(CL_REASON_MEMORY),
+                                  "model reason of an XOR member memory error"));
+      end
+      void'(tb_check(taken, "double-bit error in an XOR member decode taken"));
       /* verilator unroll_disable */
       for (int d = 0; d < 2; d++) begin
         xor_job(job, MaskXor, 1'b0, 3);

@@ -293,36 +293,36 @@ module cl_tb_top;
     SLOT_UNTRACKED
   } slot_state_e;
 
-  slot_state_e                      slot_state                [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_written              [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_read                 [    SlotCount];
-  int                               ctx_gen                   [      CL_JOBS];
-  int                               ctx_job                   [      CL_JOBS];
-  bit                               ctx_faulted               [      CL_JOBS];
-  sense_request_t                   ctx_request               [      CL_JOBS];
-  int                               ctx_scratch               [      CL_JOBS];
+  slot_state_e                      slot_state                 [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_written               [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_read                  [    SlotCount];
+  int                               ctx_gen                    [      CL_JOBS];
+  int                               ctx_job                    [      CL_JOBS];
+  bit                               ctx_faulted                [      CL_JOBS];
+  sense_request_t                   ctx_request                [      CL_JOBS];
+  int                               ctx_scratch                [      CL_JOBS];
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
 
   // Soft senses at the port: requests not yet answered per job and generation, the jobs
   // holding soft senses at once, and the end of each job's latest soft response
-  int                               soft_pending              [int];
+  int                               soft_pending               [int];
   int                               soft_jobs_max = 0;
-  realtime                          soft_end_time             [      CL_JOBS];
-  cl_role_t                         soft_end_role             [      CL_JOBS];
+  realtime                          soft_end_time              [      CL_JOBS];
+  cl_role_t                         soft_end_role              [      CL_JOBS];
 
   // Decoder starts at cl_top's engine start handshake
-  realtime                          eng_start_times           [            $];
+  realtime                          eng_start_times            [            $];
   int                               eng_starts;
 
   // Completions that matched the model in every field, and their decodes per step
   int                               exact_jobs;
-  int                               exact_payloads            [     CL_STEPS];
-  int                               exact_decodes             [     CL_STEPS];
+  int                               exact_payloads             [     CL_STEPS];
+  int                               exact_decodes              [     CL_STEPS];
 
   // Events expected in the error log and counters since the last reset
-  int                               expect_log                [           16];
+  int                               expect_log                 [           16];
   int                               expect_miscorrections = 0;
   int                               expect_decodes = 0;
   int                               expect_decodes_slack = 0;
@@ -330,10 +330,11 @@ module cl_tb_top;
   int                               expect_timeouts = 0;
   int                               expect_aborts = 0;
   int                               expect_corrected_bits = 0;
-  int                               expect_delivered_step     [     CL_STEPS];
-  int                               expect_mem_corrected      [      CL_MEMS];
-  int                               expect_mem_uncorrected    [      CL_MEMS];
+  int                               expect_delivered_step      [     CL_STEPS];
+  int                               expect_mem_corrected       [      CL_MEMS];
+  int                               expect_mem_uncorrected     [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
+  bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
   int                               sense_failed_base;
   int                               sense_length_base;
@@ -343,10 +344,10 @@ module cl_tb_top;
   int                               mem_read_beat_fail_base;
 
   // Scratch buffers for DPI calls
-  byte unsigned                     scratch_cw                [     CW_BYTES];
-  byte unsigned                     scratch_payload           [PAYLOAD_BYTES];
-  int                               scratch_kinds             [        3 * 4];
-  byte                              scratch_offsets           [    CL_LEVELS];
+  byte unsigned                     scratch_cw                 [     CW_BYTES];
+  byte unsigned                     scratch_payload            [PAYLOAD_BYTES];
+  int                               scratch_kinds              [        3 * 4];
+  byte                              scratch_offsets            [    CL_LEVELS];
 
   // Reset rule: every ready and valid output low while rst_ni is low and for the first
   // three edges after it rises (two synchronizer edges and the first cycle after release)
@@ -413,9 +414,17 @@ module cl_tb_top;
     tb_job job;
     int n;
     key = addr_key(request.address);
-    // A sense that an aborted job had queued may reach the port after its completion
+    // Queued senses of a stopped job are withdrawn before its completion is written
     if (!live_by_addr.exists(key) && stopped_by_addr.exists(key)) begin
       late_requests++;
+      tb_fail($sformatf(
+              "sense request tag %h for %s after its %s completion",
+              request.req.tag,
+              jobs[stopped_by_addr[key]].describe(),
+              status_name(
+                  jobs[stopped_by_addr[key]].result[RES_STATUS]
+              )
+              ));
       return;
     end
     if (!live_by_addr.exists(key) && member_owner.exists(key)) begin
@@ -998,6 +1007,7 @@ module cl_tb_top;
       expect_mem_uncorrected[i] = 0;
     end
     log_internal_free = 1'b0;
+    mem_corrected_loose = 1'b0;
     refused_writes = 0;
     sense_failed_base = u_sense.failed_sent;
     sense_length_base = u_sense.length_errors_sent;
@@ -1694,18 +1704,15 @@ module cl_tb_top;
       expect_log[CL_LOG_AXI_WRITE] = write_fail_bursts;
       expect_log[CL_LOG_AXI_READ] = read_fail_bursts;
       expect_log[CL_LOG_REG_REFUSED] = refused_writes;
+      // Corrected errors are counted, never logged, and stale events of aborted jobs
+      // are logged as they come
       expect_log[CL_LOG_MEM_CORRECTED] = 0;
-      foreach (expect_mem_corrected[m]) expect_log[CL_LOG_MEM_CORRECTED] += expect_mem_corrected[m];
-      // Corrected errors may be counted only or also logged (the contract and
-      // doc/ladder.rst differ), and stale events of aborted jobs are logged as they come
       flexible = '0;
-      flexible[CL_LOG_MEM_CORRECTED] = 1'b1;
       flexible[CL_LOG_INTERNAL] = log_internal_free;
       total_expected = 0;
       total_flexible = 0;
       foreach (expect_log[i]) begin
-        if (flexible[i])
-          total_flexible += 4 * expect_log[i] + ((i == int'(CL_LOG_INTERNAL)) ? 64 : 0);
+        if (flexible[i]) total_flexible += 64;
         else total_expected += expect_log[i];
       end
       foreach (counts[i]) counts[i] = 0;
@@ -1740,16 +1747,7 @@ module cl_tb_top;
       if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES)) begin
         /* verilator unroll_disable */
         foreach (counts[i]) begin
-          if (i == int'(CL_LOG_MEM_CORRECTED))
-            void'(tb_check(
-                counts[i] <= 4 * expect_log[i],
-                $sformatf(
-                    "error log entries with code %0d: %0d, expected at most %0d",
-                    i,
-                    counts[i],
-                    4 * expect_log[i])
-            ));
-          else if (!flexible[i])
+          if (!flexible[i])
             void'(tb_check_eq(
                 counts[i], expect_log[i], $sformatf("error log entries with code %0d", i)
             ));
@@ -1791,7 +1789,8 @@ module cl_tb_top;
       // One flipped bit is counted each time its word is read before it is rewritten
       reg_read(REG_MEM_CORRECTED + 16'(4 * m), value);
       void'(tb_check(
-          int'(value) >= expect_mem_corrected[m] && int'(value) <= 4 * expect_mem_corrected[m],
+          (mem_corrected_loose || int'(value) >= expect_mem_corrected[m]) &&
+              int'(value) <= 4 * expect_mem_corrected[m],
           $sformatf(
               "MEM_CORRECTED %0d: %0d, expected %0d to %0d",
               m,
@@ -1799,8 +1798,17 @@ module cl_tb_top;
               expect_mem_corrected[m],
               4 * expect_mem_corrected[m])
       ));
+      // A double-bit APP error found by the check sweep may be read twice
       reg_read(REG_MEM_UNCORRECTED + 16'(4 * m), value);
-      void'(tb_check_eq(value, expect_mem_uncorrected[m], $sformatf("MEM_UNCORRECTED %0d", m)));
+      void'(tb_check(
+          int'(value) >= expect_mem_uncorrected[m] && int'(value) <= 2 * expect_mem_uncorrected[m],
+          $sformatf(
+              "MEM_UNCORRECTED %0d: %0d, expected %0d to %0d",
+              m,
+              value,
+              expect_mem_uncorrected[m],
+              2 * expect_mem_uncorrected[m])
+      ));
     end
   endtask
 

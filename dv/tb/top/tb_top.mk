@@ -28,9 +28,13 @@ TB_TOP_SV := \
 TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_dpi.c
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
-TB_TOP_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
+# C++ optimization of the testbench build; the run-once code takes OPT_SLOW
+TB_TOP_OPT_FAST ?= -O2
+TB_TOP_OPT_SLOW ?= -O0
+TB_TOP_VFLAGS = --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) $(TB_TOP_DEFINES) \
-  -CFLAGS "-O2 -DCL_Z=$(TB_TOP_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm"
+  -CFLAGS "-DCL_Z=$(TB_TOP_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm" \
+  -MAKEFLAGS "OPT_FAST=$(TB_TOP_OPT_FAST) OPT_SLOW=$(TB_TOP_OPT_SLOW)"
 
 # CI list, test:seed; +jobs scales the job count of the larger tests
 TB_TOP_TESTS := smoke:1 regs:1 hard_retry:1 erased:1 errors:1 ring_full:1 \
