@@ -543,24 +543,34 @@ the RAM one cycle after it is issued (the encode register).
    * - 7
      - last edge: row parity result of the layer to the control
    * - u
-     - Q FIFO read (u is at least 7 cycles after the layer's last read)
+     - Q FIFO entry taken (u is at least 7 cycles after the layer's last
+       read), and the read request registered once per lane group
    * - u + 1
-     - Q word in the RAM and the SECDED check
+     - Q FIFO read, every lane group from its own RAM
    * - u + 2
-     - corrected Q word and its flag, P = sat(Q + R_new, 63)
+     - Q word in the SECDED check
    * - u + 3
-     - APP write issued
+     - corrected Q word and its flag, P = sat(Q + R_new, 63)
    * - u + 4
+     - APP write issued
+   * - u + 5
      - APP write lands in the RAM, rotation table entry set to the edge
        shift, scoreboard bit cleared, sign-change flag, and for the last edge
        of an iteration the stop decision
 
-The first write of a layer therefore lands 11 cycles after its last read (the
+The first write of a layer therefore lands 12 cycles after its last read (the
 D of the stall table on the Code design page), and a column at position p of
-a layer of L edges is written L + 10 cycles after it was read, 56 or 57
+a layer of L edges is written L + 11 cycles after it was read, 57 or 58
 cycles. The scoreboard bit is cleared in the cycle the write lands rather
 than when it is issued, because a read in the cycle after the write would
 otherwise get the old word from the RAM.
+
+The Q FIFO read request is registered before it reaches the RAM, in one copy
+per lane group, and the Q FIFO is one RAM per lane group (9 macros each at
+Z = 512). The read enable and address of a Q FIFO macro therefore come from
+a register with a fan-out of 9 macros rather than from the stream control,
+whose registers set the enables of all 64 macros in the synthesis run given
+under Budgets.
 
 Compressed rows
 ^^^^^^^^^^^^^^^
@@ -616,7 +626,7 @@ back, and phase 1 stalls on a marked column. Each stall cycle is counted in
 layer shares with the next layer come first and those it shares with the
 previous layer come last, the schedule has no hazard stalls up to D = 22.
 We ran the cycle model of the Code design page again for this edge order and
-got the same bound, so at D = 11 there are none, as the measured stall count
+got the same bound, so at D = 12 there are none, as the measured stall count
 confirms.
 
 Early termination
@@ -634,7 +644,7 @@ The first phase-2 stream of the next iteration waits for that decision, so a
 stopped decode leaves exactly the state that passed. Reads of the next
 iteration may already have run, but they only write the Q FIFO, the edge
 signs and the compressed rows, which the first iteration of the next decode
-does not read. The wait costs 4 cycles per iteration. Because the streams run
+does not read. The wait costs 5 cycles per iteration. Because the streams run
 back to back, the delay carries through the iteration and the Q FIFO holds
 back phase 1 for those cycles (they are not hazard stalls).
 
@@ -706,17 +716,17 @@ to arrive. Until cl_sched sends one, cl_dmem ties the request off. The
 Differences from the plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* An iteration takes 281 cycles in steady state instead of the planned 277
-  plus one bubble. The stop decision is known 4 cycles after the last write
-  is issued, and we wait for it rather than undo writes, because that is
+* An iteration takes 282 cycles in steady state instead of the planned 277
+  plus one bubble. The stop decision is known 5 cycles after the last Q FIFO
+  read of an iteration, and we wait for it rather than undo writes, because that is
   what keeps a stopped decode exact. The stream bubble after the 47-edge
   layer only delays writes.
-* The pipeline depth D is 11 cycles with the SECDED stages, against the 22
-  that the column order allows. The Q FIFO of 64 entries is popped 7 cycles
+* The pipeline depth D is 12 cycles with the SECDED stages and the
+  registered Q FIFO read, against the 22 that the column order allows. The Q FIFO of 64 entries is popped 7 cycles
   after a layer's last read, well before its writes, so it holds at most
   53 entries.
-* The output pass, the check sweep and initialization add about 230 cycles
-  per codeword instead of the planned 100, because they alternate on one
+* The output pass, the check sweep and initialization add about 280 cycles
+  per codeword with the pipeline fill, instead of the planned 100, because they alternate on one
   LLR read port and the decode cannot start before the last APP column is
   written. The throughput target is still met (see Budgets).
 * An abort stops a decode at once rather than at the next layer boundary,
@@ -752,19 +762,19 @@ so that behaviour has to be confirmed for a real register file.
      - cl_dmem
      - 72 x 2,304 (2,048 data)
      - 1P
-     - fakeram7_128x64, 1 x 36, 4, 144
+     - fakeram7_128x64, 1 x 9, 16, 144
      - 32 code words
    * - APP
      - cl_dmem
      - 72 x 4,032 (3,584 data)
      - 1R1W
-     - fakeregfile_128x64, 1 x 63, 2, 126
+     - fakeregfile_128x64, 1 x 9, 14, 126
      - 56 code words
    * - Q FIFO
      - cl_dmem
      - 64 x 4,608 (4,096 data)
      - 1R1W
-     - fakeregfile_64x64, 1 x 72, 2, 144
+     - fakeregfile_64x64, 1 x 9, 16, 144
      - 64 code words
    * - edge signs
      - cl_dmem
@@ -858,7 +868,10 @@ two. The data bits sit in the low 64 bits of the code word, the check bits
 above them. A word whose width is not a multiple of 64 gets a shorter last
 slice with as many check bits as its length needs. The RAM wrappers
 ``cl_ram_ecc_1r1w`` and ``cl_ram_ecc_1p`` take the ports of ``cl_ram_1r1w``
-and ``cl_ram_1p`` and add these.
+and ``cl_ram_1p`` and add these. Inside, every group of eight slices (576
+bits, nine 64-bit macro columns) is a RAM of its own with its own copy of
+the registered write enable and address, so an instance in the memory table
+below is one such group.
 
 .. list-table::
    :header-rows: 1
@@ -886,7 +899,10 @@ not ask for a read in that cycle (an assertion checks it).
 cl_dmem puts the LLR banks and the four engine memories behind the wrappers.
 The LLR bank's former read register became the check register, so its read
 latency stays at 2. The engine memories gain one cycle of read latency and
-one of write latency, which the Pipeline section above accounts for.
+one of write latency, which the Pipeline section above accounts for. Edge
+signs are no longer read in the first iteration of a decode, whose old
+messages are zero, so words that the decode has not written (after power-up,
+for instance) never reach the check.
 
 Error injection
 ^^^^^^^^^^^^^^^
@@ -904,9 +920,9 @@ flip, and cl_regs disarms in that edge, so exactly one write is hit.
   for the compressed rows. APP writes of the initialization (``init`` set)
   belong to no iteration.
 
-Because phase 1 runs ahead of the stop decision, a Q FIFO or edge sign write
-of an iteration that the decode never runs can take an ``at_iter``
-injection. Its flip then lands in a word that is never used.
+Because phase 1 runs ahead of the stop decision, a Q FIFO, edge sign or
+compressed row write of an iteration that the decode never runs can take an
+``at_iter`` injection. Its flip then lands in a word that is never used.
 
 Error events
 ^^^^^^^^^^^^
@@ -998,17 +1014,17 @@ Budgets
      - measured
    * - an iteration in at most 350 cycles
      - 277 circulants per iteration at one per cycle, layers overlapped, no
-       hazard stalls with the column order, 3 cycles of decision wait
-     - 288.6 at 20 iterations and 300.4 at 10, from bank start to output
-       start, so with initialization and pipeline fill included, and no
-       hazard stall, the same at Z = 256 and Z = 512 (``perf`` run of
-       ``make tb-engine``)
+       hazard stalls with the column order, 5 cycles of decision wait
+     - 296.3 at 20 iterations and 317.3 at 10, from bank start to output
+       start, so with initialization, pipeline fill and the check sweep
+       included, and no hazard stall, the same at Z = 256 and Z = 512
+       (``perf`` run of ``make tb-engine``)
    * - one codeword per 3,700 cycles per engine at 10 iterations, loading
        overlapped
-     - a first iteration of 332 cycles with the pipeline fill, 9 more of
-       280, and about 150 cycles of output pass and initialization, with the
-       next codeword loading into the other bank
-     - 3,003 cycles at Z = 256 and Z = 512 (same run). The engine works one
+     - ten iterations of 282 cycles, and about 280 cycles of pipeline fill,
+       check sweep, output pass and initialization, with the next codeword
+       loading into the other bank
+     - 3,099 cycles at Z = 256 and Z = 512 (same run). The engine works one
        column per cycle at either circulant size, and the longer load at
        Z = 512 is hidden behind the other bank's decode
    * - at most 700 cycles from the last sense beat of a SOFT3 read to decoder
@@ -1050,4 +1066,9 @@ Budgets
        APP update each in their own stage, CRC and syndrome pipelined
      - not met before placement: worst slack -983.9 ps on 140 endpoints,
        every one behind an unbuffered control net of fanout 68 to 74 in the
-       engine, none on logic depth alone (``make synth``, second run)
+       engine (``p2_info_q`` and ``c4_q`` of the control, which set the read
+       and write enables of the 64 Q FIFO macros), none on logic depth alone
+       (``make synth``, second run, before SECDED). The Q FIFO read request
+       and the write registers of every protected RAM have since been
+       duplicated per group of 9 macros, and ``make synth`` has not been run
+       on that design

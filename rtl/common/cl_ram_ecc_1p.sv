@@ -32,21 +32,26 @@ module cl_ram_ecc_1p #(
   localparam int unsigned LastCheck = $clog2(LastBits + $clog2(LastBits + 1) + 1) + 1;
   localparam int unsigned CodeWidth = (Slices - 1) * SliceCode + LastBits + LastCheck;
 
-  logic [CodeWidth-1:0] code;
-  logic [CodeWidth-1:0] code_q;
-  logic [CodeWidth-1:0] stored;
-  logic                 write_q;
-  logic [ AddrBits-1:0] waddr_q;
-  logic                 read;
-  logic                 read_q;
-  logic                 ram_req;
-  logic [ AddrBits-1:0] ram_addr;
-  logic [    WIDTH-1:0] checked;
-  logic [   Slices-1:0] slice_corrected;
-  logic [   Slices-1:0] slice_uncorrected;
-  logic [    WIDTH-1:0] rdata_q;
-  logic                 corrected_q;
-  logic                 uncorrected_q;
+  // Eight code words fill nine 64-bit macro columns, so a group of eight
+  // slices gets its own RAM and its own copy of the write registers, which
+  // keeps the enable and address fan-out at a group's macros
+  localparam int unsigned GroupSlices = 8;
+  localparam int unsigned GroupCode = GroupSlices * SliceCode;
+  localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
+
+  logic [CodeWidth-1:0]               code;
+  logic [CodeWidth-1:0]               code_q;
+  logic [CodeWidth-1:0]               stored;
+  logic [   Groups-1:0]               write_q;
+  logic [   Groups-1:0][AddrBits-1:0] waddr_q;
+  logic                               read;
+  logic                               read_q;
+  logic [    WIDTH-1:0]               checked;
+  logic [   Slices-1:0]               slice_corrected;
+  logic [   Slices-1:0]               slice_uncorrected;
+  logic [    WIDTH-1:0]               rdata_q;
+  logic                               corrected_q;
+  logic                               uncorrected_q;
 
   // Slices
   for (genvar s = 0; s < Slices; s++) begin : g_slice
@@ -75,33 +80,36 @@ module cl_ram_ecc_1p #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_q <= 1'b0;
+      write_q <= '0;
     end else begin
-      write_q <= req_i && we_i;
+      write_q <= {Groups{req_i && we_i}};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (req_i && we_i) begin
-      waddr_q <= addr_i;
+      waddr_q <= {Groups{addr_i}};
       code_q  <= code ^ CodeWidth'(inject_i);
     end
   end
 
-  assign ram_req  = write_q || read;
-  assign ram_addr = write_q ? waddr_q : addr_i;
+  // RAM groups
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int unsigned Base = g * GroupCode;
+    localparam int unsigned Bits = (g == Groups - 1) ? CodeWidth - Base : GroupCode;
 
-  cl_ram_1p #(
-      .DEPTH(DEPTH),
-      .WIDTH(CodeWidth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .req_i  (ram_req),
-      .we_i   (write_q),
-      .addr_i (ram_addr),
-      .wdata_i(code_q),
-      .rdata_o(stored)
-  );
+    cl_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(Bits)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (write_q[g] || read),
+        .we_i   (write_q[g]),
+        .addr_i (write_q[g] ? waddr_q[g] : addr_i),
+        .wdata_i(code_q[Base+:Bits]),
+        .rdata_o(stored[Base+:Bits])
+    );
+  end
 
   // Check stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +136,6 @@ module cl_ram_ecc_1p #(
   `CL_ASSERT_KNOWN(cl_ram_ecc_1p_enables_known, {req_i, we_i, inject_i})
   `CL_ASSERT(cl_ram_ecc_1p_inject_write, (|inject_i) |-> (req_i && we_i))
   // The delayed write owns the port in the cycle after a write request
-  `CL_ASSERT(cl_ram_ecc_1p_read_after_write, write_q |-> !read)
+  `CL_ASSERT(cl_ram_ecc_1p_read_after_write, write_q[0] |-> !read)
 
 endmodule

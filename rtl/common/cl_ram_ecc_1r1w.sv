@@ -33,18 +33,25 @@ module cl_ram_ecc_1r1w #(
   localparam int unsigned LastCheck = $clog2(LastBits + $clog2(LastBits + 1) + 1) + 1;
   localparam int unsigned CodeWidth = (Slices - 1) * SliceCode + LastBits + LastCheck;
 
-  logic [CodeWidth-1:0] code;
-  logic [CodeWidth-1:0] code_q;
-  logic [CodeWidth-1:0] stored;
-  logic                 we_q;
-  logic [ AddrBits-1:0] waddr_q;
-  logic                 read_q;
-  logic [    WIDTH-1:0] checked;
-  logic [   Slices-1:0] slice_corrected;
-  logic [   Slices-1:0] slice_uncorrected;
-  logic [    WIDTH-1:0] rdata_q;
-  logic                 corrected_q;
-  logic                 uncorrected_q;
+  // Eight code words fill nine 64-bit macro columns, so a group of eight
+  // slices gets its own RAM and its own copy of the write registers, which
+  // keeps the enable and address fan-out at a group's macros
+  localparam int unsigned GroupSlices = 8;
+  localparam int unsigned GroupCode = GroupSlices * SliceCode;
+  localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
+
+  logic [CodeWidth-1:0]               code;
+  logic [CodeWidth-1:0]               code_q;
+  logic [CodeWidth-1:0]               stored;
+  logic [   Groups-1:0]               we_q;
+  logic [   Groups-1:0][AddrBits-1:0] waddr_q;
+  logic                               read_q;
+  logic [    WIDTH-1:0]               checked;
+  logic [   Slices-1:0]               slice_corrected;
+  logic [   Slices-1:0]               slice_uncorrected;
+  logic [    WIDTH-1:0]               rdata_q;
+  logic                               corrected_q;
+  logic                               uncorrected_q;
 
   // Slices
   for (genvar s = 0; s < Slices; s++) begin : g_slice
@@ -71,31 +78,37 @@ module cl_ram_ecc_1r1w #(
   // Encode stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      we_q <= 1'b0;
+      we_q <= '0;
     end else begin
-      we_q <= we_i;
+      we_q <= {Groups{we_i}};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (we_i) begin
-      waddr_q <= waddr_i;
+      waddr_q <= {Groups{waddr_i}};
       code_q  <= code ^ CodeWidth'(inject_i);
     end
   end
 
-  cl_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(CodeWidth)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (re_i),
-      .raddr_i(raddr_i),
-      .rdata_o(stored),
-      .we_i   (we_q),
-      .waddr_i(waddr_q),
-      .wdata_i(code_q)
-  );
+  // RAM groups
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    localparam int unsigned Base = g * GroupCode;
+    localparam int unsigned Bits = (g == Groups - 1) ? CodeWidth - Base : GroupCode;
+
+    cl_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(Bits)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(stored[Base+:Bits]),
+        .we_i   (we_q[g]),
+        .waddr_i(waddr_q[g]),
+        .wdata_i(code_q[Base+:Bits])
+    );
+  end
 
   // Check stage
   always_ff @(posedge clk_i or negedge rst_ni) begin

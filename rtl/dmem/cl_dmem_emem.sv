@@ -24,27 +24,32 @@ module cl_dmem_emem
     output logic         [CL_MEMS-1:0] uncorrected_o
 );
 
+  localparam int unsigned QGroupWidth = CL_Q_WIDTH / CL_LANE_GROUPS;
+
   typedef logic [CL_APP_WIDTH-1:0] app_bits_t;
   typedef logic [CL_Q_WIDTH-1:0] q_bits_t;
 
-  app_bits_t       app_rdata;
-  q_bits_t         q_rdata;
+  app_bits_t                      app_rdata;
+  q_bits_t                        q_wdata;
+  q_bits_t                        q_rdata;
 
   // Injection
-  logic            inject_ready;
-  logic            app_take;
-  logic            q_take;
-  logic            sign_take;
-  logic            row_take;
-  logic      [1:0] flip;
+  logic                           inject_ready;
+  logic                           app_take;
+  logic                           q_take;
+  logic                           sign_take;
+  logic                           row_take;
+  logic      [               1:0] flip;
 
-  logic            app_corrected;
-  logic            q_corrected;
-  logic            sign_corrected;
-  logic            row_corrected;
+  logic                           app_corrected;
+  logic      [CL_LANE_GROUPS-1:0] q_group_corrected;
+  logic      [CL_LANE_GROUPS-1:0] q_group_uncorrected;
+  logic                           q_corrected;
+  logic                           sign_corrected;
+  logic                           row_corrected;
 
   // The abort acknowledge is handled in cl_dmem
-  wire             unused_abort_ack;
+  wire                            unused_abort_ack;
   assign unused_abort_ack = ^req_i.abort_ack;
 
   assign inject_ready = inject_i.armed && (inject_i.engine == ENGINE);
@@ -79,23 +84,30 @@ module cl_dmem_emem
       .uncorrected_o(rsp_o.uncorrected.app)
   );
 
-  // Q FIFO storage
-  cl_ram_ecc_1r1w #(
-      .DEPTH(CL_Q_DEPTH),
-      .WIDTH(CL_Q_WIDTH)
-  ) u_q (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .re_i         (req_i.q.re),
-      .raddr_i      (req_i.q.raddr),
-      .rdata_o      (q_rdata),
-      .we_i         (req_i.q.we),
-      .waddr_i      (req_i.q.waddr),
-      .wdata_i      (q_bits_t'(req_i.q.wdata)),
-      .inject_i     (q_take ? flip : 2'b00),
-      .corrected_o  (q_corrected),
-      .uncorrected_o(rsp_o.uncorrected.q)
-  );
+  // Q FIFO storage, one RAM per lane group with its own read request
+  assign q_wdata = q_bits_t'(req_i.q.wdata);
+
+  for (genvar g = 0; g < CL_LANE_GROUPS; g++) begin : g_q
+    cl_ram_ecc_1r1w #(
+        .DEPTH(CL_Q_DEPTH),
+        .WIDTH(QGroupWidth)
+    ) u_q (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .re_i         (req_i.q.re[g]),
+        .raddr_i      (req_i.q.raddr[g]),
+        .rdata_o      (q_rdata[g*QGroupWidth+:QGroupWidth]),
+        .we_i         (req_i.q.we),
+        .waddr_i      (req_i.q.waddr),
+        .wdata_i      (q_wdata[g*QGroupWidth+:QGroupWidth]),
+        .inject_i     ((q_take && (g == 0)) ? flip : 2'b00),
+        .corrected_o  (q_group_corrected[g]),
+        .uncorrected_o(q_group_uncorrected[g])
+    );
+  end
+
+  assign q_corrected = |q_group_corrected;
+  assign rsp_o.uncorrected.q = |q_group_uncorrected;
 
   // Edge signs
   cl_ram_ecc_1r1w #(
@@ -169,6 +181,8 @@ module cl_dmem_emem
                                                 req_i.sign.re, req_i.sign.we, req_i.row.re,
                                                 req_i.row.we})
   `CL_ASSERT(cl_dmem_emem_one_injection, $onehot0({app_take, q_take, sign_take, row_take}))
+  `CL_ASSERT(cl_dmem_emem_q_copies, (req_i.q.re == '0) || (req_i.q.re == '1))
+  `CL_ASSERT_INIT(cl_dmem_emem_q_groups, QGroupWidth * CL_LANE_GROUPS == CL_Q_WIDTH)
   `CL_ASSERT_KNOWN(cl_dmem_emem_flags_known, {rsp_o.uncorrected, corrected_o})
 
 endmodule

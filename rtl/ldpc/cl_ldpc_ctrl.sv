@@ -38,27 +38,27 @@ module cl_ldpc_ctrl
     input cl_column_t init_write_column_i,
 
     // Memory control
-    output logic           app_re_o,
-    output cl_app_addr_t   app_raddr_o,
-    output logic           app_we_o,
-    output cl_app_addr_t   app_waddr_o,
-    output cl_iter_t       app_witer_o,
-    output logic           q_re_o,
-    output cl_q_addr_t     q_raddr_o,
-    output logic           q_we_o,
-    output cl_q_addr_t     q_waddr_o,
-    output cl_iter_t       q_witer_o,
-    output logic           sign_re_o,
-    output cl_sign_addr_t  sign_raddr_o,
-    output logic           sign_we_o,
-    output cl_sign_addr_t  sign_waddr_o,
-    output cl_iter_t       sign_witer_o,
-    output logic           min_re_o,
-    output cl_min_addr_t   min_raddr_o,
-    output logic           min_we_o,
-    output cl_min_addr_t   min_waddr_o,
-    output cl_iter_t       min_witer_o,
-    input  cl_emem_flags_t uncorrected_i,
+    output logic                        app_re_o,
+    output cl_app_addr_t                app_raddr_o,
+    output logic                        app_we_o,
+    output cl_app_addr_t                app_waddr_o,
+    output cl_iter_t                    app_witer_o,
+    output logic           [GROUPS-1:0] q_re_o,
+    output cl_q_addr_t     [GROUPS-1:0] q_raddr_o,
+    output logic                        q_we_o,
+    output cl_q_addr_t                  q_waddr_o,
+    output cl_iter_t                    q_witer_o,
+    output logic                        sign_re_o,
+    output cl_sign_addr_t               sign_raddr_o,
+    output logic                        sign_we_o,
+    output cl_sign_addr_t               sign_waddr_o,
+    output cl_iter_t                    sign_witer_o,
+    output logic                        min_re_o,
+    output cl_min_addr_t                min_raddr_o,
+    output logic                        min_we_o,
+    output cl_min_addr_t                min_waddr_o,
+    output cl_iter_t                    min_witer_o,
+    input  cl_emem_flags_t              uncorrected_i,
 
     // Shifter and lanes
     output logic                            shift_valid_o,
@@ -205,10 +205,14 @@ module cl_ldpc_ctrl
   cl_ldpc_edge_t                       p2_info_q;
   cl_iter_t                            p2_iter_q;
   cl_ldpc_p2_ctl_t                     p2_ctl_q;
+  cl_ldpc_p2_ctl_t                     p2_ctl_2q;
+  logic               [    GROUPS-1:0] q_re_q;
+  cl_q_addr_t         [    GROUPS-1:0] q_raddr_q;
   p2_stage_t                           d1_q;
   p2_stage_t                           d2_q;
   p2_stage_t                           d3_q;
   p2_stage_t                           d4_q;
+  p2_stage_t                           d5_q;
 
   // Early termination
   logic               [           1:0] parity_fail_q;
@@ -246,7 +250,7 @@ module cl_ldpc_ctrl
 
   // Fields that travel with every stage but are not needed at the end
   wire                                 unused_stage_fields;
-  assign unused_stage_fields = ^{c5_q.iter0, d4_q.iter};
+  assign unused_stage_fields = ^{c5_q.iter0, d5_q.iter};
 
   assign running = (state_q == StRun);
   assign rd_done = (rd_iter_q == limit_q);
@@ -266,21 +270,22 @@ module cl_ldpc_ctrl
   assign stage_start = c1_q.valid && c1_q.first && (!c1_q.iter0 || (c1_q.layer == LastLayer));
 
   // Stop decision once the last write of an iteration has landed
-  assign decide = d4_q.valid && d4_q.iter_end;
-  assign pass = !parity_fail_q[d4_q.iter_odd] && !changed_q && !(|change_i);
+  assign decide = d5_q.valid && d5_q.iter_end;
+  assign pass = !parity_fail_q[d5_q.iter_odd] && !changed_q && !(|change_i);
   assign finish = pass || (p2_iter_q == limit_q);
 
   assign drained = !(c1_q.valid || c2_q.valid || c3_q.valid || c4_q.valid || c5_q.valid ||
-                     c6_q.valid || c7_q.valid || p2_ctl_q.valid || d1_q.valid || d2_q.valid ||
-                     d3_q.valid || d4_q.valid || p2_active_q);
+                     c6_q.valid || c7_q.valid || p2_ctl_q.valid || p2_ctl_2q.valid ||
+                     d1_q.valid || d2_q.valid || d3_q.valid || d4_q.valid || d5_q.valid ||
+                     p2_active_q);
 
   // Double-bit errors in the read data, two cycles after each read. Signs
   // are not read in the first iteration, and staged rows belong to the
   // iteration of the layer they are staged for.
   always_comb begin
     found = '0;
-    if (d2_q.valid && uncorrected_i.q) begin
-      found = '{valid: 1'b1, mem: CL_MEM_Q, iter: d2_q.iter};
+    if (d3_q.valid && uncorrected_i.q) begin
+      found = '{valid: 1'b1, mem: CL_MEM_Q, iter: d3_q.iter};
     end else if (c2_q.valid && uncorrected_i.app) begin
       found = '{valid: 1'b1, mem: CL_MEM_APP, iter: c2_q.iter};
     end else if (c4_q.valid && !c4_q.iter0 && uncorrected_i.sign) begin
@@ -383,7 +388,7 @@ module cl_ldpc_ctrl
         for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
           if (issue && (rd_info_q.column == cl_column_t'(c))) begin
             pending_q[c] <= 1'b1;
-          end else if (d4_q.valid && (d4_q.column == cl_column_t'(c))) begin
+          end else if (d5_q.valid && (d5_q.column == cl_column_t'(c))) begin
             pending_q[c] <= 1'b0;
           end
         end
@@ -423,10 +428,10 @@ module cl_ldpc_ctrl
           end else begin
             continue_q <= 1'b1;
             confirmed_q <= p2_iter_q;
-            parity_fail_q[d4_q.iter_odd] <= 1'b0;
+            parity_fail_q[d5_q.iter_odd] <= 1'b0;
           end
           changed_q <= 1'b0;
-        end else if (d4_q.valid && (|change_i)) begin
+        end else if (d5_q.valid && (|change_i)) begin
           changed_q <= 1'b1;
         end
 
@@ -520,8 +525,8 @@ module cl_ldpc_ctrl
       for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
         if (init_write_i && (init_write_column_i == cl_column_t'(c))) begin
           rot_q[c] <= '0;
-        end else if (d4_q.valid && (d4_q.column == cl_column_t'(c))) begin
-          rot_q[c] <= d4_q.shift;
+        end else if (d5_q.valid && (d5_q.column == cl_column_t'(c))) begin
+          rot_q[c] <= d5_q.shift;
         end
       end
     end
@@ -540,10 +545,14 @@ module cl_ldpc_ctrl
       shift_valid_q <= 1'b0;
       shift_amount_q <= '0;
       p2_ctl_q <= '0;
+      p2_ctl_2q <= '0;
+      q_re_q <= '0;
+      q_raddr_q <= '0;
       d1_q <= '0;
       d2_q <= '0;
       d3_q <= '0;
       d4_q <= '0;
+      d5_q <= '0;
     end else begin
       c1_q <= '{
           valid: issue,
@@ -580,6 +589,9 @@ module cl_ldpc_ctrl
       shift_amount_q <= issue ? (rd_info_q.shift - rot_q[rd_info_q.column])
                               : (cl_shift_t'(0) - rot_q[pass_read_column_i]);
       p2_ctl_q <= '{valid: pop, odd: p2_info_q.layer[0], position: p2_info_q.position};
+      p2_ctl_2q <= p2_ctl_q;
+      q_re_q <= {GROUPS{pop}};
+      q_raddr_q <= {GROUPS{q_head_q}};
       d1_q <= '{
           valid: pop,
           column: p2_info_q.column,
@@ -591,17 +603,18 @@ module cl_ldpc_ctrl
       d2_q <= d1_q;
       d3_q <= d2_q;
       d4_q <= d3_q;
+      d5_q <= d4_q;
     end
   end
 
   // Memory ports
   assign app_re_o = issue || pass_read_i;
   assign app_raddr_o = issue ? rd_info_q.column : pass_read_column_i;
-  assign app_we_o = d3_q.valid || init_write_i;
-  assign app_waddr_o = init_write_i ? init_write_column_i : d3_q.column;
-  assign app_witer_o = d3_q.iter;
-  assign q_re_o = pop;
-  assign q_raddr_o = q_head_q;
+  assign app_we_o = d4_q.valid || init_write_i;
+  assign app_waddr_o = init_write_i ? init_write_column_i : d4_q.column;
+  assign app_witer_o = d4_q.iter;
+  assign q_re_o = q_re_q;
+  assign q_raddr_o = q_raddr_q;
   assign q_we_o = c5_q.valid;
   assign q_waddr_o = q_tail_q;
   assign q_witer_o = c5_q.iter;
@@ -628,7 +641,7 @@ module cl_ldpc_ctrl
           odd: c2_q.layer[0],
           position: c2_q.position
       };
-  assign p2_ctl_o = p2_ctl_q;
+  assign p2_ctl_o = p2_ctl_2q;
   assign stage_ctl_o = stage_ctl_q;
   assign store_ctl_o = '{valid: store_busy_q, odd: store_odd_q, plane: store_plane_q};
 
@@ -654,7 +667,7 @@ module cl_ldpc_ctrl
       cl_ldpc_ctrl_limit_range,
       start_i |-> ((iter_limit_i >= cl_iter_t'(1)) && (iter_limit_i <= cl_iter_t'(CL_ITER_MAX))))
   `CL_ASSERT(cl_ldpc_ctrl_one_app_read, !(issue && pass_read_i))
-  `CL_ASSERT(cl_ldpc_ctrl_one_app_write, !(init_write_i && d3_q.valid))
+  `CL_ASSERT(cl_ldpc_ctrl_one_app_write, !(init_write_i && d4_q.valid))
   `CL_ASSERT(cl_ldpc_ctrl_pass_idle, (pass_read_i || init_write_i) |-> (state_q == StIdle))
   `CL_ASSERT(cl_ldpc_ctrl_stream_exclusive, start_stream |-> !p2_active_q)
   `CL_ASSERT(cl_ldpc_ctrl_stream_layer_start, start_stream |-> p2_info_q.first)
@@ -691,28 +704,28 @@ module cl_ldpc_ctrl
       shadow_continues_q <= 0;
       for (int unsigned c = 0; c < CL_COLUMNS; c++) shadow_pending_q[c] <= 0;
     end else begin
-      if (d3_q.valid) shadow_writes_q <= shadow_writes_q + 1;
+      if (d4_q.valid) shadow_writes_q <= shadow_writes_q + 1;
       if (decide && !finish) shadow_continues_q <= shadow_continues_q + 1;
-      shadow_count_q <= shadow_count_q + CreditBits'(q_we_o) - CreditBits'(q_re_o);
+      shadow_count_q <= shadow_count_q + CreditBits'(q_we_o) - CreditBits'(pop);
       if (q_we_o) shadow_edge_q[q_waddr_o] <= c5_q.edge_index;
       for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
         shadow_pending_q[c] <= shadow_pending_q[c]
                                + ((issue && (rd_info_q.column == cl_column_t'(c))) ? 1 : 0)
-                               - ((d4_q.valid && (d4_q.column == cl_column_t'(c))) ? 1 : 0);
+                               - ((d5_q.valid && (d5_q.column == cl_column_t'(c))) ? 1 : 0);
       end
     end
   end
 
   `CL_ASSERT(cl_ldpc_ctrl_qfifo_overflow,
-             q_we_o |-> ((shadow_count_q != CreditBits'(CL_Q_DEPTH)) || q_re_o))
-  `CL_ASSERT(cl_ldpc_ctrl_qfifo_underflow, q_re_o |-> (shadow_count_q != '0))
-  `CL_ASSERT(cl_ldpc_ctrl_qfifo_order, q_re_o |-> (shadow_edge_q[q_raddr_o] == p2_edge_q))
+             q_we_o |-> ((shadow_count_q != CreditBits'(CL_Q_DEPTH)) || pop))
+  `CL_ASSERT(cl_ldpc_ctrl_qfifo_underflow, pop |-> (shadow_count_q != '0))
+  `CL_ASSERT(cl_ldpc_ctrl_qfifo_order, pop |-> (shadow_edge_q[q_head_q] == p2_edge_q))
   `CL_ASSERT(cl_ldpc_ctrl_no_pending_read, issue |-> (shadow_pending_q[rd_info_q.column] == 0))
   // The first write of an iteration waits for the previous iteration's decision
   `CL_ASSERT(cl_ldpc_ctrl_write_after_decision,
-             d3_q.valid |-> (shadow_writes_q < (shadow_continues_q + 1) * CL_EDGES))
+             d4_q.valid |-> (shadow_writes_q < (shadow_continues_q + 1) * CL_EDGES))
   `CL_ASSERT(cl_ldpc_ctrl_write_pending,
-             (d3_q.valid && running) |-> (shadow_pending_q[d3_q.column] == 1))
+             (d4_q.valid && running) |-> (shadow_pending_q[d4_q.column] == 1))
 `endif
 
 endmodule

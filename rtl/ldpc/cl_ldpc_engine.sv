@@ -220,6 +220,6 @@ module cl_ldpc_engine
                    emem_req_o.sign.re, emem_req_o.sign.we, emem_req_o.row.re, emem_req_o.row.we})
   `CL_ASSERT(cl_ldpc_engine_llr_column,
              llr_rd_en_o |-> (llr_rd_column_o < cl_column_t'(CL_COLUMNS)))
-  `CL_ASSERT(cl_ldpc_engine_init_quiet, init_write |-> !(emem_req_o.q.re || emem_req_o.sign.we))
+  `CL_ASSERT(cl_ldpc_engine_init_quiet, init_write |-> !((|emem_req_o.q.re) || emem_req_o.sign.we))
 
 endmodule

@@ -408,9 +408,8 @@ module cl_ldpc_out
   assign abort_ack_o = abort_ack_q;
 
   // Assertions
-  `CL_ASSERT_INIT(
-      cl_ldpc_out_latency,
-      (CL_LLR_READ_LATENCY == CL_EMEM_READ_LATENCY) && (CheckLatency >= 2) && (PassLatency == InitLatency + 1))
+  `CL_ASSERT_INIT(cl_ldpc_out_latency,
+                  (CL_LLR_READ_LATENCY == CL_EMEM_READ_LATENCY) && (PassLatency == InitLatency + 1))
   `CL_ASSERT_STABLE(cl_ldpc_out_start_stable, eng_start_valid_i, eng_start_ready_o, eng_start_i)
   `CL_ASSERT_STABLE(cl_ldpc_out_beat_stable, out_valid_o, out_ready_i, out_beat_o)
   `CL_ASSERT(cl_ldpc_out_head_stable, out_valid_o |=> (!out_valid_o || $stable(out_head_o) || $past

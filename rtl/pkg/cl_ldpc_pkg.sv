@@ -62,6 +62,10 @@ package cl_ldpc_pkg;
   typedef logic [CL_SIGN_WIDTH-1:0] cl_sign_word_t;
   typedef logic [CL_MIN_WIDTH-1:0] cl_min_word_t;
 
+  // Lane groups, each with its own copy of the lane control
+  localparam int unsigned CL_LANE_GROUP = (CL_Z < 64) ? CL_Z : 64;
+  localparam int unsigned CL_LANE_GROUPS = CL_Z / CL_LANE_GROUP;
+
   // Every write carries the decode iteration it belongs to, which error
   // injection matches. APP writes of the initialization belong to none.
 
@@ -76,14 +80,15 @@ package cl_ldpc_pkg;
     cl_iter_t     iter;
   } cl_emem_app_req_t;
 
-  // Q FIFO storage, 1R1W
+  // Q FIFO storage, 1R1W, with a copy of the read request for the RAM of
+  // each lane group
   typedef struct packed {
-    logic       re;
-    cl_q_addr_t raddr;
-    logic       we;
-    cl_q_addr_t waddr;
-    cl_q_word_t wdata;
-    cl_iter_t   iter;
+    logic [CL_LANE_GROUPS-1:0]       re;
+    cl_q_addr_t [CL_LANE_GROUPS-1:0] raddr;
+    logic                            we;
+    cl_q_addr_t                      waddr;
+    cl_q_word_t                      wdata;
+    cl_iter_t                        iter;
   } cl_emem_q_req_t;
 
   // Edge signs, 1R1W
@@ -149,10 +154,6 @@ package cl_ldpc_pkg;
   } cl_emem_rsp_t;
 
   localparam int unsigned CL_EMEM_READ_LATENCY = 2;
-
-  // Lane groups, each with its own copy of the lane control
-  localparam int unsigned CL_LANE_GROUP = (CL_Z < 64) ? CL_Z : 64;
-  localparam int unsigned CL_LANE_GROUPS = CL_Z / CL_LANE_GROUP;
 
   typedef logic [CL_SIGN_ADDR_BITS-1:0] cl_edge_index_t;
   typedef logic [2:0] cl_layer_t;
