@@ -17,6 +17,7 @@ rtl/common/cl_ram_ecc_1r1w.sv
 rtl/common/cl_rst_sync.sv
 rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv
+rtl/regs/cl_regs_counters.sv
 rtl/regs/cl_regs_log.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
@@ -29,12 +30,18 @@ rtl/axi/cl_axi_split.sv
 rtl/axi/cl_axi_wr.sv
 rtl/axi/cl_axi_wr_buffer.sv
 rtl/sched/cl_sched.sv
+rtl/sched/cl_sched_abort.sv
 rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_in.sv
+rtl/sched/cl_sched_out.sv
+rtl/sched/cl_sched_queues.sv
+rtl/sched/cl_sched_result.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
+rtl/sched/cl_sched_xor.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv
@@ -62,6 +69,10 @@ rtl/ldpc/cl_ldpc_shifter.sv
 rtl/post/cl_post.sv
 rtl/post/cl_post_count.sv
 rtl/post/cl_post_crc.sv
+rtl/post/cl_post_buffer.sv
 rtl/post/cl_post_out.sv
 rtl/post/cl_post_syndrome.sv
+rtl/xor/cl_xor_list.sv
+rtl/xor/cl_xor_acc.sv
+rtl/xor/cl_xor.sv
 rtl/top/cl_top.sv

@@ -1,11 +1,13 @@
 // Step machine of the scheduler, the processing stage of the event pipeline
 //
 // Each cycle we take one event and the context of its job, and produce the
-// next context and the actions of the event. A job waits on one thing at a
-// time (a decode, the senses of one command, a valley search, a soft slot or
-// room for its completion), so an event either moves the ladder on or is
-// dropped. Commands that carry a context payload are queued by job and built
-// later by an issue event.
+// next context and the actions of the event. Outside the XOR step a job
+// waits on one thing at a time (a decode, the senses of one command, a valley
+// search, a soft slot, the acknowledges of its abort or room for its
+// completion), so an event either moves the ladder on or is dropped. Commands
+// that carry a context payload are queued by job and built later by an issue
+// event. In the XOR step the job's members are sequenced by cl_sched_xor,
+// whose verdict we apply to the context.
 `include "cl_assert.svh"
 
 module cl_sched_step
@@ -26,8 +28,12 @@ module cl_sched_step
     input  cl_dmem_evt_t    dmem_evt_i,
     input  cl_post_result_t post_result_i,
     input  cl_valley_rsp_t  valley_rsp_i,
+    input  cl_xor_evt_t     xor_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  cl_soft_slot_t   soft_grant_i,
+    input  logic            abort_timeout_i,
+    input  cl_xor_verdict_t xor_verdict_i,
+    input  logic            xor_has_lane_i,
     input  cl_job_ctx_t     ctx_i,
     output logic            ctx_we_o,
     output cl_job_ctx_t     ctx_o,
@@ -41,6 +47,11 @@ module cl_sched_step
     output logic            valley_push_o,
     output logic            soft_wait_push_o,
     output logic            cpl_push_o,
+    output logic            xor_start_push_o,
+    output logic            open_o,
+    output logic            close_o,
+    output logic            abort_take_o,
+    output logic            abort_drop_o,
     output logic            dec_load_o,
     output cl_dec_req_t     dec_req_o,
     output logic            sense_load_o,
@@ -69,10 +80,8 @@ module cl_sched_step
   localparam int unsigned StepXor = int'(CL_STEP_XOR);
   localparam cl_step_mask_t BuiltSteps = cl_step_mask_t'(
       (1 << StepHard) | (1 << StepRetry) | (1 << StepValley) | (1 << StepSoft2) | (1 << StepSoft3)
+      | (int'(CL_XOR_EN) << StepXor)
   );
-  localparam logic [CL_ITER_TOTAL_BITS-1:0] IterTotalMax = '1;
-  localparam logic [7:0] MiscorrectionsMax = '1;
-  localparam int unsigned IterSumBits = CL_ITER_TOTAL_BITS + 1;
   localparam int unsigned SweepLevelsTwo = 2 * CL_SWEEP_POSITIONS;
   localparam int unsigned SweepLevelsThree = 3 * CL_SWEEP_POSITIONS;
 
@@ -136,8 +145,13 @@ module cl_sched_step
   logic                              finish;
   cl_status_e                        finish_status;
   cl_reason_e                        finish_reason;
-  logic           [ IterSumBits-1:0] iter_sum;
   logic           [CL_WALK_BITS-1:0] walk_next;
+  logic                              restart;
+  logic                              ended;
+  logic                              member_decode;
+  logic                              rebuild_wait;
+  logic                              member_sense;
+  logic                              staged_sense;
   cl_offsets_t                       soft_center;
 
   assign job = evt_i.owner.job;
@@ -160,8 +174,14 @@ module cl_sched_step
   // Steps after the one that runs
   assign later_steps = ctx_i.step_mask & ~((cl_step_mask_t'(2) << ctx_i.step) - 1'b1);
 
-  assign iter_sum = {1'b0, ctx_i.iterations_total} + IterSumBits'(post_result_i.iterations);
   assign walk_next = ctx_i.walk + 1'b1;
+  assign restart = (ctx_i.restarts < cfg_i.restart_limit);
+  assign ended = (ctx_i.state == CL_JOB_DONE) || (ctx_i.state == CL_JOB_QUARANTINE);
+  assign member_decode = (ctx_i.state == CL_JOB_XOR_RUN);
+  assign rebuild_wait = (ctx_i.state == CL_JOB_XOR_REBUILD);
+  assign member_sense = member_decode && (sense_done_i.role >= CL_ROLE_XOR_BASE);
+  assign staged_sense = (sense_done_i.role == CL_ROLE_READ)
+      || (sense_done_i.role >= CL_ROLE_XOR_BASE);
   assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
       || (ctx_i.state == CL_JOB_VALLEY_DECODE);
   assign soft_decode = (ctx_i.state == CL_JOB_SOFT_DECODE);
@@ -185,6 +205,22 @@ module cl_sched_step
       sense_done_i.disparity
   ) < ctx_i.center_disparity);
 
+  // Load events and decode results
+  cl_job_ctx_t result_ctx;
+  cl_result_t  result;
+
+  cl_sched_result u_result (
+      .post_i        (evt_i.kind == CL_EVT_POST),
+      .live_i        (live_i),
+      .restart_i     (restart),
+      .member_stale_i(xor_verdict_i.stale),
+      .dmem_evt_i    (dmem_evt_i),
+      .post_result_i (post_result_i),
+      .ctx_i         (ctx_i),
+      .ctx_o         (result_ctx),
+      .result_o      (result)
+  );
+
   always_comb begin
     ctx_o = ctx_i;
     drop = 1'b0;
@@ -199,6 +235,11 @@ module cl_sched_step
     valley_push_o = 1'b0;
     soft_wait_push_o = 1'b0;
     cpl_push_o = 1'b0;
+    xor_start_push_o = 1'b0;
+    open_o = 1'b0;
+    close_o = 1'b0;
+    abort_take_o = 1'b0;
+    abort_drop_o = 1'b0;
     dec_load_o = 1'b0;
     sense_load_o = 1'b0;
     valley_load_o = 1'b0;
@@ -237,6 +278,8 @@ module cl_sched_step
         ctx_o.page = desc_i.page;
         ctx_o.hard_addr = desc_i.hard_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
         ctx_o.out_addr = desc_i.out_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
+        ctx_o.stripe_addr = desc_i.stripe_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
+        ctx_o.stripe_members = desc_i.stripe_members;
         ctx_o.first_read = 1'b1;
         ctx_o.step = CL_STEP_NONE;
         if (bad) begin
@@ -246,12 +289,59 @@ module cl_sched_step
           log_o.code = CL_LOG_BAD_DESCRIPTOR;
           log_o.info = 17'(check);
         end else if (runnable != '0) begin
+          open_o = 1'b1;
           start = 1'b1;
           start_step = first_step(runnable);
         end else begin
           finish = 1'b1;
           finish_status = CL_STATUS_UNCORRECTABLE;
           finish_reason = CL_REASON_NO_STEP;
+        end
+      end
+
+      // Stripe started in cl_xor on a lane of its own
+      CL_EVT_XOR_START: begin
+        if (xor_verdict_i.start) begin
+          ctx_o.xor_lane = xor_verdict_i.lane;
+          ctx_o.state = CL_JOB_XOR_RUN;
+        end else begin
+          drop = 1'b1;
+        end
+      end
+
+      // Member sense or decode sent, or the lane has ended
+      CL_EVT_XOR_LANE: begin
+        if (xor_verdict_i.stale) begin
+          drop = 1'b1;
+        end else begin
+          if (xor_verdict_i.sense) begin
+            ctx_o.senses = ctx_i.senses + 1'b1;
+          end
+          if (xor_verdict_i.rebuild) begin
+            ctx_o.state = CL_JOB_XOR_REBUILD;
+          end
+          if (xor_verdict_i.fail) begin
+            fail = 1'b1;
+            fail_reason = xor_verdict_i.reason;
+          end
+          if (xor_verdict_i.finish) begin
+            finish = 1'b1;
+            finish_status = ctx_i.status;
+            finish_reason = ctx_i.reason;
+          end
+        end
+      end
+
+      // Member records and accumulator errors
+      CL_EVT_XOR: begin
+        if (live_i && rebuild_wait && (xor_evt_i.kind == CL_XOR_EVT_MEMORY)) begin
+          log_valid_o = 1'b1;
+          log_o.code = CL_LOG_MEM_UNCORRECTED;
+          log_o.info = 17'(CL_MEM_XOR);
+          fail = 1'b1;
+          fail_reason = CL_REASON_MEMORY;
+        end else if (!live_i || !member_decode || xor_verdict_i.stale) begin
+          stale = 1'b1;
         end
       end
 
@@ -306,6 +396,37 @@ module cl_sched_step
         end
       end
 
+      // Abort or watchdog expiry, a no-op once the outcome is decided
+      CL_EVT_ABORT: begin
+        if (live_i && !ended && (ctx_i.state != CL_JOB_ABORTING)) begin
+          abort_take_o = 1'b1;
+          close_o = 1'b1;
+          ctx_o.slot_held = staged_decode;
+          ctx_o.status = abort_timeout_i ? CL_STATUS_TIMEOUT : CL_STATUS_ABORTED;
+          ctx_o.state = CL_JOB_ABORTING;
+          if (abort_timeout_i) begin
+            log_valid_o = 1'b1;
+            log_o.code  = CL_LOG_TIMEOUT;
+            log_o.info  = 17'(ctx_i.step);
+          end
+        end else begin
+          abort_drop_o = 1'b1;
+          drop = 1'b1;
+        end
+      end
+
+      // Every unit has let the job go. The staged read of a withdrawn decode
+      // is freed here, and the soft slot once no sense of the job is out.
+      CL_EVT_ABORT_DONE: begin
+        slot_free_valid_o = ctx_i.slot_held;
+        ctx_o.slot_held   = 1'b0;
+        if (!xor_has_lane_i) begin
+          finish = 1'b1;
+          finish_status = ctx_i.status;
+          finish_reason = ctx_i.reason;
+        end
+      end
+
       // Soft slot for a waiting job; cl_sched takes the slot back when the
       // grant is dropped
       CL_EVT_SOFT_GRANT: begin
@@ -340,7 +461,10 @@ module cl_sched_step
         end else begin
           ctx_o.senses = ctx_i.senses - 1'b1;
           slot_free_o.slot = sense_done_i.slot;
-          if (read_sense) begin
+          if (member_sense) begin
+            // Slots of members are the lane's, and the lane fails the step
+            // once its member in decode has ended
+          end else if (read_sense) begin
             if (sense_done_i.ok) begin
               if ((ctx_i.state == CL_JOB_RETRY_SENSE) && closer) begin
                 ctx_o.center_known = 1'b1;
@@ -387,7 +511,12 @@ module cl_sched_step
             end
           end else begin
             // A read the job no longer waits for still holds its slot
-            slot_free_valid_o = (sense_done_i.role == CL_ROLE_READ);
+            slot_free_valid_o = staged_sense;
+            if (ended && last_sense && ctx_i.soft_held) begin
+              soft_release_valid_o = 1'b1;
+              ctx_o.soft_held = 1'b0;
+              ctx_o.planes_valid = 1'b0;
+            end
             if ((ctx_i.state == CL_JOB_QUARANTINE) && last_sense) begin
               free_o = 1'b1;
               quarantine_dec_o = 1'b1;
@@ -396,84 +525,25 @@ module cl_sched_step
         end
       end
 
-      // Load results from cl_dmem
-      CL_EVT_DMEM: begin
-        if (!live_i || !decoding) begin
-          stale = 1'b1;
-        end else begin
-          slot_free_valid_o = staged_decode;
-          case (dmem_evt_i.kind)
-            CL_DMEM_EVT_LOAD_ERROR: begin
-              fail = 1'b1;
-              fail_reason = CL_REASON_AXI;
-            end
-            CL_DMEM_EVT_ERASED: begin
-              ctx_o.loaded = 1'b1;
-              ctx_o.zero_count = dmem_evt_i.zero_count;
-              ctx_o.first_read = 1'b0;
-              finish = 1'b1;
-              finish_status = CL_STATUS_ERASED;
-            end
-            CL_DMEM_EVT_MEMORY: begin
-              if (!soft_decode) begin
-                ctx_o.loaded = 1'b1;
-                ctx_o.zero_count = dmem_evt_i.zero_count;
-                ctx_o.first_read = 1'b0;
-              end
-              ctx_o.entry = ctx_i.read_entry;
-              ctx_o.offsets = ctx_i.read_offsets;
-              fail = 1'b1;
-              fail_reason = CL_REASON_MEMORY;
-            end
-            default: begin
-              fail = 1'b1;
-              fail_reason = CL_REASON_MEMORY;
-            end
-          endcase
-        end
-      end
-
-      // Decode results from cl_post
-      CL_EVT_POST: begin
-        if (!live_i || !decoding) begin
-          stale = 1'b1;
-        end else begin
-          slot_free_valid_o = staged_decode;
-          ctx_o.iterations = post_result_i.iterations;
-          ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
-                                 : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-          ctx_o.corrected_bits = post_result_i.corrected_bits;
-          // Soft decodes are not hard reads
-          if (!soft_decode) begin
-            ctx_o.loaded = 1'b1;
-            ctx_o.zero_count = post_result_i.zero_count;
-            ctx_o.first_read = 1'b0;
-          end
-          ctx_o.entry   = ctx_i.read_entry;
-          ctx_o.offsets = ctx_i.read_offsets;
-          unique case (post_result_i.outcome)
-            CL_POST_DELIVERED: begin
-              finish = 1'b1;
-              hist_upd_valid_o = (ctx_i.step == CL_STEP_RETRY);
-            end
-            CL_POST_DELIVERY_ERROR: begin
-              finish = 1'b1;
-              finish_status = CL_STATUS_DELIVERY_ERROR;
-              finish_reason = CL_REASON_AXI;
-            end
-            CL_POST_MISCORRECTION: begin
-              if (ctx_i.miscorrections != MiscorrectionsMax) begin
-                ctx_o.miscorrections = ctx_i.miscorrections + 1'b1;
-              end
-              decode_failed = 1'b1;
-              decode_reason = CL_REASON_MISCORRECTION;
-            end
-            default: begin
-              decode_failed = 1'b1;
-              decode_reason = CL_REASON_ITER_LIMIT;
-            end
-          endcase
-        end
+      // Load events and decode results
+      CL_EVT_DMEM, CL_EVT_POST: begin
+        ctx_o = result_ctx;
+        stale = result.stale;
+        fail = result.fail;
+        fail_reason = result.fail_reason;
+        decode_failed = result.decode_failed;
+        decode_reason = result.decode_reason;
+        finish = result.finish;
+        finish_status = result.finish_status;
+        finish_reason = result.finish_reason;
+        slot_free_valid_o = result.slot_free;
+        dec_push_o = result.dec_push;
+        soft_wait_push_o = result.soft_wait_push;
+        soft_release_valid_o = result.soft_release;
+        hist_upd_valid_o = result.hist_upd;
+        log_valid_o = result.log;
+        log_o.code = result.log_code;
+        log_o.info = result.log_info;
       end
 
       default: begin
@@ -528,6 +598,12 @@ module cl_sched_step
           ctx_o.state  = CL_JOB_VALLEY_SWEEP;
           sense_push_o = 1'b1;
         end
+        CL_STEP_XOR: begin
+          ctx_o.read_entry = '0;
+          ctx_o.read_offsets = '0;
+          ctx_o.state = CL_JOB_XOR_WAIT;
+          xor_start_push_o = 1'b1;
+        end
         CL_STEP_SOFT2: begin
           ctx_o.soft_added = 1'b0;
           ctx_o.state = CL_JOB_SOFT_WAIT;
@@ -550,15 +626,17 @@ module cl_sched_step
 
     // Outcome latched, completion queued
     if (finish) begin
+      close_o = 1'b1;
       ctx_o.status = finish_status;
       ctx_o.reason = finish_reason;
-      ctx_o.state  = CL_JOB_DONE;
-      cpl_push_o   = 1'b1;
+      ctx_o.state = CL_JOB_DONE;
+      cpl_push_o = 1'b1;
     end
 
     // The soft slot goes back once the job leaves the soft steps or SOFT3
     // cannot use it
-    if (held && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
+    if (held && (ctx_o.senses == '0)
+        && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
       soft_release_valid_o = 1'b1;
       ctx_o.soft_held = 1'b0;
       ctx_o.planes_valid = 1'b0;
@@ -584,6 +662,10 @@ module cl_sched_step
       valley_push_o = 1'b0;
       soft_wait_push_o = 1'b0;
       cpl_push_o = 1'b0;
+      xor_start_push_o = 1'b0;
+      open_o = 1'b0;
+      close_o = 1'b0;
+      abort_take_o = 1'b0;
       dec_load_o = 1'b0;
       sense_load_o = 1'b0;
       valley_load_o = 1'b0;
@@ -594,7 +676,8 @@ module cl_sched_step
       hist_upd_valid_o = 1'b0;
     end
     if (!evt_valid_i) begin
-      log_valid_o = 1'b0;
+      log_valid_o  = 1'b0;
+      abort_drop_o = 1'b0;
     end
   end
 
@@ -626,7 +709,8 @@ module cl_sched_step
              (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i) |-> (ctx_i.senses != '0))
   `CL_ASSERT(cl_sched_step_result_expected,
              (evt_valid_i && ((evt_i.kind == CL_EVT_DMEM) || (evt_i.kind == CL_EVT_POST)) && live_i)
-             |-> decoding)
+             |-> (decoding || member_decode || rebuild_wait || ended
+                  || (ctx_i.state == CL_JOB_ABORTING)))
   `CL_ASSERT(cl_sched_step_erased_checked,
              (evt_valid_i && (evt_i.kind == CL_EVT_DMEM) && live_i
               && (dmem_evt_i.kind == CL_DMEM_EVT_ERASED)) |-> (ctx_i.first_read && !soft_decode))
@@ -635,12 +719,18 @@ module cl_sched_step
              |-> ((32'(ctx_i.senses) + 32'(command_senses(ctx_i.state, ctx_i.step,
                                                           ctx_i.soft_added, ctx_i.page_type)))
                   < (1 << CL_SENSE_COUNT_BITS)))
+  `CL_ASSERT(cl_sched_step_restart_limit,
+             (ctx_we_o && (ctx_o.restarts != ctx_i.restarts))
+             |-> ((ctx_o.restarts == ctx_i.restarts + 1'b1) && restart))
+  `CL_ASSERT(cl_sched_step_abort_done_aborting,
+             (evt_valid_i && (evt_i.kind == CL_EVT_ABORT_DONE))
+             |-> (live_i && (ctx_i.state == CL_JOB_ABORTING)))
   // Steps wait for every sense of their command
   `CL_ASSERT(cl_sched_step_idle_senses_at_start, (ctx_we_o && start) |-> (ctx_o.senses == '0))
   `CL_ASSERT(cl_sched_step_valley_after_sweep,
              valley_load_o |-> ((ctx_i.senses == '0) && !ctx_i.sense_failed && ctx_i.center_known))
   `CL_ASSERT(cl_sched_step_soft_release_quiet, soft_release_valid_o |-> (ctx_o.senses == '0))
-  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> held)
+  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> ctx_i.soft_held)
   `CL_ASSERT(cl_sched_step_soft_decode_planes,
              (dec_load_o && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
   `CL_ASSERT(cl_sched_step_soft_claim_quiet, soft_claim_valid_o |-> (ctx_i.senses == '0))
@@ -648,7 +738,7 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_group_sense_expected,
              (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i
               && (sense_done_i.role != CL_ROLE_READ))
-             |-> (group_sense || (ctx_i.state == CL_JOB_QUARANTINE)))
+             |-> (group_sense || member_sense || ended || (ctx_i.state == CL_JOB_ABORTING)))
   // verilog_format: on
 
 endmodule
