@@ -29,7 +29,7 @@ include dv/tb/xor/tb_xor.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
 
-.PHONY: help setup lint lint-verilator lint-slang elab test code-check ci clean
+.PHONY: help setup lint lint-verilator lint-slang elab test tb-top-reduced code-check ci clean
 
 help:
 	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | mutants | synth"
@@ -86,7 +86,15 @@ code-check: setup
 	$(PYTHON) dv/code/cl_code_design.py --z 256 --out-sv rtl/pkg/cl_code_pkg_z256.sv \
 	  --out-c dv/model/cl_code_z256.h --cases dv/tests/cases/codewords_z256.hex --check
 
-test: code-check model-test tb-engine tb-vref tb-xor tb-top
+test: code-check model-test tb-engine tb-vref tb-xor tb-top tb-top-reduced
+
+# The builds without XOR and without the history table run their short list
+# at Z = 256 in make test. Their testbench C++ is compiled at a lower level,
+# because for four short runs the build takes far longer than the runs.
+TB_TOP_REDUCED_OPT := -O1
+
+tb-top-reduced:
+	$(MAKE) --no-print-directory tb-top-options TB_TOP_OPT_FAST=$(TB_TOP_REDUCED_OPT)
 
 # Mutant rows that run in CI, by unit, once the unit's own tests pass. The
 # rows of one testbench build share one planted copy, so CI builds the Z = 256
