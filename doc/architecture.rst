@@ -469,9 +469,9 @@ quarantine until the last one is in.
 The command queue cannot be searched, so cl_sense counts out the entries it
 held when the abort came. The acknowledge (``abort_ack_o``, one cycle) is
 raised when that count is out, no plan stage holds a command of the job, no
-request of the job is left in the request queue apart from a shown head,
-cl_sched has taken every withdrawn result, and no staging burst of the job
-is between its request and its write response. Bursts open when the abort came are counted out in
+request of the job is left in the request queue (a shown head has been
+taken by the channel), cl_sched has taken every withdrawn result, and no
+staging burst of the job is between its request and its write response. Bursts open when the abort came are counted out in
 the same way. Bursts that the job opens later, for a response already
 streaming in, are counted on their own and end after the earlier ones,
 because write responses come back in order. With empty queues and no burst

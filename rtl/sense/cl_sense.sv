@@ -246,6 +246,7 @@ module cl_sense
   logic     [    RequestDepth-1:0] withdraw_candidate;
   logic     [    RequestDepth-1:0] withdraw_pick;
   logic                            queue_withdraw;
+  logic                            queue_holds;
   request_t                        withdraw_entry;
   logic                            withdrawn_push_ready;
 
@@ -266,6 +267,16 @@ module cl_sense
   end
 
   assign queue_withdraw = (withdraw_candidate != '0) && withdrawn_push_ready;
+
+  // A shown head of the job is waited for, so the job's last request leaves
+  // before the acknowledge
+  always_comb begin
+    queue_holds = 1'b0;
+    for (int unsigned i = 0; i < RequestDepth; i++) begin
+      queue_holds |= abort_active_q && request_live_q[i] &&
+          owned_by(request_q[i].req.tag.job, request_q[i].req.tag.gen, abort_owner_q);
+    end
+  end
   assign sense_req_valid_o = request_valid && request_live_q[request_read_q]
       && !withdraw_candidate[request_read_q];
   assign sense_req_o = request_q[request_read_q].req;
@@ -478,9 +489,8 @@ module cl_sense
   logic                        abort_done;
   logic                        abort_ack_q;
 
-  assign abort_done = abort_active_q && (cmd_left_q == '0) && !plan_holds
-      && (withdraw_candidate == '0) && !withdrawn_valid && (bursts_before_q == '0)
-      && (bursts_after_q == '0);
+  assign abort_done = abort_active_q && (cmd_left_q == '0) && !plan_holds && !queue_holds
+      && !withdrawn_valid && (bursts_before_q == '0) && (bursts_after_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
