@@ -2039,6 +2039,24 @@
     end
     void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
 
+    // A restart of a staged retry read loads its staging slot again, so the slot must
+    // still hold the read (S3)
+    begin
+      int page_type;
+      page_type = rng.range(0, CL_PAGE_TYPES - 1);
+      load_retry_table(page_type, 4, 0);
+      taken = 1'b0;
+      /* verilator unroll_disable */
+      for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
+        new_job(job, MaskRetry, CW_NORMAL, 1'b1, page_type);
+        arm_inject(int'(CL_MEM_LLR), attempt % 2, 1'b1, 1'b0, 0);
+        inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 0, taken);
+      end
+      void'(tb_check(taken, "double-bit error in a staged retry read taken"));
+      void'(tb_check(reloaded_slots > 0, "a restart loaded its staging slot again"));
+      load_retry_table(page_type, 4, 1);
+    end
+
     // At the restart limit: HARD fails with MEMORY in its output buffer and RETRY delivers
     reg_write(CL_REG_RESTART_LIMIT, 32'd0);
     cfg_restart_limit = 0;

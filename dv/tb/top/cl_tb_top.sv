@@ -285,15 +285,18 @@ module cl_tb_top;
   bit reader_irq = 0;
   int reader_delay = 0;
 
-  // Staging slots: free, being written, fully staged and not yet loaded, or not tracked
+  // Staging slots: free, being written, fully staged and not yet loaded, loaded once (a
+  // restart may load it again), or not tracked
   typedef enum int {
     SLOT_FREE,
     SLOT_FILLING,
     SLOT_STAGED,
+    SLOT_LOADED,
     SLOT_UNTRACKED
   } slot_state_e;
 
   slot_state_e                      slot_state                 [    SlotCount];
+  sense_request_t                   slot_request               [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_written               [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_read                  [    SlotCount];
   int                               ctx_gen                    [      CL_JOBS];
@@ -304,6 +307,7 @@ module cl_tb_top;
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
+  int                               reloaded_slots = 0;
 
   // Soft senses at the port: requests not yet answered per job and generation, the jobs
   // holding soft senses at once, and the end of each job's latest soft response
@@ -596,7 +600,7 @@ module cl_tb_top;
     sense_request_t request;
     byte offsets[CL_LEVELS];
     ctx = slot_index / CL_SLOTS_PER_JOB;
-    request = ctx_request[ctx];
+    request = slot_request[slot_index];
     for (int l = 0; l < CL_LEVELS; l++) offsets[l] = request.req.offsets[l];
     void'(cl_tb_sense_read(
         int'(request.address.die),
@@ -704,6 +708,7 @@ module cl_tb_top;
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
         slot_state[slot_index] = SLOT_STAGED;
+        slot_request[slot_index] = ctx_request[ctx];
         staged_slots++;
         check_staged(slot_index);
       end
@@ -757,6 +762,13 @@ module cl_tb_top;
           return;
         end
         if (slot_state[slot_index] == SLOT_UNTRACKED) return;
+        // A restart loads the slot again; it must still hold the read it was staged with
+        if (slot_state[slot_index] == SLOT_LOADED) begin
+          reloaded_slots++;
+          slot_state[slot_index] = SLOT_STAGED;
+          slot_read[slot_index] = '0;
+          check_staged(slot_index);
+        end
         if (slot_state[slot_index] != SLOT_STAGED) begin
           tb_fail($sformatf(
                   "decode input read 0x%08h of staging slot %0d (context %0d) that is not fully staged",
@@ -772,7 +784,7 @@ module cl_tb_top;
         end
         for (int b = 0; b < beats; b++) slot_read[slot_index][beat0+b] = 1'b1;
         if (&slot_read[slot_index]) begin
-          slot_state[slot_index] = SLOT_FREE;
+          slot_state[slot_index] = SLOT_LOADED;
           loaded_slots++;
         end
         return;
@@ -1870,8 +1882,8 @@ module cl_tb_top;
         exact_decodes[4], exact_decodes[5], exact_payloads[0], exact_payloads[1],
         exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
-        "summary: %0d slots staged, %0d loaded; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
-        staged_slots, loaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
+        "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
+        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
         u_mem.max_outstanding_seen, max_cpl_fill);
   endfunction
 
