@@ -147,9 +147,11 @@ Tests
      - a single-bit error in LLR, APP, Q, SIGN, ROW, OUT, a soft slot and an
        XOR accumulator (clean result, ``MEM_CORRECTED``), a double-bit error
        in each of the same memories (a restart, or MEMORY for the
-       accumulator), APP at the first and the last iteration, and a
-       double-bit error in the output buffer at ``RESTART_LIMIT`` = 0, where
-       HARD fails with MEMORY and RETRY delivers
+       accumulator), APP at the first and the last iteration, a restarted
+       retry read loading its staging slot again, an LLR error in a member
+       decode of a four-member stripe, and a double-bit error in the output
+       buffer at ``RESTART_LIMIT`` = 0, where HARD fails with MEMORY and
+       RETRY delivers
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and
@@ -276,21 +278,31 @@ Once the job's completion is in the ring, and before it is read, ``ARM``
 tells whether the flip went into that job, and only then is the model told
 of the double-bit error. If the decode ran on the other engine, another job
 is tried, four at most. A double-bit error restarts the decode, so the
-completion has restarts 1 and the clean result, with the stopped attempt's
-iterations added to the total. The iteration where the error is found
-depends on when the word is next read, so the total may exceed the model's
-by up to three iterations. For the output buffer the stopped decode had
-run all of its iterations, and the total is exact. A flipped word may be
-read more than once before it is rewritten, so ``MEM_CORRECTED`` must lie
-between one and four per flip, and ``DECODES`` may include the stopped
-decodes.
+completion has restarts 1 and the clean result, with the iterations the
+stopped attempt had started added to the total. An APP or Q word written in
+iteration i is read again in the same iteration, so that attempt had
+started i + 1 iterations; a SIGN or ROW word is read in iteration i + 1, so
+i + 2; an LLR word is read during the initialization, so none. In the
+output buffer the stopped decode had run all of its iterations. A flipped
+word may be read more than once before it is rewritten (an LLR word three
+times), so ``MEM_CORRECTED`` must lie between one and four per flip,
+``MEM_UNCORRECTED`` between one and two per double-bit error, and
+``DECODES`` may include the stopped decodes.
 
-The error log must hold one code 9 entry per double-bit error and one code
-10 entry per TIMEOUT. Code 8 entries are accepted but not required, because
-the contract counts corrected errors without logging them while
-:doc:`ladder` says they are logged. Code 12 entries are not counted in the
-tests with stops, since late results of a stopped job are dropped and
-logged as they come.
+A restarted retry read loads its staging slot a second time. The monitor
+then compares the slot with the sense data it was staged from, so a slot
+reused between the two loads fails the test (design review S3). In a
+stripe the member decode that takes an LLR flip depends on the engine it
+runs on, so that case is checked for status, step XOR and reason MEMORY
+only.
+
+The error log must hold one code 9 entry per double-bit error, one code 10
+entry per TIMEOUT and no code 8 entry, since corrected errors are counted
+and not logged. Code 12 entries are not counted in the tests with stops,
+because late results of a stopped job are dropped and logged as they come.
+A sense request of a stopped job that reaches the port after its
+completion fails the test, because its queued senses must have been
+withdrawn.
 
 The engine start used to time an abort inside an engine is taken from
 cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the
