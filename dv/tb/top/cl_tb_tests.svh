@@ -4,6 +4,7 @@
   byte good_offsets[CL_PAGE_TYPES][CL_LEVELS];
 
   task automatic tune_retry_vectors();
+    /* verilator no_inline_task */
     byte best[CL_LEVELS];
     /* verilator unroll_disable */
     for (int t = 0; t < CL_PAGE_TYPES; t++) begin
@@ -23,6 +24,7 @@
 
   // Retry table with the good vector at entry k and failing vectors elsewhere
   task automatic load_retry_table(int page_type, int length, int good_entry);
+    /* verilator no_inline_task */
     byte vector[CL_LEVELS];
     /* verilator unroll_disable */
     for (int e = 0; e < length; e++) begin
@@ -50,6 +52,7 @@
 
   task automatic new_job(output tb_job job, input int step_mask, input cw_kind_e kind, input bit aged,
                          input int page_type = -1, input int group = -1);
+    /* verilator no_inline_task */
     nand_addr_t address;
     if (page_type < 0) page_type = rng.range(0, CL_PAGE_TYPES - 1);
     if (group < 0) group = free_group(page_type);
@@ -58,6 +61,7 @@
   endtask
 
   task automatic check_history(int group, int page_type, string what);
+    /* verilator no_inline_task */
     regbus::read_check(history_addr(group, page_type), 32'(history_shadow[3*group+page_type]), 32'h1F, what);
   endtask
 
@@ -70,6 +74,7 @@
 
   // One HARD job delivered
   task automatic test_smoke();
+    /* verilator no_inline_task */
     tb_job job;
     cycle_budget = 400_000;
     reset_dut();
@@ -85,6 +90,7 @@
 
   // HARD fails, the walk delivers at entry k and the history follows
   task automatic test_hard_retry();
+    /* verilator no_inline_task */
     tb_job job;
     int page_type;
     int good_entry;
@@ -163,6 +169,7 @@
 
   // Erased pages with and without HARD, and with the HARD input lost
   task automatic test_erased();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job batch[$];
     cycle_budget = 3_000_000;
@@ -210,6 +217,7 @@
 
   // Descriptor variants that must be refused, each on a fresh job
   task automatic launch_bad_descriptors();
+    /* verilator no_inline_task */
     tb_job job;
     int variants;
     variants = CL_XOR_EN ? 11 : 10;
@@ -261,6 +269,7 @@
 
   // Sense, AXI, miscorrection and descriptor errors
   task automatic test_errors();
+    /* verilator no_inline_task */
     tb_job job;
     cycle_budget = 6_000_000;
     reset_dut();
@@ -341,6 +350,7 @@
 
   // Launch a batch of HARD jobs on fresh pages
   task automatic launch_fresh(int count);
+    /* verilator no_inline_task */
     tb_job job;
     /* verilator unroll_disable */
     for (int i = 0; i < count; i++) begin
@@ -351,6 +361,7 @@
 
   // 64 completions waiting in a full ring while more jobs finish
   task automatic test_ring_full();
+    /* verilator no_inline_task */
     int total;
     int expected_decodes;
     int waited;
@@ -397,6 +408,7 @@
 
   // Long senses and many walks at once
   task automatic test_retry_long_sense();
+    /* verilator no_inline_task */
     tb_job job;
     int total;
     total = (job_scale > 0) ? job_scale : 48;
@@ -430,6 +442,7 @@
 
   // Random knobs of the bus models
   task automatic randomize_traffic();
+    /* verilator no_inline_task */
     u_mem.aw_ready_pct = rng.range(30, 100);
     u_mem.w_ready_pct = rng.range(30, 100);
     u_mem.ar_ready_pct = rng.range(30, 100);
@@ -449,6 +462,7 @@
   // Random mix at up to 64 jobs in flight
   // Abort of one job after a delay, from a process of its own
   task automatic abort_later(tb_job job, int delay);
+    /* verilator no_inline_task */
     fork
       begin
         repeat (delay) @(posedge clk);
@@ -462,6 +476,7 @@
   int flip_memory;
 
   task automatic random_flip();
+    /* verilator no_inline_task */
     logic [31:0] value;
     if (flips_armed > 0) begin
       reg_read(REG_ERR_INJECT, value);
@@ -474,6 +489,7 @@
   endtask
 
   task automatic test_random(bit stops = 1'b0);
+    /* verilator no_inline_task */
     int total;
     int max_live;
     int prefill;
@@ -618,6 +634,7 @@
 
   // Reset in the middle of traffic, then an access right at the release
   task automatic test_reset_mid();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job stuck[$];
     int first_batch;
@@ -722,6 +739,7 @@
 
   // Register reset values, field masks, refusals and the error log
   task automatic refuse(logic [15:0] addr, logic [31:0] data, int bit_index, string what);
+    /* verilator no_inline_task */
     logic [31:0] value;
     reg_write(addr, data);
     refused_writes++;
@@ -736,6 +754,7 @@
   endtask
 
   task automatic test_regs();
+    /* verilator no_inline_task */
     logic [31:0] value;
     logic [31:0] build;
     cycle_budget = 400_000;
@@ -984,6 +1003,7 @@
   // Soft path setup: a retry table that does not follow the stress (zero and -1 on every
   // level), so HARD and RETRY fail on stressed wordlines and the later steps are reached
   task automatic soft_setup(int iter_limit);
+    /* verilator no_inline_task */
     byte minus_one[CL_LEVELS];
     configure(iter_limit);
     foreach (minus_one[l]) minus_one[l] = -1;
@@ -995,6 +1015,7 @@
   // A job on a wordline with its own retention and read-disturb shift
   task automatic new_stressed_job(output tb_job job, input int step_mask, input cw_kind_e kind,
                                   input real retention, input real disturb, input int page_type = -1);
+    /* verilator no_inline_task */
     nand_addr_t address;
     int group;
     if (page_type < 0) page_type = rng.range(0, CL_PAGE_TYPES - 1);
@@ -1013,6 +1034,7 @@
   task automatic find_job(output tb_job job, input int step_mask, input cw_kind_e kind,
                           input real retention, input real disturb, input int status,
                           input int step, input string scenario, input int other_step = -1);
+    /* verilator no_inline_task */
     /* verilator unroll_disable */
     for (int attempt = 0; attempt < 40; attempt++) begin
       new_stressed_job(job, step_mask, kind, retention, disturb);
@@ -1044,6 +1066,7 @@
 
   // SOFT2 and SOFT3 deliver codewords that HARD and RETRY cannot correct
   task automatic test_soft();
+    /* verilator no_inline_task */
     tb_job job;
     int full;
     full = MaskHard | MaskRetry | MaskSoft2 | MaskSoft3;
@@ -1089,6 +1112,7 @@
 
   // VALLEY on shifted distributions: every sweep sense and the chosen vector against the model
   task automatic test_valley();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job valley_jobs[$];
     byte vector[CL_LEVELS];
@@ -1160,6 +1184,7 @@
   // Sense failures, wrong lengths and staging errors on every soft role and a sweep sense
   task automatic soft_fault_job(int step_mask, real retention, int role, int occurrence, sense_fault_e fault,
                                 bit stage_error, string scenario);
+    /* verilator no_inline_task */
     tb_job job;
     int n;
     n = -1;
@@ -1178,6 +1203,7 @@
   endtask
 
   task automatic test_soft_errors();
+    /* verilator no_inline_task */
     cycle_budget = 8_000_000;
     reset_dut();
     soft_setup(12);
@@ -1221,6 +1247,7 @@
   // More soft jobs than slots, and a stale copy of a finished job's soft sense arriving
   // while its slot belongs to another job (design review R3)
   task automatic test_soft_slots();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job first;
     int n;
@@ -1265,6 +1292,7 @@
 
   // Soft decodes that converge to a wrong codeword: the job moves on and nothing is delivered
   task automatic test_soft_wrong();
+    /* verilator no_inline_task */
     tb_job job;
     int zeros[8];
     cycle_budget = 4_000_000;
@@ -1324,6 +1352,7 @@
   localparam int SoftLatencyLimit = 700;
 
   task automatic test_latency();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job busy[2];
     int worst;
@@ -1411,6 +1440,7 @@
 
   // Retry walks that run out of entries, with XOR enabled or not, from a stored history entry
   task automatic test_retry_exhausted();
+    /* verilator no_inline_task */
     localparam int Length = 3;
     localparam int Limit = 5;
     localparam int HistoryEntry = 2;
@@ -1500,6 +1530,7 @@
   // codeword of the stripe is a normal codeword with its CRC. Member bad_member sits on a
   // wordline with a retention shift that a read at zero offsets does not survive.
   task automatic add_stripe(tb_job job, int count, int parity_at, int bad_member = -1);
+    /* verilator no_inline_task */
     int data_addrs[5*(CL_XOR_MEMBERS_MAX+1)];
     int data_count;
     nand_addr_t parity;
@@ -1552,6 +1583,7 @@
 
   task automatic xor_job(output tb_job job, input int step_mask, input bit aged, input int count,
                          input int bad_member = -1);
+    /* verilator no_inline_task */
     new_job(job, step_mask, CW_NORMAL, aged);
     add_stripe(job, count, rng.range(0, count - 1), bad_member);
   endtask
@@ -1563,6 +1595,7 @@
   endfunction
 
   task automatic test_xor();
+    /* verilator no_inline_task */
     int counts[4];
     tb_job job;
     cycle_budget = 4_000_000;
@@ -1627,6 +1660,7 @@
   localparam int WatchdogUnit = 1024;
 
   task automatic abort_tag(tb_job job);
+    /* verilator no_inline_task */
     reg_write(REG_ABORT, 32'(job.tag));
   endtask
 
@@ -1641,6 +1675,7 @@
 
   // A new job straight after an abort must complete as the model says (R1)
   task automatic follow_up(tb_job stopped, ref int reused);
+    /* verilator no_inline_task */
     tb_job next;
     new_job(next, MaskHard, CW_NORMAL, 1'b0);
     launch(next);
@@ -1650,6 +1685,7 @@
   endtask
 
   task automatic wait_fetched();
+    /* verilator no_inline_task */
     logic [31:0] head;
     do begin
       repeat (32) @(posedge clk);
@@ -1659,6 +1695,7 @@
 
   // A HARD job whose decode runs to the iteration limit
   task automatic long_hard_job(output tb_job job);
+    /* verilator no_inline_task */
     /* verilator unroll_disable */
     for (int attempt = 0; attempt < 40; attempt++) begin
       new_job(job, MaskHard, CW_NORMAL, 1'b1);
@@ -1669,6 +1706,7 @@
   endtask
 
   task automatic test_abort();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job busy[2];
     int reused;
@@ -1811,6 +1849,7 @@
   endtask
 
   task automatic test_watchdog();
+    /* verilator no_inline_task */
     tb_job job;
     tb_job stuck;
     int stopped_count;
@@ -1917,6 +1956,7 @@
   // Memory errors
 
   task automatic arm_inject(int mem, int engine, bit double_bit, bit at_iter, int iter);
+    /* verilator no_inline_task */
     reg_write(REG_ERR_INJECT, (32'(iter) << 8) | (32'(at_iter) << 6) | (32'(double_bit) << 5) |
               (32'(engine) << 4) | (32'(mem) << 1) | 32'h1);
   endtask
@@ -1928,6 +1968,7 @@
   // the flip was taken.
   task automatic inject_job(tb_job job, int mem, bit double_bit, int kind, int decode,
                             int stop_iterations, int slack, output bit taken);
+    /* verilator no_inline_task */
     logic [31:0] value;
     int tail_before;
     bit up_front;
@@ -1971,6 +2012,7 @@
 
   // One flip into memory mem of engine until a job takes it, at most four jobs
   task automatic memory_case(int mem, int engine, bit double_bit, bit at_iter, int iter, string what);
+    /* verilator no_inline_task */
     tb_job job;
     bit taken;
     int kind;
@@ -2000,6 +2042,7 @@
   endtask
 
   task automatic test_memory();
+    /* verilator no_inline_task */
     tb_job job;
     bit taken;
     int engine;
@@ -2116,6 +2159,7 @@
   endtask
 
   task automatic run_test(string name);
+    /* verilator no_inline_task */
     case (name)
       "smoke": test_smoke();
       "hard_retry": test_hard_retry();

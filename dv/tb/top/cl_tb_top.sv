@@ -414,6 +414,7 @@ module cl_tb_top;
 
   // Scoreboard events from the channel model
   task automatic handle_sense_request(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     tb_job job;
     int n;
@@ -506,6 +507,7 @@ module cl_tb_top;
   // A stripe member sense: role 32 + m and zero offsets, once per member, issued by the
   // member's own job. Members may be requested in any order, so they are matched by role.
   task automatic handle_member_request(sense_request_t request, tb_job job, int member);
+    /* verilator no_inline_task */
     int n;
     bit listed;
     job.senses_seen++;
@@ -550,6 +552,7 @@ module cl_tb_top;
 
   // A response starts streaming: arm staging and load faults for its walk position
   task automatic handle_sense_start(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     longint unsigned lo;
     int ctx;
@@ -595,6 +598,7 @@ module cl_tb_top;
 
   // Compare a fully staged slot with the sense data it came from
   task automatic check_staged(int slot_index);
+    /* verilator no_inline_task */
     int ctx;
     longint unsigned addr;
     sense_request_t request;
@@ -634,6 +638,7 @@ module cl_tb_top;
 
   // Every burst the buffer saw, checked against the live jobs and the staging slots
   task automatic handle_burst(axi_burst_t burst);
+    /* verilator no_inline_task */
     longint unsigned first;
     longint unsigned last;
     int beats;
@@ -707,7 +712,7 @@ module cl_tb_top;
       end
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
-        slot_state[slot_index] = SLOT_STAGED;
+        slot_state[slot_index]   = SLOT_STAGED;
         slot_request[slot_index] = ctx_request[ctx];
         staged_slots++;
         check_staged(slot_index);
@@ -766,7 +771,7 @@ module cl_tb_top;
         if (slot_state[slot_index] == SLOT_LOADED) begin
           reloaded_slots++;
           slot_state[slot_index] = SLOT_STAGED;
-          slot_read[slot_index] = '0;
+          slot_read[slot_index]  = '0;
           check_staged(slot_index);
         end
         if (slot_state[slot_index] != SLOT_STAGED) begin
@@ -889,24 +894,29 @@ module cl_tb_top;
 
   // Register helpers
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::write(addr, data);
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::read(addr, data);
   endtask
 
   task automatic set_iter_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ITER_LIMIT, 32'(value));
     cfg_iter_limit = value;
   endtask
 
   task automatic set_retry_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LIMIT, 32'(value));
     cfg_retry_limit = value;
   endtask
 
   task automatic set_retry_length(int lower, int middle, int upper);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LENGTH, {10'd0, 6'(upper), 2'd0, 6'(middle), 2'd0, 6'(lower)});
     cfg_retry_length[0] = lower;
     cfg_retry_length[1] = middle;
@@ -914,17 +924,20 @@ module cl_tb_top;
   endtask
 
   task automatic set_erased_threshold(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ERASED_THRESHOLD, 32'(value));
     cfg_erased_threshold = value;
   endtask
 
   task automatic set_steps(int soft_step, int sweep_step);
+    /* verilator no_inline_task */
     reg_write(CL_REG_STEPS, {16'd0, 8'(sweep_step), 8'(soft_step)});
     cfg_soft_step  = soft_step;
     cfg_sweep_step = sweep_step;
   endtask
 
   task automatic set_retry_entry(int page_type, int entry, byte offsets[CL_LEVELS]);
+    /* verilator no_inline_task */
     logic [31:0] word0;
     logic [31:0] word1;
     for (int l = 0; l < 4; l++) word0[8*l+:8] = offsets[l];
@@ -936,11 +949,13 @@ module cl_tb_top;
   endtask
 
   task automatic set_history(int group, int page_type, int entry);
+    /* verilator no_inline_task */
     reg_write(history_addr(group, page_type), 32'(entry));
     history_shadow[3*group+page_type] = CL_HISTORY_EN ? (entry & 31) : 0;
   endtask
 
   task automatic set_llr(int die, int page_type, int mode, int values[8]);
+    /* verilator no_inline_task */
     reg_write(llr_addr(die, page_type, mode), llr_word(values));
     for (int i = 0; i < 8; i++) llr_shadow[die][page_type][8*mode+i] = 8'(values[i]);
   endtask
@@ -1032,18 +1047,21 @@ module cl_tb_top;
   endfunction
 
   task automatic assert_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.4;
     rst_n = 1'b0;
   endtask
 
   task automatic release_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.7;
     rst_n = 1'b1;
   endtask
 
   task automatic reset_dut();
+    /* verilator no_inline_task */
     assert_reset();
     repeat (5) @(posedge clk);
     scoreboard_reset();
@@ -1054,6 +1072,7 @@ module cl_tb_top;
 
   // Base configuration of the job tests
   task automatic configure(int iter_limit);
+    /* verilator no_inline_task */
     cfg_staging_base = 32'h2000_0000 + 32 * 32'(rng.range(0, 127));
     reg_write(CL_REG_STAGING_BASE, cfg_staging_base);
     set_iter_limit(iter_limit);
@@ -1090,6 +1109,7 @@ module cl_tb_top;
 
   task automatic create_job_now(tb_job job, nand_addr_t address, int step_mask, cw_kind_e kind,
                                 real retention, real disturb);
+    /* verilator no_inline_task */
     job.tag = 16'(next_tag);
     next_tag = (next_tag + 1) & 16'hFFFF;
     job.address = address;
@@ -1152,6 +1172,7 @@ module cl_tb_top;
 
   // Expected outcome from the ladder model, with the configuration as it is now
   task automatic expect_job(tb_job job);
+    /* verilator no_inline_task */
     int page_type;
     int history_index_value;
     byte unsigned hard_bytes[CW_BYTES];
@@ -1223,6 +1244,7 @@ module cl_tb_top;
 
   // Wait for room, post the descriptor and ring the doorbell
   task automatic post_descriptor(tb_job job);
+    /* verilator no_inline_task */
     int entry;
     logic [31:0] head;
     while (((desc_tail - desc_head_seen) & 127) >= RING_ENTRIES) begin
@@ -1239,6 +1261,7 @@ module cl_tb_top;
 
   // Register the job with the models and the scoreboard, then submit it
   task automatic launch_now(tb_job job);
+    /* verilator no_inline_task */
     longint unsigned key;
     int slot;
     if (job.race) begin
@@ -1331,6 +1354,7 @@ module cl_tb_top;
   end
 
   task automatic run_service(tb_service command);
+    /* verilator no_inline_task */
     int unsigned ticket;
     ticket = service_next++;
     service_queue.push_back(command);
@@ -1341,6 +1365,7 @@ module cl_tb_top;
   task automatic create_job(output tb_job job, input nand_addr_t address, input int step_mask,
                             input cw_kind_e kind, input bit aged, input real retention = -1.0,
                             input real disturb = 0.0);
+    /* verilator no_inline_task */
     tb_service command;
     job = new(jobs.size());
     jobs.push_back(job);
@@ -1358,6 +1383,7 @@ module cl_tb_top;
 
   // Expect, register and post one job
   task automatic launch(tb_job job);
+    /* verilator no_inline_task */
     tb_service command;
     command = new();
     command.launch = 1'b1;
@@ -1368,6 +1394,7 @@ module cl_tb_top;
 
   // Completion fields that an abort leaves as they stand
   task automatic check_fields(cl_cpl_t cpl, tb_job job, string who);
+    /* verilator no_inline_task */
     void'(tb_check_eq(cpl.iterations, job.result[RES_ITERATIONS], {who, " iterations"}));
     void'(tb_check(
         int'(cpl.iterations_total) >= job.result[RES_ITERATIONS_TOTAL] &&
@@ -1396,6 +1423,7 @@ module cl_tb_top;
 
   // Completion checks
   task automatic check_completion(logic [31:0] words[8]);
+    /* verilator no_inline_task */
     cl_cpl_t cpl;
     tb_job   job;
     string   who;
@@ -1581,6 +1609,7 @@ module cl_tb_top;
 
   // Completion ring reader; reader_hold lets the ring fill
   task automatic cpl_reader();
+    /* verilator no_inline_task */
     int epoch;
     reader_active = 1'b1;
     epoch = reset_epoch;
@@ -1637,6 +1666,7 @@ module cl_tb_top;
   endtask
 
   task automatic start_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b1;
     fork
       cpl_reader();
@@ -1645,18 +1675,21 @@ module cl_tb_top;
   endtask
 
   task automatic stop_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b0;
     while (reader_active) @(posedge clk);
   endtask
 
   // Wait until every launched job has completed
   task automatic wait_done(string what);
+    /* verilator no_inline_task */
     while (live_count != 0) repeat (256) @(posedge clk);
     tb_note($sformatf("%s: all jobs done at cycle %0d", what, cycle));
   endtask
 
   // Counters, error log and interrupt once the block is quiet
   task automatic check_counters(bit check_log);
+    /* verilator no_inline_task */
     logic [31:0] value;
     int sense_errors;
     int read_fail_bursts;
@@ -1782,6 +1815,7 @@ module cl_tb_top;
 
   // Completion and memory counters of the contract's register map
   task automatic check_job_counters();
+    /* verilator no_inline_task */
     logic [31:0] value;
     reg_read(REG_TIMEOUTS, value);
     void'(tb_check_eq(value, expect_timeouts, "TIMEOUTS"));
@@ -1883,8 +1917,8 @@ module cl_tb_top;
         exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
         "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
-        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
-        u_mem.max_outstanding_seen, max_cpl_fill);
+        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts,
+        u_mem.failed_read_bursts, u_mem.max_outstanding_seen, max_cpl_fill);
   endfunction
 
   function automatic void finish_run();
