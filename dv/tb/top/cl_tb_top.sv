@@ -285,15 +285,18 @@ module cl_tb_top;
   bit reader_irq = 0;
   int reader_delay = 0;
 
-  // Staging slots: free, being written, fully staged and not yet loaded, or not tracked
+  // Staging slots: free, being written, fully staged and not yet loaded, loaded once (a
+  // restart may load it again), or not tracked
   typedef enum int {
     SLOT_FREE,
     SLOT_FILLING,
     SLOT_STAGED,
+    SLOT_LOADED,
     SLOT_UNTRACKED
   } slot_state_e;
 
   slot_state_e                      slot_state                 [    SlotCount];
+  sense_request_t                   slot_request               [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_written               [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_read                  [    SlotCount];
   int                               ctx_gen                    [      CL_JOBS];
@@ -304,6 +307,7 @@ module cl_tb_top;
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
+  int                               reloaded_slots = 0;
 
   // Soft senses at the port: requests not yet answered per job and generation, the jobs
   // holding soft senses at once, and the end of each job's latest soft response
@@ -410,6 +414,7 @@ module cl_tb_top;
 
   // Scoreboard events from the channel model
   task automatic handle_sense_request(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     tb_job job;
     int n;
@@ -502,6 +507,7 @@ module cl_tb_top;
   // A stripe member sense: role 32 + m and zero offsets, once per member, issued by the
   // member's own job. Members may be requested in any order, so they are matched by role.
   task automatic handle_member_request(sense_request_t request, tb_job job, int member);
+    /* verilator no_inline_task */
     int n;
     bit listed;
     job.senses_seen++;
@@ -546,6 +552,7 @@ module cl_tb_top;
 
   // A response starts streaming: arm staging and load faults for its walk position
   task automatic handle_sense_start(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     longint unsigned lo;
     int ctx;
@@ -591,12 +598,13 @@ module cl_tb_top;
 
   // Compare a fully staged slot with the sense data it came from
   task automatic check_staged(int slot_index);
+    /* verilator no_inline_task */
     int ctx;
     longint unsigned addr;
     sense_request_t request;
     byte offsets[CL_LEVELS];
     ctx = slot_index / CL_SLOTS_PER_JOB;
-    request = ctx_request[ctx];
+    request = slot_request[slot_index];
     for (int l = 0; l < CL_LEVELS; l++) offsets[l] = request.req.offsets[l];
     void'(cl_tb_sense_read(
         int'(request.address.die),
@@ -630,6 +638,7 @@ module cl_tb_top;
 
   // Every burst the buffer saw, checked against the live jobs and the staging slots
   task automatic handle_burst(axi_burst_t burst);
+    /* verilator no_inline_task */
     longint unsigned first;
     longint unsigned last;
     int beats;
@@ -703,7 +712,8 @@ module cl_tb_top;
       end
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
-        slot_state[slot_index] = SLOT_STAGED;
+        slot_state[slot_index]   = SLOT_STAGED;
+        slot_request[slot_index] = ctx_request[ctx];
         staged_slots++;
         check_staged(slot_index);
       end
@@ -757,6 +767,13 @@ module cl_tb_top;
           return;
         end
         if (slot_state[slot_index] == SLOT_UNTRACKED) return;
+        // A restart loads the slot again; it must still hold the read it was staged with
+        if (slot_state[slot_index] == SLOT_LOADED) begin
+          reloaded_slots++;
+          slot_state[slot_index] = SLOT_STAGED;
+          slot_read[slot_index]  = '0;
+          check_staged(slot_index);
+        end
         if (slot_state[slot_index] != SLOT_STAGED) begin
           tb_fail($sformatf(
                   "decode input read 0x%08h of staging slot %0d (context %0d) that is not fully staged",
@@ -772,7 +789,7 @@ module cl_tb_top;
         end
         for (int b = 0; b < beats; b++) slot_read[slot_index][beat0+b] = 1'b1;
         if (&slot_read[slot_index]) begin
-          slot_state[slot_index] = SLOT_FREE;
+          slot_state[slot_index] = SLOT_LOADED;
           loaded_slots++;
         end
         return;
@@ -877,24 +894,29 @@ module cl_tb_top;
 
   // Register helpers
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::write(addr, data);
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::read(addr, data);
   endtask
 
   task automatic set_iter_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ITER_LIMIT, 32'(value));
     cfg_iter_limit = value;
   endtask
 
   task automatic set_retry_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LIMIT, 32'(value));
     cfg_retry_limit = value;
   endtask
 
   task automatic set_retry_length(int lower, int middle, int upper);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LENGTH, {10'd0, 6'(upper), 2'd0, 6'(middle), 2'd0, 6'(lower)});
     cfg_retry_length[0] = lower;
     cfg_retry_length[1] = middle;
@@ -902,17 +924,20 @@ module cl_tb_top;
   endtask
 
   task automatic set_erased_threshold(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ERASED_THRESHOLD, 32'(value));
     cfg_erased_threshold = value;
   endtask
 
   task automatic set_steps(int soft_step, int sweep_step);
+    /* verilator no_inline_task */
     reg_write(CL_REG_STEPS, {16'd0, 8'(sweep_step), 8'(soft_step)});
     cfg_soft_step  = soft_step;
     cfg_sweep_step = sweep_step;
   endtask
 
   task automatic set_retry_entry(int page_type, int entry, byte offsets[CL_LEVELS]);
+    /* verilator no_inline_task */
     logic [31:0] word0;
     logic [31:0] word1;
     for (int l = 0; l < 4; l++) word0[8*l+:8] = offsets[l];
@@ -924,11 +949,13 @@ module cl_tb_top;
   endtask
 
   task automatic set_history(int group, int page_type, int entry);
+    /* verilator no_inline_task */
     reg_write(history_addr(group, page_type), 32'(entry));
     history_shadow[3*group+page_type] = CL_HISTORY_EN ? (entry & 31) : 0;
   endtask
 
   task automatic set_llr(int die, int page_type, int mode, int values[8]);
+    /* verilator no_inline_task */
     reg_write(llr_addr(die, page_type, mode), llr_word(values));
     for (int i = 0; i < 8; i++) llr_shadow[die][page_type][8*mode+i] = 8'(values[i]);
   endtask
@@ -1020,18 +1047,21 @@ module cl_tb_top;
   endfunction
 
   task automatic assert_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.4;
     rst_n = 1'b0;
   endtask
 
   task automatic release_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.7;
     rst_n = 1'b1;
   endtask
 
   task automatic reset_dut();
+    /* verilator no_inline_task */
     assert_reset();
     repeat (5) @(posedge clk);
     scoreboard_reset();
@@ -1042,6 +1072,7 @@ module cl_tb_top;
 
   // Base configuration of the job tests
   task automatic configure(int iter_limit);
+    /* verilator no_inline_task */
     cfg_staging_base = 32'h2000_0000 + 32 * 32'(rng.range(0, 127));
     reg_write(CL_REG_STAGING_BASE, cfg_staging_base);
     set_iter_limit(iter_limit);
@@ -1078,6 +1109,7 @@ module cl_tb_top;
 
   task automatic create_job_now(tb_job job, nand_addr_t address, int step_mask, cw_kind_e kind,
                                 real retention, real disturb);
+    /* verilator no_inline_task */
     job.tag = 16'(next_tag);
     next_tag = (next_tag + 1) & 16'hFFFF;
     job.address = address;
@@ -1140,6 +1172,7 @@ module cl_tb_top;
 
   // Expected outcome from the ladder model, with the configuration as it is now
   task automatic expect_job(tb_job job);
+    /* verilator no_inline_task */
     int page_type;
     int history_index_value;
     byte unsigned hard_bytes[CW_BYTES];
@@ -1211,6 +1244,7 @@ module cl_tb_top;
 
   // Wait for room, post the descriptor and ring the doorbell
   task automatic post_descriptor(tb_job job);
+    /* verilator no_inline_task */
     int entry;
     logic [31:0] head;
     while (((desc_tail - desc_head_seen) & 127) >= RING_ENTRIES) begin
@@ -1227,6 +1261,7 @@ module cl_tb_top;
 
   // Register the job with the models and the scoreboard, then submit it
   task automatic launch_now(tb_job job);
+    /* verilator no_inline_task */
     longint unsigned key;
     int slot;
     if (job.race) begin
@@ -1319,6 +1354,7 @@ module cl_tb_top;
   end
 
   task automatic run_service(tb_service command);
+    /* verilator no_inline_task */
     int unsigned ticket;
     ticket = service_next++;
     service_queue.push_back(command);
@@ -1329,6 +1365,7 @@ module cl_tb_top;
   task automatic create_job(output tb_job job, input nand_addr_t address, input int step_mask,
                             input cw_kind_e kind, input bit aged, input real retention = -1.0,
                             input real disturb = 0.0);
+    /* verilator no_inline_task */
     tb_service command;
     job = new(jobs.size());
     jobs.push_back(job);
@@ -1346,6 +1383,7 @@ module cl_tb_top;
 
   // Expect, register and post one job
   task automatic launch(tb_job job);
+    /* verilator no_inline_task */
     tb_service command;
     command = new();
     command.launch = 1'b1;
@@ -1356,6 +1394,7 @@ module cl_tb_top;
 
   // Completion fields that an abort leaves as they stand
   task automatic check_fields(cl_cpl_t cpl, tb_job job, string who);
+    /* verilator no_inline_task */
     void'(tb_check_eq(cpl.iterations, job.result[RES_ITERATIONS], {who, " iterations"}));
     void'(tb_check(
         int'(cpl.iterations_total) >= job.result[RES_ITERATIONS_TOTAL] &&
@@ -1384,6 +1423,7 @@ module cl_tb_top;
 
   // Completion checks
   task automatic check_completion(logic [31:0] words[8]);
+    /* verilator no_inline_task */
     cl_cpl_t cpl;
     tb_job   job;
     string   who;
@@ -1569,6 +1609,7 @@ module cl_tb_top;
 
   // Completion ring reader; reader_hold lets the ring fill
   task automatic cpl_reader();
+    /* verilator no_inline_task */
     int epoch;
     reader_active = 1'b1;
     epoch = reset_epoch;
@@ -1625,6 +1666,7 @@ module cl_tb_top;
   endtask
 
   task automatic start_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b1;
     fork
       cpl_reader();
@@ -1633,18 +1675,21 @@ module cl_tb_top;
   endtask
 
   task automatic stop_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b0;
     while (reader_active) @(posedge clk);
   endtask
 
   // Wait until every launched job has completed
   task automatic wait_done(string what);
+    /* verilator no_inline_task */
     while (live_count != 0) repeat (256) @(posedge clk);
     tb_note($sformatf("%s: all jobs done at cycle %0d", what, cycle));
   endtask
 
   // Counters, error log and interrupt once the block is quiet
   task automatic check_counters(bit check_log);
+    /* verilator no_inline_task */
     logic [31:0] value;
     int sense_errors;
     int read_fail_bursts;
@@ -1770,6 +1815,7 @@ module cl_tb_top;
 
   // Completion and memory counters of the contract's register map
   task automatic check_job_counters();
+    /* verilator no_inline_task */
     logic [31:0] value;
     reg_read(REG_TIMEOUTS, value);
     void'(tb_check_eq(value, expect_timeouts, "TIMEOUTS"));
@@ -1870,9 +1916,9 @@ module cl_tb_top;
         exact_decodes[4], exact_decodes[5], exact_payloads[0], exact_payloads[1],
         exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
-        "summary: %0d slots staged, %0d loaded; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
-        staged_slots, loaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
-        u_mem.max_outstanding_seen, max_cpl_fill);
+        "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
+        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts,
+        u_mem.failed_read_bursts, u_mem.max_outstanding_seen, max_cpl_fill);
   endfunction
 
   function automatic void finish_run();
