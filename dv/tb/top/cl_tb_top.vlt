@@ -23,3 +23,8 @@ lint_off -rule DECLFILENAME -file "*dv/tb/top/cl_tb_pkg.sv"
 // The testbench forces the reset synchronizer high at power-up so the first
 // falling edge of rst_ni reaches every asynchronous reset behind it
 lint_off -rule MULTIDRIVEN -file "*rtl/common/cl_rst_sync.sv"
+
+// The test tasks are kept out of line so that the test process compiles as many small
+// functions instead of one; they read and write testbench state, which the bus models
+// sample on the clock edge, never combinationally
+lint_off -rule IMPURE -file "*dv/tb/top/*"
