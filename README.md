@@ -8,19 +8,21 @@ normalized min-sum LDPC engines of 512 lanes. A codeword leaves the block only
 with a zero syndrome and a matching CRC-32.
 
 ```
- AXI4-Lite --> cl_regs ---- descriptors ---> cl_sched <---- events from every unit
-                 ^  <----- completions -------'   |  sense, valley, slot and decode commands
-                 |                                v
- sense requests <--------------------------- cl_sense <--- sense data (AXI4-Stream, 128 bit)
+ AXI4-Lite --> cl_regs -- descriptors, aborts --> cl_sched <---- events from every unit
+                 ^  <------ completions ------------'  |  sense, valley, slot, decode and
+                 |                                     |  XOR commands, aborts to every unit
+                 |                                     v
+ sense requests <-------------------------------- cl_sense <--- sense data (AXI4-Stream, 128 bit)
                                    staging writes |  taps: cl_vref (ones counts, valley search)
  AXI4 manager <--> cl_axi <--- clients -----------'        cl_soft slots (h, w1, w2 planes)
- (256 bit)          ^   ^                         cl_soft loader (buffer or slot, with cl_descr)
-                    |   '--- cl_post data out          | LLR columns
-                    |                                  v
+ (256 bit)          ^ ^ ^                         cl_soft loader (buffer or slot, with cl_descr)
+                    | | '--- cl_post data out          | LLR columns
+                    | '----- cl_xor stripe list        v
                     '------- cl_soft reads       cl_dmem banks <---> cl_ldpc (2 engines)
                                                        | hard decisions
                                                        v
-                                                    cl_post (syndrome, CRC, data out)
+              cl_xor (2 accumulators) <-- members -- cl_post (syndrome, CRC, data out)
+                                      --- rebuild -->
 ```
 
 The specification is in `doc/` (start at `doc/index.rst`): the ports and
@@ -54,8 +56,9 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the builds without history and without XOR; waivers with reasons in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | code table check, C model unit tests, engine and cl_vref unit testbenches, top-level tests of the default build at Z = 512 |
-| `make tb-top-options` | short top-level runs of the builds without XOR and without history at Z = 256 (outside CI) |
+| `make test` | code table check, C model unit tests, engine, cl_vref and cl_xor unit testbenches, top-level tests of the default build at Z = 512, and `tb-top-reduced` |
+| `make tb-top-reduced` | short top-level runs of the builds without XOR and without history at Z = 256, their testbench C++ compiled at `-O1` (part of `make test`) |
+| `make tb-top-options` | the same runs with the testbench C++ at `-O2` |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
@@ -81,14 +84,14 @@ watchdog. One row (M12) was proved equivalent with eqy, and two survivors
 (M06, M23) are waived with their reasons in the table. The mutant part of
 the full `make ci` run took 1,554 s with two jobs on the shared machine.
 
-## Features that work today
+## Features
 
 - The top level `cl_top` with its final ports: AXI4-Lite registers, the
   64-entry descriptor and completion rings on chip, the 256-bit AXI4 manager
   with 32 outstanding bursts, the sense request and sense data streams, and
   the interrupt.
 - 64 job contexts with generations, descriptor checks, and the HARD, RETRY,
-  VALLEY, SOFT2 and SOFT3 steps end to end: decode of the failed read, the
+  VALLEY, SOFT2, SOFT3 and XOR steps end to end: decode of the failed read, the
   retry walk from the history entry through the page type's table, staging of
   every sense in the buffer, erased-page detection on the first hard read,
   history write-back, and a completion record with every field.
@@ -103,14 +106,31 @@ the full `make ci` run took 1,554 s with two jobs on the shared machine.
 - Two full-parallel layered normalized min-sum engines of 512 lanes each:
   one circulant per cycle, overlapped layers with a column scoreboard, exact
   early termination, APP initialization overlapped with the output pass, bit
-  for bit equal to the C model. Each engine has an abort port, tested in the
-  engine testbench; the scheduler does not drive it yet.
+  for bit equal to the C model.
 - cl_post's independent syndrome, CRC-32, shortened-bit and corrected-bit
   checks; data out only with a zero syndrome and a matching CRC; miscorrection
   handling.
+- The XOR rebuild in cl_xor: two stripe accumulators, the stripe list read
+  through read client 1, members sensed up to seven at a time and decoded in
+  list order, members with a zero syndrome streamed from cl_post into the
+  accumulator, and the rebuilt codeword (with the all-zero codeword K added
+  for an even member count) checked and delivered by cl_post like a decode.
+- SECDED (64 data bits, 8 check bits per word) on the LLR banks, the engine
+  APP, Q, sign and row memories, the soft slots, the output buffers and the
+  XOR accumulators. Single-bit errors are corrected and counted, double-bit
+  errors restart the decode from its source up to `RESTART_LIMIT` times, and
+  inside the XOR step they fail the step with reason MEMORY. `ERR_INJECT`
+  plants a single or double error in any of these memories.
+- Abort by descriptor tag (`ABORT`) and the per-job watchdog (`WATCHDOG`),
+  carried through cl_sense, cl_dmem and the engines, cl_post and cl_xor,
+  with the completion written once every unit has let go of the job.
+- Registers for the above: `ABORT`, `ERR_INJECT`, the counters `TIMEOUTS`,
+  `ABORTS`, `CORRECTED_BITS`, `RESTARTS`, `DELIVERED_STEP` and the per-memory
+  `MEM_CORRECTED` and `MEM_UNCORRECTED`, and the sticky interrupt bits
+  TIMEOUT, MEMORY and INJECTED.
 - Error handling for failed senses, wrong-length and unknown-tag responses,
-  SLVERR and DECERR on staging writes, decode input reads and data out, bad
-  descriptors and a full completion ring.
+  SLVERR and DECERR on staging writes, decode input reads, list reads and
+  data out, bad descriptors and a full completion ring.
 
 ## Measured results
 
@@ -143,14 +163,11 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | item | reason |
 |---|---|
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
-| XOR step not built | cl_xor is later work; a job whose only remaining enabled step is XOR completes UNCORRECTABLE with the reason of its last failure, or NO_STEP when no built step was enabled. The C model implements the rebuild |
-| SECDED, memory error injection and decode restarts not built | later work; the `restarts` field of the completion is always 0 |
-| abort and watchdog not built at the block level | each engine has an abort port, tested in the engine testbench, but cl_sched does not drive it, cl_dmem does not withdraw queued or loading decodes, cl_post does not discard a codeword whose output pass had begun, and the watchdog register has no effect (design review R1, R2, R4) |
-| coverage and formal targets not written | later work, once every unit runs at the top level. `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
-| timing at 384 MHz not met before placement | `make synth` was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
+| coverage targets not written | later work |
+| valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
+| timing at 384 MHz not met before placement | `make synth` was not run again after cl_xor, SECDED and the abort paths were added, so the figures below are those of the design before them. It was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
 | layout not run | `make pnr` is not written yet |
 | CI time | over the 30-minute aim. `make -j8 ci` took 52 minutes (96 minutes of CPU) on the 8-core development machine while a synthesis run and other builds shared it, and an earlier `make -j2 ci` pinned to two cores took 51 minutes. The Z = 512 testbench builds, the two Z = 256 mutant builds and the seven rows caught only by the cycle watchdog take most of it |
-| reduced builds outside CI | `make tb-top-options` passes for both reduced builds, but each needs its own testbench build (17 and 25 minutes on the loaded development machine), so it is not part of `make ci` yet |
-| SOFT3 followed by a later step | no built step follows SOFT3 until cl_xor exists, so a mid-stream SOFT3 sense failure is tested only as the job's last step |
+| SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | repeated code left | the AR and AW channel registers of `cl_axi_rd` and `cl_axi_wr`, the tile geometry of the two RAM wrappers, and the output clearing of `cl_sched_step` still repeat each other (found with `duplicates`) |
