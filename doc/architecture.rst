@@ -131,7 +131,7 @@ requirements suggests, and every requirement is still met:
   as the data streams in.
 * The message memories (APP, Q FIFO, edge signs, compressed rows) sit in
   cl_dmem with the LLR banks, as required, although only cl_ldpc uses them,
-  so SECDED and error injection will be in one unit and cl_ldpc keeps only
+  so SECDED and error injection are in one unit and cl_ldpc keeps only
   flops. The soft slots, output buffers and XOR accumulators stay in the
   units that fill them and get SECDED there.
 * The valley search works on ones counts. With the other levels fixed, the
@@ -900,9 +900,10 @@ decisions per column in a 4-beat queue with credits, so back-pressure from
 cl_post never loses a beat. Ahead of the output pass a check sweep reads all
 72 APP columns and LLR columns once, 74 cycles with the read latency, and
 only looks at the double-bit flags, because once the first beat has left
-the head can no longer report an error (see Memory errors below). The next codeword's initialization reads its own
-bank and writes APP column c in rotation 0, clearing the rotation entry,
-only after the output pass has read column c. The two share the engine's LLR
+the head can no longer report an error (see Memory errors in the engine,
+under SECDED). The next codeword's initialization reads its own bank and
+writes APP column c in rotation 0, clearing the rotation entry, only after
+the output pass has read column c. The two share the engine's LLR
 read port and take turns, and the decode starts in the cycle after the last
 initialization write. Neither overlaps the iterations of a decode, because
 both use the APP ports.
@@ -957,18 +958,19 @@ Differences from the plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 * An iteration takes 282 cycles in steady state instead of the planned 277
-  plus one bubble. The stop decision is known 5 cycles after the last Q FIFO
-  read of an iteration, and we wait for it rather than undo writes, because that is
-  what keeps a stopped decode exact. The stream bubble after the 47-edge
-  layer only delays writes.
+  plus one bubble. The stop decision is known 5 cycles after the last Q
+  FIFO read of an iteration, and we wait for it rather than undo writes,
+  because that is what keeps a stopped decode exact. The stream bubble
+  after the 47-edge layer only delays writes.
 * The pipeline depth D is 12 cycles with the SECDED stages and the
-  registered Q FIFO read, against the 22 that the column order allows. The Q FIFO of 64 entries is popped 7 cycles
-  after a layer's last read, well before its writes, so it holds at most
-  53 entries.
+  registered Q FIFO read, against the 22 that the column order allows. The
+  Q FIFO of 64 entries is popped 7 cycles after a layer's last read, well
+  before its writes, so it holds at most 53 entries.
 * The output pass, the check sweep and initialization add about 280 cycles
-  per codeword with the pipeline fill, instead of the planned 100, because they alternate on one
-  LLR read port and the decode cannot start before the last APP column is
-  written. The throughput target is still met (see Budgets).
+  per codeword with the pipeline fill, instead of the planned 100, because
+  they alternate on one LLR read port and the decode cannot start before
+  the last APP column is written. The throughput target is still met (see
+  Budgets).
 * An abort stops a decode at once rather than at the next layer boundary,
   because the pipelines drain in a few cycles and nothing of the stopped
   decode is kept.

@@ -89,6 +89,10 @@ module cl_tb_engine;
   cl_mem_events_t mem_corrected;
   cl_mem_events_t mem_uncorrected;
 
+  // The scheduler's abort stays idle here; the abort run drives the engine
+  // request directly
+  logic dmem_abort_ack;
+
   always_comb begin
     for (int e = 0; e < CL_ENGINES; e++) out_ready[e] = post_ready[e];
   end
@@ -129,7 +133,9 @@ module cl_tb_engine;
     .inject_i            (inject),
     .inject_done_o       (inject_done),
     .mem_corrected_o     (mem_corrected),
-    .mem_uncorrected_o   (mem_uncorrected)
+    .mem_uncorrected_o   (mem_uncorrected),
+    .abort_i             ('0),
+    .abort_ack_o         (dmem_abort_ack)
   );
 
   cl_ldpc u_ldpc (
