@@ -139,8 +139,8 @@ requirements.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 300.4 (280 in steady state) | `make tb-engine` (perf run) |
-| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,003 | `make tb-engine` (perf run) |
+| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 317.3 (296.3 at 20 iterations, 282 in steady state) | `make tb-engine` (perf run) |
+| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,099 | `make tb-engine` (perf run) |
 | engine hazard stall cycles with the generated column order | | 0 | `make tb-engine` (perf run) |
 | 3-bit soft decoding at raw BER 0.8%, 10,000 codewords (C model) | at least 99% | 100.00% (10,000) | `make perf-soft` |
 | hard decoding at raw BER 0.35%, 10,000 codewords (C model) | at least 99% | 99.96% (9,996) | `make perf-hard` |
