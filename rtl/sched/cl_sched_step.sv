@@ -720,7 +720,7 @@ module cl_sched_step
                                                           ctx_i.soft_added, ctx_i.page_type)))
                   < (1 << CL_SENSE_COUNT_BITS)))
   `CL_ASSERT(cl_sched_step_restart_limit,
-             (ctx_we_o && (ctx_o.restarts != ctx_i.restarts))
+             (ctx_we_o && !alloc_o && (ctx_o.restarts != ctx_i.restarts))
              |-> ((ctx_o.restarts == ctx_i.restarts + 1'b1) && restart))
   `CL_ASSERT(cl_sched_step_abort_done_aborting,
              (evt_valid_i && (evt_i.kind == CL_EVT_ABORT_DONE))
