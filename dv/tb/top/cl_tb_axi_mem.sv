@@ -183,6 +183,11 @@ module cl_tb_axi_mem
     rules.push_back(rule);
   endfunction
 
+  // Rules of a window that will not be used any more (a stopped job's staging slots)
+  function automatic void drop_rules(longint unsigned lo, longint unsigned hi);
+    foreach (rules[i]) if (rules[i].lo < hi && rules[i].hi > lo) rules[i].count = 0;
+  endfunction
+
   function automatic void clear_rules();
     rules.delete();
   endfunction

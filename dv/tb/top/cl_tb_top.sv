@@ -295,15 +295,15 @@ module cl_tb_top;
     SLOT_UNTRACKED
   } slot_state_e;
 
-  slot_state_e                      slot_state                 [    SlotCount];
-  sense_request_t                   slot_request               [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_written               [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_read                  [    SlotCount];
-  int                               ctx_gen                    [      CL_JOBS];
-  int                               ctx_job                    [      CL_JOBS];
-  bit                               ctx_faulted                [      CL_JOBS];
-  sense_request_t                   ctx_request                [      CL_JOBS];
-  int                               ctx_scratch                [      CL_JOBS];
+  slot_state_e                      slot_state                      [    SlotCount];
+  sense_request_t                   slot_request                    [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_written                    [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_read                       [    SlotCount];
+  int                               ctx_gen                         [      CL_JOBS];
+  int                               ctx_job                         [      CL_JOBS];
+  bit                               ctx_faulted                     [      CL_JOBS];
+  sense_request_t                   ctx_request                     [      CL_JOBS];
+  int                               ctx_scratch                     [      CL_JOBS];
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
@@ -311,32 +311,34 @@ module cl_tb_top;
 
   // Soft senses at the port: requests not yet answered per job and generation, the jobs
   // holding soft senses at once, and the end of each job's latest soft response
-  int                               soft_pending               [int];
+  int                               soft_pending                    [int];
   int                               soft_jobs_max = 0;
-  realtime                          soft_end_time              [      CL_JOBS];
-  cl_role_t                         soft_end_role              [      CL_JOBS];
+  realtime                          soft_end_time                   [      CL_JOBS];
+  cl_role_t                         soft_end_role                   [      CL_JOBS];
 
   // Decoder starts at cl_top's engine start handshake
-  realtime                          eng_start_times            [            $];
+  realtime                          eng_start_times                 [            $];
   int                               eng_starts;
 
   // Completions that matched the model in every field, and their decodes per step
   int                               exact_jobs;
-  int                               exact_payloads             [     CL_STEPS];
-  int                               exact_decodes              [     CL_STEPS];
+  int                               exact_payloads                  [     CL_STEPS];
+  int                               exact_decodes                   [     CL_STEPS];
 
   // Events expected in the error log and counters since the last reset
-  int                               expect_log                 [           16];
+  int                               expect_log                      [           16];
   int                               expect_miscorrections = 0;
   int                               expect_decodes = 0;
   int                               expect_decodes_slack = 0;
+  int                               expect_miscorrections_slack = 0;
+  int                               log_slack                       [           16];
   int                               expect_restarts = 0;
   int                               expect_timeouts = 0;
   int                               expect_aborts = 0;
   int                               expect_corrected_bits = 0;
-  int                               expect_delivered_step      [     CL_STEPS];
-  int                               expect_mem_corrected       [      CL_MEMS];
-  int                               expect_mem_uncorrected     [      CL_MEMS];
+  int                               expect_delivered_step           [     CL_STEPS];
+  int                               expect_mem_corrected            [      CL_MEMS];
+  int                               expect_mem_uncorrected          [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
   bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
@@ -348,10 +350,10 @@ module cl_tb_top;
   int                               mem_read_beat_fail_base;
 
   // Scratch buffers for DPI calls
-  byte unsigned                     scratch_cw                 [     CW_BYTES];
-  byte unsigned                     scratch_payload            [PAYLOAD_BYTES];
-  int                               scratch_kinds              [        3 * 4];
-  byte                              scratch_offsets            [    CL_LEVELS];
+  byte unsigned                     scratch_cw                      [     CW_BYTES];
+  byte unsigned                     scratch_payload                 [PAYLOAD_BYTES];
+  int                               scratch_kinds                   [        3 * 4];
+  byte                              scratch_offsets                 [    CL_LEVELS];
 
   // Reset rule: every ready and valid output low while rst_ni is low and for the first
   // three edges after it rises (two synchronizer edges and the first cycle after release)
@@ -1024,6 +1026,8 @@ module cl_tb_top;
     expect_miscorrections = 0;
     expect_decodes = 0;
     expect_decodes_slack = 0;
+    expect_miscorrections_slack = 0;
+    foreach (log_slack[i]) log_slack[i] = 0;
     expect_restarts = 0;
     expect_timeouts = 0;
     expect_aborts = 0;
@@ -1567,10 +1571,20 @@ module cl_tb_top;
     end
 
     // Bookkeeping for the block's counters and log
-    expect_miscorrections += job.result[RES_MISCORRECTIONS];
-    expect_decodes += job.result[RES_DECODES];
-    expect_decodes_slack += job.result[RES_DECODES_STOPPED] + int'(job.aborted_check);
-    expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
+    // A stopped job ran some of the model's decodes, and cl_post counts and logs a
+    // miscorrection even when its result arrives after the stop
+    if (job.aborted_check) begin
+      expect_decodes_slack += job.result[RES_DECODES] + job.result[RES_DECODES_STOPPED] + 1;
+      expect_miscorrections_slack += job.result[RES_MISCORRECTIONS];
+      log_slack[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
+      u_mem.drop_rules(longint'(cfg_staging_base) + longint'(cpl.job) * JOB_STAGING_BYTES,
+                       longint'(cfg_staging_base) + longint'(cpl.job + 1) * JOB_STAGING_BYTES);
+    end else begin
+      expect_decodes += job.result[RES_DECODES];
+      expect_decodes_slack += job.result[RES_DECODES_STOPPED];
+      expect_miscorrections += job.result[RES_MISCORRECTIONS];
+      expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
+    end
     expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
     expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
     expect_restarts += int'(cpl.restarts);
@@ -1698,7 +1712,15 @@ module cl_tb_top;
     reg_read(CL_REG_JOBS_DONE, value);
     void'(tb_check_eq(value, completions, "JOBS_DONE"));
     reg_read(CL_REG_MISCORRECTIONS, value);
-    void'(tb_check_eq(value, expect_miscorrections, "MISCORRECTIONS"));
+    void'(tb_check(
+        int'(value) >= expect_miscorrections &&
+            int'(value) <= expect_miscorrections + expect_miscorrections_slack,
+        $sformatf(
+            "MISCORRECTIONS %0d, expected %0d to %0d",
+            value,
+            expect_miscorrections,
+            expect_miscorrections + expect_miscorrections_slack)
+    ));
     reg_read(CL_REG_DECODES, value);
     if (expect_decodes_slack == 0) void'(tb_check_eq(value, expect_decodes, "DECODES"));
     else
@@ -1757,8 +1779,12 @@ module cl_tb_top;
       total_expected = 0;
       total_flexible = 0;
       foreach (expect_log[i]) begin
-        if (flexible[i]) total_flexible += 64;
-        else total_expected += expect_log[i];
+        if (flexible[i]) begin
+          total_flexible += 64;
+        end else begin
+          total_expected += expect_log[i];
+          total_flexible += log_slack[i];
+        end
       end
       foreach (counts[i]) counts[i] = 0;
       reg_read(CL_REG_ERRLOG_COUNT, count_word);
@@ -1793,8 +1819,14 @@ module cl_tb_top;
         /* verilator unroll_disable */
         foreach (counts[i]) begin
           if (!flexible[i])
-            void'(tb_check_eq(
-                counts[i], expect_log[i], $sformatf("error log entries with code %0d", i)
+            void'(tb_check(
+                counts[i] >= expect_log[i] && counts[i] <= expect_log[i] + log_slack[i],
+                $sformatf(
+                    "error log entries with code %0d: %0d, expected %0d to %0d",
+                    i,
+                    counts[i],
+                    expect_log[i],
+                    expect_log[i] + log_slack[i])
             ));
         end
       end
