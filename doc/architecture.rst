@@ -52,10 +52,12 @@ Units
    * - cl_sched
      - the per-job step machine as one event pipeline, context allocation
        with generations, decode and sense commands, staging slot release,
-       history updates, completion records
+       history updates, XOR member sequencing, restarts after double-bit
+       errors, software aborts and the watchdog, completion records
      - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list,
-       the soft slot pool
-     - every step but XOR, no watchdog or abort yet
+       the soft slot pool, two XOR lanes of seven member positions, the
+       abort mask and the watchdog start times
+     - yes
    * - cl_sense
      - sense plan (history and retry lookups, walk arithmetic, sweep and
        soft expansion, slot allocation), sense requests, ingest of sense data
@@ -75,14 +77,14 @@ Units
      - the decode-input loader (LLR table lookup, descrambling, mapping to
        4-bit LLRs, bank writes), and the soft slots that accumulate sense
        planes
-     - the four soft slots
+     - the four soft slots, behind SECDED
      - yes
    * - cl_dmem
      - dispatch of decode requests to free LLR banks and of loaded banks to
        the engines, the erased check, every decoder memory
      - LLR banks, and per engine the APP, Q FIFO, edge sign and compressed row
-       memories (``cl_dmem_emem``)
-     - yes, no SECDED
+       memories (``cl_dmem_emem``), all behind SECDED
+     - yes
    * - cl_ldpc
      - two engines, each with 512 check-node lanes, one barrel shifter, layer
        control, the hazard scoreboard, early termination, APP initialization
@@ -92,13 +94,15 @@ Units
      - yes
    * - cl_post
      - syndrome, CRC-32, shortened-bit and corrected-bit checks, data out,
-       bank release, decode results
-     - two output buffers
+       bank release, decode results, member readout to cl_xor, checks of
+       the rebuilt codeword
+     - two output buffers of 72 columns, behind SECDED
      - yes
    * - cl_xor
-     - stripe list fetch, member sequencing, XOR accumulation
-     - two accumulators
-     - no
+     - stripe list fetch, XOR accumulation of the members, rebuild with K
+       into cl_post
+     - two accumulators, behind SECDED
+     - yes
    * - cl_axi
      - 256-bit AXI4 manager for two read and two write clients, burst
        splitting, response routing
@@ -108,8 +112,10 @@ Units
 
 Common blocks sit beside the units: ``cl_pkg`` (types and build options),
 ``cl_code_pkg`` (the generated code table), the RAM wrappers ``cl_ram_1p``
-and ``cl_ram_1r1w``, ``cl_fifo``, ``cl_arb_rr``, ``cl_rst_sync`` and the
-assertion macros of ``cl_assert.svh``.
+and ``cl_ram_1r1w`` and their SECDED versions ``cl_ram_ecc_1p`` and
+``cl_ram_ecc_1r1w`` (with ``cl_secded_enc`` and ``cl_secded_dec``),
+``cl_fifo``, ``cl_arb_rr``, ``cl_rst_sync`` and the assertion macros of
+``cl_assert.svh``.
 
 A few responsibilities sit in a different place than the unit list of the
 requirements suggests, and every requirement is still met:
@@ -125,7 +131,7 @@ requirements suggests, and every requirement is still met:
   as the data streams in.
 * The message memories (APP, Q FIFO, edge signs, compressed rows) sit in
   cl_dmem with the LLR banks, as required, although only cl_ldpc uses them,
-  so SECDED and error injection will be in one unit and cl_ldpc keeps only
+  so SECDED and error injection are in one unit and cl_ldpc keeps only
   flops. The soft slots, output buffers and XOR accumulators stay in the
   units that fill them and get SECDED there.
 * The valley search works on ones counts. With the other levels fixed, the
@@ -396,6 +402,10 @@ offset vector.
    * - SOFT3, SOFT_MINUS2
      - roles 4 and 5
      - slot 7
+   * - XOR, 32 + m
+     - one at zero offsets, at the die, block, page, page type and codeword
+       of the command
+     - a free slot, 0 to 6
 
 Shifted offsets saturate to -128 and 127. A VALLEY, SOFT2 or SOFT3 command
 with a non-zero ``walk`` field ignores its center and takes the retry table
@@ -430,6 +440,48 @@ A staging write error is only known once the write response returns, after
 the last tap went out with ``ok`` set, so cl_soft can mark that plane valid.
 The sense result fails with reason AXI, and cl_sched releases the soft slot
 when the step fails, so that plane is never decoded.
+
+An XOR member read is staged like a retry read, but several members of one
+job can wait for their responses at once. Each taken slot therefore keeps
+the role of the sense that took it, and a member's response finds its slot
+by role. Its result reports that slot, entry 0, zero offsets and the ones
+disparity.
+
+Abort
+^^^^^
+
+An abort (``abort_i``, a one-cycle ``cl_abort_t`` naming the job and
+generation) withdraws every sense of the job that the channel has not seen
+yet. A sense that reaches the issue stage of the plan while the abort runs
+is withdrawn there instead of being queued. The request queue toward the
+channel holds its four entries in flops, each with a live bit, so the job's
+requests are withdrawn from any place in it, one per cycle, and a withdrawn
+entry is dropped when it reaches the head. Only a head that
+``sense_req_valid_o`` has already shown stays, because a valid is never
+taken back, and it counts as requested.
+
+Each withdrawn sense gets one sense result with ``ok`` = 0 and reason NONE,
+so cl_sched's count of outstanding senses stays exact. A read to be decoded
+(role 0 or an XOR member) takes its staging slot even when it is withdrawn,
+and its result names that slot, so cl_sched frees it as it would for a
+failed read. Entry, offsets and disparity are zero. Withdrawn results share
+the result port with the ingest, which goes first unless a withdrawn result
+is already shown.
+
+Senses already requested stay outstanding. Their responses are claimed,
+tapped, staged and reported as usual, and cl_sched keeps the context in
+quarantine until the last one is in.
+
+The command queue cannot be searched, so cl_sense counts out the entries it
+held when the abort came. The acknowledge (``abort_ack_o``, one cycle) is
+raised when that count is out, no plan stage holds a command of the job, no
+request of the job is left in the request queue (a shown head has been
+taken by the channel), cl_sched has taken every withdrawn result, and no
+staging burst of the job is between its request and its write response. Bursts open when the abort came are counted out in
+the same way. Bursts that the job opens later, for a response already
+streaming in, are counted on their own and end after the earlier ones,
+because write responses come back in order. With empty queues and no burst
+open, the acknowledge comes 2 cycles after the request.
 
 Soft slots and the slot loader
 ------------------------------
@@ -602,6 +654,89 @@ codeword is dropped when it arrives. The entry is cleared by that codeword,
 unless it is a stripe member (two engines can hold members of one job), and
 otherwise by the first codeword of a later generation of the job.
 
+Decode dispatch
+---------------
+
+cl_dmem keeps decode requests in two queues, a soft one of 4 entries and a
+hard one of 66 (64 in a RAM and 2 at the head), and serves the soft queue
+first. The head request takes a free bank on the engine with the least work
+ahead of it, counting a loading or loaded bank twice and a decoding one
+once, and its load command goes to the loader. When the load is done, the
+bank is queued to its engine, or released with an event on a load error, a
+soft slot memory error or an erased page. Each engine takes its loaded banks
+in load completion order, and cl_post releases a bank when it is finished
+with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - bank state
+     - entered
+     - left
+   * - free
+     - at reset, on a release, on a failed or dropped load, on an abort
+     - when a request takes it
+   * - loading
+     - when a request takes it
+     - when the loader reports the load done
+   * - loaded
+     - on a good load
+     - when its engine takes it, or dropped by an abort
+   * - decoding
+     - when its engine takes it
+     - on a release from cl_post, or when the engine stops it for an abort
+
+The members of an XOR step can decode side by side, so one job may hold
+several banks. Every other job holds at most one.
+
+Abort
+^^^^^
+
+An abort (``abort_i``) withdraws what the job has in cl_dmem, and
+``abort_ack_o`` is raised for one cycle when all of it is gone. Neither a
+withdrawn nor a stopped decode gives a decode result or a ``dmem_evt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - where the decode is
+     - what the abort does
+   * - in a request queue
+     - killed in place. Every queue entry keeps its owner and an alive bit
+       in flops beside the RAM, and the abort clears the alive bit of every
+       entry of the job in one cycle. A dead entry leaves the head without
+       taking a bank. Requests of the job pushed during the abort are dead
+       on arrival.
+   * - loading
+     - the load runs to its end, so its AXI bursts finish, and the bank is
+       then freed without an event. An AXI read error on it is still logged.
+   * - loaded, not shown to the engine
+     - the bank is freed at once
+   * - loaded and shown to the engine
+     - the bank stays until the engine takes it, because a start request is
+       never taken back, and the engine is then asked again to stop the job.
+       This waits until the engine's current decode has ended and moved to
+       its output pass.
+   * - in an engine
+     - both engines are asked to stop the job (``abort_req`` in
+       ``cl_emem_rsp_t``) as soon as the abort comes, each request held
+       until its acknowledge. A codeword being initialized or decoded is
+       stopped and its bank comes back as a release. A codeword in its
+       output pass goes on to cl_post, which discards it and releases the
+       bank.
+
+The acknowledge waits until every bank of the job is free again, so a
+codeword that was in its output pass has also left cl_post, and no late
+codeword of the job can follow the completion. Events of the job that
+already wait for cl_sched when the abort comes leave before the
+acknowledge, because the acknowledge waits for the event queue to move
+every entry it held then. Assertions check that a killed request
+never takes a bank, that no bank of the job completes a good load during
+the abort, that only a bank shown to an engine before the abort starts
+there afterwards, and that each abort gets exactly one acknowledge.
+
 Decoder engine
 --------------
 
@@ -617,7 +752,10 @@ Pipeline
 ^^^^^^^^
 
 Cycles are counted from the phase-1 read of an edge (cycle 0) and from the
-Q FIFO read of the same edge in phase 2 (cycle u).
+Q FIFO read of the same edge in phase 2 (cycle u). Every engine memory sits
+behind a SECDED wrapper, so read data comes two cycles after the read (one
+cycle in the RAM, one in the check-and-correct register) and a write lands in
+the RAM one cycle after it is issued (the encode register).
 
 .. list-table::
    :header-rows: 1
@@ -626,39 +764,58 @@ Q FIFO read of the same edge in phase 2 (cycle u).
    * - cycle
      - work
    * - 0
-     - APP read of the column, rotation amount sampled, scoreboard bit set
+     - APP read of the column, rotation amount computed, scoreboard bit set
    * - 1
-     - APP word out of the RAM, shifter stage A (upper amount bits), and for
-       the first edge of a layer the start of the next layer's staging reads
+     - APP word in the RAM and the SECDED check, rotation amount registered,
+       and for the first edge of a layer the start of the next layer's
+       staging reads
    * - 2
-     - shifter stage B (lower amount bits), edge sign read, and for the first
-       edge of a layer (from the second iteration on) the staged old rows
-       moved into the lanes' old-row register
+     - corrected APP word and its double-bit flag, shifter stage A (upper
+       amount bits), edge sign read (from the second iteration on)
    * - 3
-     - Q = sat(P - R_old, 63), hard decision of P kept
+     - shifter stage B (lower amount bits), and for the first edge of a layer
+       (from the second iteration on) the staged old rows moved into the
+       lanes' old-row register
    * - 4
+     - Q = sat(P - R_old, 63), hard decision of P kept, edge sign and its
+       flag arrive
+   * - 5
      - Q and the old hard decision written to the Q FIFO, edge sign of Q
        written, min finder and row parity updated
-   * - 5
+   * - 6
      - last edge of the layer: row normalized and closed into one of two row
        buffers, chosen by the layer's parity
-   * - 6
+   * - 7
      - last edge: row parity result of the layer to the control
    * - u
-     - Q FIFO read (u is at least 6 cycles after the layer's last read)
+     - Q FIFO entry taken (u is at least 7 cycles after the layer's last
+       read), and the read request registered once per lane group
    * - u + 1
-     - P = sat(Q + R_new, 63)
+     - Q FIFO read, every lane group from its own RAM
    * - u + 2
-     - APP write, rotation table entry set to the edge shift, scoreboard bit
-       cleared
+     - Q word in the SECDED check
    * - u + 3
-     - sign-change flag, and for the last edge of an iteration the stop
-       decision
+     - corrected Q word and its flag, P = sat(Q + R_new, 63)
+   * - u + 4
+     - APP write issued
+   * - u + 5
+     - APP write lands in the RAM, rotation table entry set to the edge
+       shift, scoreboard bit cleared, sign-change flag, and for the last edge
+       of an iteration the stop decision
 
-The first write of a layer therefore comes 8 cycles after its last read (the
+The first write of a layer therefore lands 12 cycles after its last read (the
 D of the stall table on the Code design page), and a column at position p of
-a layer of L edges is written L + 7 cycles after it was read, 53 or 54
-cycles.
+a layer of L edges is written L + 11 cycles after it was read, 57 or 58
+cycles. The scoreboard bit is cleared in the cycle the write lands rather
+than when it is issued, because a read in the cycle after the write would
+otherwise get the old word from the RAM.
+
+The Q FIFO read request is registered before it reaches the RAM, in one copy
+per lane group, and the Q FIFO is one RAM per lane group (9 macros each at
+Z = 512). The read enable and address of a Q FIFO macro therefore come from
+a register with a fan-out of 9 macros rather than from the stream control,
+whose registers set the enables of all 64 macros in the synthesis run given
+under Budgets.
 
 Compressed rows
 ^^^^^^^^^^^^^^^
@@ -674,15 +831,16 @@ Both directions move one plane per cycle while the layers run.
 
 * Reads. At cycle 1 of the first edge of layer k the control starts reading
   the 19 planes of layer k+1 into a staging register in the lanes (from the
-  last layer of the first iteration on). The last plane lands 20 cycles
+  last layer of the first iteration on). The last plane lands 21 cycles
   later, and layer k+1 issues its first edge at least 46 cycles after layer
-  k, so the staging is complete in time even without stalls. At cycle 2 of
+  k, so the staging is complete in time even without stalls. At cycle 3 of
   that first edge the staging register moves into the old-row register that
   phase 1 uses for the whole layer.
-* Writes. When a row closes (cycle 5 of the last edge), its row buffer goes
+* Writes. When a row closes (cycle 6 of the last edge), its row buffer goes
   out a plane per cycle. Each plane is selected and registered in the lanes
-  and written two cycles after the control issues it, 21 cycles in all, which
-  ends before the next row closes 46 or more cycles later.
+  and written two cycles after the control issues it, and lands one cycle
+  later, 22 cycles in all, which ends before the next row closes 46 or more
+  cycles later.
 
 A layer's rows are read again only one iteration after they were written, so
 a read never meets a write of the same layer. Assertions check that the
@@ -711,8 +869,10 @@ A 72-bit scoreboard marks the columns read by phase 1 and not yet written
 back, and phase 1 stalls on a marked column. Each stall cycle is counted in
 ``STALL_CYCLES``. With the column order of the code, in which the columns a
 layer shares with the next layer come first and those it shares with the
-previous layer come last, the schedule has no hazard stalls up to D = 22, so
-at D = 8 there are none, as the measured stall count confirms.
+previous layer come last, the schedule has no hazard stalls up to D = 22.
+We ran the cycle model of the Code design page again for this edge order and
+got the same bound, so at D = 12 there are none, as the measured stall count
+confirms.
 
 Early termination
 ^^^^^^^^^^^^^^^^^
@@ -721,7 +881,7 @@ Phase 1 checks the row parities of the hard decisions it reads, and phase 2
 compares the sign of every P it writes with the old hard decision carried in
 the Q FIFO. Because the next iteration's reads run ahead, the parity result
 is kept per iteration (by the parity of the iteration count). The decision
-is taken one cycle after the last APP write of an iteration: the decode
+is taken when the last APP write of an iteration lands: the decode
 stops if every row passed and no sign changed, or if the iteration count has
 reached the limit. The limit is sampled when the engine takes the bank.
 
@@ -729,7 +889,7 @@ The first phase-2 stream of the next iteration waits for that decision, so a
 stopped decode leaves exactly the state that passed. Reads of the next
 iteration may already have run, but they only write the Q FIFO, the edge
 signs and the compressed rows, which the first iteration of the next decode
-does not read. The wait costs 3 cycles per iteration. Because the streams run
+does not read. The wait costs 5 cycles per iteration. Because the streams run
 back to back, the delay carries through the iteration and the Q FIFO holds
 back phase 1 for those cycles (they are not hazard stalls).
 
@@ -742,9 +902,13 @@ and the engine takes the next loaded bank. The output pass reads the APP
 memory and the LLR bank column by column, undoes the rotation with the same
 shifter and queues one beat of 512 decoded bits and 512 channel hard
 decisions per column in a 4-beat queue with credits, so back-pressure from
-cl_post never loses a beat. The next codeword's initialization reads its own
-bank and writes APP column c in rotation 0, clearing the rotation entry,
-only after the output pass has read column c. The two share the engine's LLR
+cl_post never loses a beat. Ahead of the output pass a check sweep reads all
+72 APP columns and LLR columns once, 74 cycles with the read latency, and
+only looks at the double-bit flags, because once the first beat has left
+the head can no longer report an error (see Memory errors in the engine,
+under SECDED). The next codeword's initialization reads its own bank and
+writes APP column c in rotation 0, clearing the rotation entry, only after
+the output pass has read column c. The two share the engine's LLR
 read port and take turns, and the decode starts in the cycle after the last
 initialization write. Neither overlaps the iterations of a decode, because
 both use the APP ports.
@@ -798,22 +962,23 @@ to arrive. Until cl_sched sends one, cl_dmem ties the request off. The
 Differences from the plan
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* An iteration takes 280 cycles in steady state instead of the planned 277
-  plus one bubble. The stop decision is known 3 cycles after the last write,
-  and we wait for it rather than undo writes, because that is what keeps a
-  stopped decode exact. The stream bubble after the 47-edge layer only
-  delays writes.
-* The pipeline depth D is 8 cycles against the 22 that the column order
-  allows, which leaves room for the SECDED stages still to come. The Q FIFO
-  of 64 entries covers D up to 18.
-* The output pass and initialization add about 150 cycles per codeword
-  instead of the planned 100, because they alternate on one LLR read port
-  and the decode cannot start before the last APP column is written. The
-  throughput target is still met (see Budgets).
+* An iteration takes 282 cycles in steady state instead of the planned 277
+  plus one bubble. The stop decision is known 5 cycles after the last Q
+  FIFO read of an iteration, and we wait for it rather than undo writes,
+  because that is what keeps a stopped decode exact. The stream bubble
+  after the 47-edge layer only delays writes.
+* The pipeline depth D is 12 cycles with the SECDED stages and the
+  registered Q FIFO read, against the 22 that the column order allows. The
+  Q FIFO of 64 entries is popped 7 cycles after a layer's last read, well
+  before its writes, so it holds at most 53 entries.
+* The output pass, the check sweep and initialization add about 280 cycles
+  per codeword with the pipeline fill, instead of the planned 100, because
+  they alternate on one LLR read port and the decode cannot start before
+  the last APP column is written. The throughput target is still met (see
+  Budgets).
 * An abort stops a decode at once rather than at the next layer boundary,
   because the pipelines drain in a few cycles and nothing of the stopped
   decode is kept.
-* Restart after a memory error is not built.
 
 XOR rebuild engine
 ------------------
@@ -847,8 +1012,9 @@ taken.
 
 REBUILD and RELEASE of a job that holds no accumulator are ignored. The
 command channel is shared, so a START that waits also holds back any
-command behind it. cl_sched therefore counts the accumulators it holds and
-presents START only when one is free.
+command behind it. cl_sched therefore keeps one lane per accumulator and
+presents START only from a free lane, so a START can wait only for an
+accumulator that is draining, which needs no further command.
 
 Stripe list
 ^^^^^^^^^^^
@@ -893,11 +1059,18 @@ one free cycle in four for the rebuild reads.
 
 Instead of clearing 72 words at START we keep a valid bit per column and
 accumulator. A column whose bit is clear reads as zero, and its RAM data and
-SECDED flags are ignored. ``xor_beat_ready_o`` is low only in the rare
-cycle where the beat's bank is still busy, for example when a member ended
-early with an error beat and the next member starts at once. An error beat
-ends the member without being accumulated, and beats of a job that holds
-no live accumulator are taken and dropped.
+SECDED flags are ignored.
+
+Member beats enter through a two-entry queue, so ``xor_beat_ready_o`` is a
+register and cl_post's beat never reaches the bank arbitration in the same
+cycle. The queue fills only in the rare cycle where a beat's bank is still
+busy, for example when a member ended early with an error beat and the next
+member starts at once. Each queued beat remembers the accumulator its job
+held when it arrived. The last column of a member can still be queued when
+REBUILD is taken, so the accumulator keeps taking columns after REBUILD, and
+the check pass starts only once the queue holds none of them. An error beat
+ends the member without being accumulated, and beats of a job that holds no
+live accumulator are taken and dropped.
 
 Rebuild
 ^^^^^^^
@@ -932,9 +1105,9 @@ always a member write.
 An abort frees the job's accumulator, stops its list read and drops the
 data of the bursts still outstanding. A rebuild stream already started is
 finished, because cl_post drops a codeword of an aborted job only at its
-end. We acknowledge once the accumulator is drained (no list burst, member
-write or pass read of it left) and no event of the job waits in the output
-register. An abort of a job that holds no accumulator is acknowledged in
+end. We acknowledge once the accumulator is drained (no list burst, queued
+member column, member write or pass read of it left) and no event of the
+job waits in the output register. An abort of a job that holds no accumulator is acknowledged in
 the next cycle.
 
 ``make tb-xor`` (unit testbench, Z = 256 and 512) measures zero stalls for
@@ -970,35 +1143,35 @@ so that behaviour has to be confirmed for a real register file.
      - SECDED
    * - LLR bank
      - cl_dmem
-     - 72 x 2,048
+     - 72 x 2,304 (2,048 data)
      - 1P
-     - fakeram7_128x64, 1 x 32, 4, 128
-     - not built yet
+     - fakeram7_128x64, 1 x 9, 16, 144
+     - 32 code words
    * - APP
      - cl_dmem
-     - 72 x 3,584
+     - 72 x 4,032 (3,584 data)
      - 1R1W
-     - fakeregfile_128x64, 1 x 56, 2, 112
-     - not built yet
+     - fakeregfile_128x64, 1 x 9, 14, 126
+     - 56 code words
    * - Q FIFO
      - cl_dmem
-     - 64 x 4,096
+     - 64 x 4,608 (4,096 data)
      - 1R1W
-     - fakeregfile_64x64, 1 x 64, 2, 128
-     - not built yet
+     - fakeregfile_64x64, 1 x 9, 16, 144
+     - 64 code words
    * - edge signs
      - cl_dmem
-     - 277 x 512
+     - 277 x 576 (512 data)
      - 1R1W
-     - fakeregfile_128x64, 3 x 8, 2, 48
-     - not built yet
+     - fakeregfile_128x64, 3 x 9, 2, 54
+     - 8 code words
    * - compressed rows (min1, min2, index, sign product, one bit plane of a
        layer per word)
      - cl_dmem
-     - 114 x 512
+     - 114 x 576 (512 data)
      - 1R1W
-     - fakeregfile_128x64, 1 x 8, 2, 16
-     - not built yet
+     - fakeregfile_128x64, 1 x 9, 2, 18
+     - 8 code words
    * - hard decode queue
      - cl_dmem
      - 64 x 126
@@ -1044,8 +1217,10 @@ so that behaviour has to be confirmed for a real register file.
      - by the same rule
      - not required
 
-At Z = 256 the same rule gives 16 macros per LLR bank, 28 for the APP, 32 for
-the Q FIFO, 12 for the edge signs and 4 for the compressed rows.
+At Z = 256 the same rule gives 18 macros per LLR bank, 32 for the APP, 36 for
+the Q FIFO, 15 for the edge signs and 5 for the compressed rows. The check
+bits cost 54 macros at Z = 512 (486 in all for the decoder memories instead
+of 432).
 
 The compressed rows used to be one word of 9,728 bits per layer, read whole
 at the first edge. No macro has that shape, and the rule tiled it onto 348
@@ -1063,7 +1238,127 @@ and the edge signs use 277 of 384 words.
 
 Every array between a decode's source and data out is to carry SECDED,
 with the error handling that the Recovery ladder page gives under Memory
-errors. None of it is built yet, and no RAM has check bits.
+errors. The decoder memories do, as the table shows, and the next section
+describes them.
+
+SECDED
+------
+
+A protected memory stores each 64-bit slice of its data word as a 72-bit
+code word of an extended Hamming code (64 data bits, 7 Hamming check bits and
+an overall parity bit), so it corrects one flipped bit per slice and detects
+two. The data bits sit in the low 64 bits of the code word, the check bits
+above them. A word whose width is not a multiple of 64 gets a shorter last
+slice with as many check bits as its length needs. The RAM wrappers
+``cl_ram_ecc_1r1w`` and ``cl_ram_ecc_1p`` take the ports of ``cl_ram_1r1w``
+and ``cl_ram_1p`` and add these. Inside, every group of eight slices (576
+bits, nine 64-bit macro columns) is a RAM of its own with its own copy of
+the registered write enable and address, so an instance in the memory table
+below is one such group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - port
+     - meaning
+   * - ``rst_ni``
+     - reset of the wrapper's valid flags
+   * - ``inject_i`` (2 bits)
+     - with a write: bit 0 flips data bit 0 of slice 0 after encoding, bit 1
+       flips data bit 1
+   * - ``corrected_o``
+     - with the read data: a slice had one flipped bit, and it was corrected
+   * - ``uncorrected_o``
+     - with the read data: a slice had two or more flipped bits
+
+The write data is encoded into a register and reaches the RAM one cycle after
+the write, and the read data is checked and corrected into a register in the
+cycle after the RAM read. Reads therefore take two cycles, and a 1R1W read in
+the cycle after a write of the same address still returns the old word. A
+one-port wrapper writes into the cycle after the request, so its user must
+not ask for a read in that cycle (an assertion checks it).
+
+cl_dmem puts the LLR banks and the four engine memories behind the wrappers.
+The LLR bank's former read register became the check register, so its read
+latency stays at 2. The engine memories gain one cycle of read latency and
+one of write latency, which the Pipeline section above accounts for. Edge
+signs are no longer read in the first iteration of a decode, whose old
+messages are zero, so words that the decode has not written (after power-up,
+for instance) never reach the check.
+
+Error injection
+^^^^^^^^^^^^^^^
+
+An armed ``cl_inject_t`` from cl_regs names the memory and the engine.
+cl_dmem raises ``inject_done_o`` in the cycle of the write that takes the
+flip, and cl_regs disarms in that edge, so exactly one write is hit.
+
+* LLR bank: the next load write into either bank of that engine.
+* APP, Q FIFO, edge signs, compressed rows: the next write, or with
+  ``at_iter`` the first write of iteration ``iter`` (counted from 0) of a
+  decode on that engine. The engine sends the iteration with each write
+  (``iter`` in the request structs of ``cl_emem_req_t``): phase 2's for the
+  APP, phase 1's for the Q FIFO and edge signs, and that of the closed row
+  for the compressed rows. APP writes of the initialization (``init`` set)
+  belong to no iteration.
+
+Because phase 1 runs ahead of the stop decision, a Q FIFO, edge sign or
+compressed row write of an iteration that the decode never runs can take an
+``at_iter`` injection. Its flip then lands in a word that is never used.
+
+Error events
+^^^^^^^^^^^^
+
+``mem_corrected_o`` and ``mem_uncorrected_o`` of cl_dmem carry one bit per
+memory and engine for every read with a corrected or an uncorrectable slice.
+They count reads, so a stored error counts once for every read of its word.
+A single-bit error in an LLR bank word counts three times (initialization,
+check sweep and output pass), and one in an engine memory word once, because
+the engine rewrites the word after its one read.
+
+Memory errors in the engine
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The double-bit flags reach the engine with the read data, in
+``cl_emem_rsp_t.uncorrected`` for the engine memories and beside
+``eng_llr_rd_data`` for the LLR bank. What the engine does with a flag
+depends on the read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - read
+     - reaction
+   * - LLR bank, initialization
+     - the initialization ends, no decode starts, iterations 0
+   * - APP, Q FIFO, edge signs or compressed rows, during the decode
+     - the decode stops as for an abort, iterations as below
+   * - APP and LLR bank, check sweep
+     - the output pass is not run, iterations of the finished decode
+   * - APP and LLR bank, output pass
+     - none, the sweep has read the same words just before
+
+In each case the engine then sends the codeword's head with ``mem_error`` set,
+``mem`` naming the memory and ``converged`` clear, followed by a single beat
+with ``last`` set (column 71, no data), and pulses ``decode_done_o``. cl_post
+releases the bank as for any output. The engine takes its next codeword
+without a reset, because the next start clears the control state and the
+next initialization rewrites the APP memory.
+
+The iteration count of a stopped decode is the iteration that the failing
+read belongs to, plus one. Phase 1 reads of an iteration that is not yet
+known to run (it reads ahead of the previous iteration's stop decision) are
+speculative. An error in one is held until that decision: it stops the decode
+when the decode goes on, and it is dropped when the decode stops, because the
+data would never have been used. A staging read of compressed rows belongs to
+the iteration of the layer that it is staged for. This keeps the outcome a
+function of the C model's decode: for an error in a word written in
+iteration i, the decode stops in the first iteration that reads the word,
+and if the decode ends before that, the result is the clean one (APP words
+are then still found by the check sweep). The ``ecc`` run of
+``make tb-engine`` checks these rules for every memory.
 
 Build options
 -------------
@@ -1102,17 +1397,17 @@ Budgets
      - measured
    * - an iteration in at most 350 cycles
      - 277 circulants per iteration at one per cycle, layers overlapped, no
-       hazard stalls with the column order, 3 cycles of decision wait
-     - 288.6 at 20 iterations and 300.4 at 10, from bank start to output
-       start, so with initialization and pipeline fill included, and no
-       hazard stall, the same at Z = 256 and Z = 512 (``perf`` run of
-       ``make tb-engine``)
+       hazard stalls with the column order, 5 cycles of decision wait
+     - 296.3 at 20 iterations and 317.3 at 10, from bank start to output
+       start, so with initialization, pipeline fill and the check sweep
+       included, and no hazard stall, the same at Z = 256 and Z = 512
+       (``perf`` run of ``make tb-engine``)
    * - one codeword per 3,700 cycles per engine at 10 iterations, loading
        overlapped
-     - a first iteration of 332 cycles with the pipeline fill, 9 more of
-       280, and about 150 cycles of output pass and initialization, with the
-       next codeword loading into the other bank
-     - 3,003 cycles at Z = 256 and Z = 512 (same run). The engine works one
+     - ten iterations of 282 cycles, and about 280 cycles of pipeline fill,
+       check sweep, output pass and initialization, with the next codeword
+       loading into the other bank
+     - 3,099 cycles at Z = 256 and Z = 512 (same run). The engine works one
        column per cycle at either circulant size, and the longer load at
        Z = 512 is hidden behind the other bank's decode
    * - at most 700 cycles from the last sense beat of a SOFT3 read to decoder
@@ -1154,4 +1449,9 @@ Budgets
        APP update each in their own stage, CRC and syndrome pipelined
      - not met before placement: worst slack -983.9 ps on 140 endpoints,
        every one behind an unbuffered control net of fanout 68 to 74 in the
-       engine, none on logic depth alone (``make synth``, second run)
+       engine (``p2_info_q`` and ``c4_q`` of the control, which set the read
+       and write enables of the 64 Q FIFO macros), none on logic depth alone
+       (``make synth``, second run, before SECDED). The Q FIFO read request
+       and the write registers of every protected RAM have since been
+       duplicated per group of 9 macros, and ``make synth`` has not been run
+       on that design

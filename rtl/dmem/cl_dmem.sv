@@ -3,7 +3,9 @@
 // Every engine owns two LLR banks, so one codeword loads while the other
 // decodes, and one set of private memories. The dispatcher assigns each decode
 // request to a free bank, has the loader fill it and hands it to the engine,
-// and the bank stays with that engine until cl_post releases it.
+// and the bank stays with that engine until cl_post releases it. An abort
+// withdraws the job's queued requests and banks in the dispatcher, which then
+// has the engines stop the job, and a bank an engine stopped comes back here.
 `include "cl_assert.svh"
 
 module cl_dmem
@@ -34,27 +36,37 @@ module cl_dmem
   input  logic                      [CL_ENGINES-1:0]                       eng_llr_rd_bank_i,
   input  cl_column_t                [CL_ENGINES-1:0]                       eng_llr_rd_column_i,
   output logic                      [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0] eng_llr_rd_data_o,
+  output logic                      [CL_ENGINES-1:0]                       eng_llr_rd_uncorrected_o,
   input  cl_ldpc_pkg::cl_emem_req_t [CL_ENGINES-1:0]                       emem_req_i,
   output cl_ldpc_pkg::cl_emem_rsp_t [CL_ENGINES-1:0]                       emem_rsp_o,
   input  logic                                                             bank_release_valid_i,
   input  cl_bank_t                                                         bank_release_i,
   output logic                                                             log_valid_o,
   input  logic                                                             log_ready_i,
-  output cl_log_t                                                          log_o
+  output cl_log_t                                                          log_o,
+  input  cl_inject_t                                                       inject_i,
+  output logic                                                             inject_done_o,
+  output cl_mem_events_t                                                   mem_corrected_o,
+  output cl_mem_events_t                                                   mem_uncorrected_o,
+  input  cl_abort_t                                                        abort_i,
+  output logic                                                             abort_ack_o
 );
 
   localparam int unsigned Banks = CL_ENGINES * CL_BANKS_PER_ENGINE;
 
-  logic     [     Banks-1:0] bank_loading;
-  logic     [     Banks-1:0] bank_decoding;
+  logic       [     Banks-1:0] bank_loading;
+  logic       [     Banks-1:0] bank_decoding;
+  logic       [CL_ENGINES-1:0] eng_abort_valid;
+  cl_jobref_t                  eng_abort_owner;
+  logic       [CL_ENGINES-1:0] eng_abort_ack;
 
   // Bank releases from cl_post and from engine aborts
-  logic     [CL_ENGINES-1:0] abort_release_q;
-  logic     [CL_ENGINES-1:0] abort_bank_q;
-  logic     [CL_ENGINES-1:0] abort_stopped;
-  logic                      abort_pick;
-  logic                      release_valid;
-  cl_bank_t                  release_bank;
+  logic       [CL_ENGINES-1:0] abort_release_q;
+  logic       [CL_ENGINES-1:0] abort_bank_q;
+  logic       [CL_ENGINES-1:0] abort_stopped;
+  logic                        abort_pick;
+  logic                        release_valid;
+  cl_bank_t                    release_bank;
 
   // A stopped codeword's bank is held until a cycle without a release from
   // cl_post, which sends at most one per codeword
@@ -111,36 +123,93 @@ module cl_dmem
     .log_ready_i         (log_ready_i),
     .log_o               (log_o),
     .bank_loading_o      (bank_loading),
-    .bank_decoding_o     (bank_decoding)
+    .bank_decoding_o     (bank_decoding),
+    .abort_i             (abort_i),
+    .abort_ack_o         (abort_ack_o),
+    .eng_abort_valid_o   (eng_abort_valid),
+    .eng_abort_owner_o   (eng_abort_owner),
+    .eng_abort_ack_i     (eng_abort_ack)
   );
 
+  always_comb begin
+    for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+      eng_abort_ack[e] = emem_req_i[e].abort_ack.ack;
+    end
+  end
+
   // Per-engine banks and private memories
+  logic [CL_ENGINES-1:0]              bank_inject_done;
+  logic [CL_ENGINES-1:0]              bank_corrected;
+  logic [CL_ENGINES-1:0]              bank_uncorrected;
+  logic [CL_ENGINES-1:0]              emem_inject_done;
+  logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_corrected;
+  logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_uncorrected;
+
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_engine
-    cl_dmem_bank u_bank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .wr_valid_i (bank_wr_valid_i && (bank_wr_i.bank[CL_BANK_BITS-1:1] == e)),
-      .wr_bank_i  (bank_wr_i.bank[0]),
-      .wr_column_i(bank_wr_i.column),
-      .wr_llr_i   (bank_wr_i.llr),
-      .rd_en_i    (eng_llr_rd_en_i[e]),
-      .rd_bank_i  (eng_llr_rd_bank_i[e]),
-      .rd_column_i(eng_llr_rd_column_i[e]),
-      .rd_data_o  (eng_llr_rd_data_o[e])
+    cl_dmem_bank #(
+      .ENGINE(1'(e))
+    ) u_bank (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .wr_valid_i      (bank_wr_valid_i && (bank_wr_i.bank[CL_BANK_BITS-1:1] == e)),
+      .wr_bank_i       (bank_wr_i.bank[0]),
+      .wr_column_i     (bank_wr_i.column),
+      .wr_llr_i        (bank_wr_i.llr),
+      .rd_en_i         (eng_llr_rd_en_i[e]),
+      .rd_bank_i       (eng_llr_rd_bank_i[e]),
+      .rd_column_i     (eng_llr_rd_column_i[e]),
+      .rd_data_o       (eng_llr_rd_data_o[e]),
+      .rd_uncorrected_o(eng_llr_rd_uncorrected_o[e]),
+      .inject_i        (inject_i),
+      .inject_done_o   (bank_inject_done[e]),
+      .corrected_o     (bank_corrected[e]),
+      .uncorrected_o   (bank_uncorrected[e])
     );
 
-    cl_dmem_emem u_emem (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .req_i (emem_req_i[e]),
-      .rsp_o (emem_rsp_o[e])
+    cl_ldpc_pkg::cl_emem_rsp_t emem_rsp;
+
+    cl_dmem_emem #(
+      .ENGINE(1'(e))
+    ) u_emem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (emem_req_i[e]),
+      .rsp_o        (emem_rsp),
+      .inject_i     (inject_i),
+      .inject_done_o(emem_inject_done[e]),
+      .corrected_o  (emem_corrected[e]),
+      .uncorrected_o(emem_uncorrected[e])
     );
+
+    // The engine abort comes from the dispatcher, not the memories
+    always_comb begin
+      emem_rsp_o[e] = emem_rsp;
+      emem_rsp_o[e].abort_req = '{valid: eng_abort_valid[e], owner: eng_abort_owner};
+    end
 
     `CL_ASSERT(
       cl_dmem_read_own_decoding,
       eng_llr_rd_en_i[e] |-> bank_decoding[e*CL_BANKS_PER_ENGINE+int'(eng_llr_rd_bank_i[e])])
   end
 
+  // Memory error events and injection
+  always_comb begin
+    mem_corrected_o   = '0;
+    mem_uncorrected_o = '0;
+    for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+      for (int unsigned m = 0; m < CL_MEMS; m++) begin
+        mem_corrected_o[m][e]   = emem_corrected[e][m];
+        mem_uncorrected_o[m][e] = emem_uncorrected[e][m];
+      end
+      mem_corrected_o[CL_MEM_LLR][e]   = bank_corrected[e];
+      mem_uncorrected_o[CL_MEM_LLR][e] = bank_uncorrected[e];
+    end
+  end
+
+  assign inject_done_o = (|bank_inject_done) || (|emem_inject_done);
+
+  `CL_ASSERT(cl_dmem_one_injection, $onehot0({bank_inject_done, emem_inject_done}))
+  `CL_ASSERT(cl_dmem_inject_armed, inject_done_o |-> inject_i.armed)
   `CL_ASSERT(cl_dmem_write_loading, bank_wr_valid_i |-> bank_loading[bank_wr_i.bank])
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_abort_check
     `CL_ASSERT(cl_dmem_abort_release_single, abort_stopped[e] |-> !abort_release_q[e])

@@ -1,12 +1,13 @@
 // Job scheduler: 64 job contexts and the recovery ladder of each job
 //
 // Every input (descriptor, sense result, load event, valley result, decode
-// result), every soft slot handed to a waiting job and every internal request
-// to send a queued command becomes an event. One event a cycle is picked by
-// fixed priority, its context is read from the context RAM and the step
-// machine writes the context back in the next cycle. Commands that wait on
-// another unit sit in per-kind job queues, so a decode request held back by
-// cl_dmem never stops the results that free its banks.
+// result, cl_xor event), every soft slot handed to a waiting job, every abort
+// and every internal request to send a queued command or an XOR lane action
+// becomes an event. One event a cycle is picked by fixed priority, its context
+// is read from the context RAM and the step machine writes the context back
+// in the next cycle. Commands that wait on another unit sit in per-kind job
+// queues, so a decode request held back by cl_dmem never stops the results
+// that free its banks.
 `include "cl_assert.svh"
 
 module cl_sched
@@ -75,10 +76,6 @@ module cl_sched
     output cl_log_t                                 log_o
 );
 
-  localparam int unsigned InputDepth = 2;
-  localparam int unsigned SideDepth = 4;
-  localparam int unsigned SideCountBits = $clog2(SideDepth + 1);
-  localparam int unsigned InputCountBits = $clog2(InputDepth + 1);
 
   // Reset release
   logic up_q;
@@ -92,112 +89,60 @@ module cl_sched
   end
 
   // Input buffers
-  logic                                 sense_in_valid;
-  logic                                 sense_in_ready;
-  logic                                 sense_in_push_ready;
-  cl_sense_done_t                       sense_in;
-  logic                                 dmem_in_valid;
-  logic                                 dmem_in_ready;
-  logic                                 dmem_in_push_ready;
-  cl_dmem_evt_t                         dmem_in;
-  logic                                 post_in_valid;
-  logic                                 post_in_ready;
-  logic                                 post_in_push_ready;
-  cl_post_result_t                      post_in;
-  logic            [InputCountBits-1:0] sense_in_count;
-  logic            [InputCountBits-1:0] dmem_in_count;
-  logic            [InputCountBits-1:0] post_in_count;
-  logic                                 valley_in_valid;
-  logic                                 valley_in_ready;
-  logic                                 valley_in_push_ready;
-  cl_valley_rsp_t                       valley_in;
-  logic            [InputCountBits-1:0] valley_in_count;
-  logic                                 xor_in_valid;
-  logic                                 xor_in_ready;
-  logic                                 xor_in_push_ready;
-  cl_xor_evt_t                          xor_in;
-  logic            [InputCountBits-1:0] xor_in_count;
+  logic            sense_in_valid;
+  logic            sense_in_ready;
+  cl_sense_done_t  sense_in;
+  logic            dmem_in_valid;
+  logic            dmem_in_ready;
+  cl_dmem_evt_t    dmem_in;
+  logic            post_in_valid;
+  logic            post_in_ready;
+  cl_post_result_t post_in;
+  logic            valley_in_valid;
+  logic            valley_in_ready;
+  cl_valley_rsp_t  valley_in;
+  logic            xor_in_valid;
+  logic            xor_in_ready;
+  cl_xor_evt_t     xor_in;
+  logic            inputs_empty;
 
-  cl_fifo #(
-      .T    (cl_sense_done_t),
-      .DEPTH(InputDepth)
-  ) u_sense_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(sense_done_valid_i && up_q),
-      .push_ready_o(sense_in_push_ready),
-      .push_data_i (sense_done_i),
-      .pop_valid_o (sense_in_valid),
-      .pop_ready_i (sense_in_ready),
-      .pop_data_o  (sense_in),
-      .count_o     (sense_in_count)
+  cl_sched_in u_in (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .up_i               (up_q),
+      .sense_done_valid_i (sense_done_valid_i),
+      .sense_done_ready_o (sense_done_ready_o),
+      .sense_done_i       (sense_done_i),
+      .dmem_evt_valid_i   (dmem_evt_valid_i),
+      .dmem_evt_ready_o   (dmem_evt_ready_o),
+      .dmem_evt_i         (dmem_evt_i),
+      .post_result_valid_i(post_result_valid_i),
+      .post_result_ready_o(post_result_ready_o),
+      .post_result_i      (post_result_i),
+      .valley_rsp_valid_i (valley_rsp_valid_i),
+      .valley_rsp_ready_o (valley_rsp_ready_o),
+      .valley_rsp_i       (valley_rsp_i),
+      .xor_evt_valid_i    (xor_evt_valid_i),
+      .xor_evt_ready_o    (xor_evt_ready_o),
+      .xor_evt_i          (xor_evt_i),
+      .sense_valid_o      (sense_in_valid),
+      .sense_ready_i      (sense_in_ready),
+      .sense_o            (sense_in),
+      .dmem_valid_o       (dmem_in_valid),
+      .dmem_ready_i       (dmem_in_ready),
+      .dmem_o             (dmem_in),
+      .post_valid_o       (post_in_valid),
+      .post_ready_i       (post_in_ready),
+      .post_o             (post_in),
+      .valley_valid_o     (valley_in_valid),
+      .valley_ready_i     (valley_in_ready),
+      .valley_o           (valley_in),
+      .xor_valid_o        (xor_in_valid),
+      .xor_ready_i        (xor_in_ready),
+      .xor_o              (xor_in),
+      .empty_o            (inputs_empty)
   );
 
-  cl_fifo #(
-      .T    (cl_dmem_evt_t),
-      .DEPTH(InputDepth)
-  ) u_dmem_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(dmem_evt_valid_i && up_q),
-      .push_ready_o(dmem_in_push_ready),
-      .push_data_i (dmem_evt_i),
-      .pop_valid_o (dmem_in_valid),
-      .pop_ready_i (dmem_in_ready),
-      .pop_data_o  (dmem_in),
-      .count_o     (dmem_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_post_result_t),
-      .DEPTH(InputDepth)
-  ) u_post_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(post_result_valid_i && up_q),
-      .push_ready_o(post_in_push_ready),
-      .push_data_i (post_result_i),
-      .pop_valid_o (post_in_valid),
-      .pop_ready_i (post_in_ready),
-      .pop_data_o  (post_in),
-      .count_o     (post_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_valley_rsp_t),
-      .DEPTH(InputDepth)
-  ) u_valley_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(valley_rsp_valid_i && up_q),
-      .push_ready_o(valley_in_push_ready),
-      .push_data_i (valley_rsp_i),
-      .pop_valid_o (valley_in_valid),
-      .pop_ready_i (valley_in_ready),
-      .pop_data_o  (valley_in),
-      .count_o     (valley_in_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_xor_evt_t),
-      .DEPTH(InputDepth)
-  ) u_xor_in (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(xor_evt_valid_i && up_q),
-      .push_ready_o(xor_in_push_ready),
-      .push_data_i (xor_evt_i),
-      .pop_valid_o (xor_in_valid),
-      .pop_ready_i (xor_in_ready),
-      .pop_data_o  (xor_in),
-      .count_o     (xor_in_count)
-  );
-
-  assign xor_evt_ready_o = xor_in_push_ready && up_q;
-  assign sense_done_ready_o = sense_in_push_ready && up_q;
-  assign valley_rsp_ready_o = valley_in_push_ready && up_q;
-  assign dmem_evt_ready_o = dmem_in_push_ready && up_q;
-  assign post_result_ready_o = post_in_push_ready && up_q;
 
   // Free contexts
   logic    free_push;
@@ -239,116 +184,63 @@ module cl_sched
       .head_o      (queue_head)
   );
 
-  // Side outputs
-  logic                                slot_free_push;
-  logic                                slot_free_push_ready;
-  cl_slot_free_t                       slot_free_push_data;
-  logic            [SideCountBits-1:0] slot_free_count;
-  logic                                hist_push;
-  logic                                hist_push_ready;
-  cl_hist_update_t                     hist_push_data;
-  logic            [SideCountBits-1:0] hist_count;
-  logic                                log_push;
-  logic                                log_push_ready;
-  cl_log_t                             log_push_data;
-  logic            [SideCountBits-1:0] log_count;
-
-  cl_fifo #(
-      .T    (cl_slot_free_t),
-      .DEPTH(SideDepth)
-  ) u_slot_free_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(slot_free_push),
-      .push_ready_o(slot_free_push_ready),
-      .push_data_i (slot_free_push_data),
-      .pop_valid_o (slot_free_valid_o),
-      .pop_ready_i (slot_free_ready_i),
-      .pop_data_o  (slot_free_o),
-      .count_o     (slot_free_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_hist_update_t),
-      .DEPTH(SideDepth)
-  ) u_hist_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(hist_push),
-      .push_ready_o(hist_push_ready),
-      .push_data_i (hist_push_data),
-      .pop_valid_o (hist_upd_valid_o),
-      .pop_ready_i (hist_upd_ready_i),
-      .pop_data_o  (hist_upd_o),
-      .count_o     (hist_count)
-  );
-
-  cl_fifo #(
-      .T    (cl_log_t),
-      .DEPTH(SideDepth)
-  ) u_log_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(log_push),
-      .push_ready_o(log_push_ready),
-      .push_data_i (log_push_data),
-      .pop_valid_o (log_valid_o),
-      .pop_ready_i (log_ready_i),
-      .pop_data_o  (log_o),
-      .count_o     (log_count)
-  );
-
-  // Command output registers
-  logic                                dec_out_valid_q;
-  cl_dec_req_t                         dec_out_q;
-  logic                                sense_out_valid_q;
-  cl_sense_cmd_t                       sense_out_q;
-  logic                                valley_out_valid_q;
-  cl_valley_req_t                      valley_out_q;
-  logic                                cpl_out_valid_q;
-  cl_cpl_t                             cpl_out_q;
-  logic                                xor_out_valid_q;
-  cl_xor_cmd_t                         xor_out_q;
-  cl_gen_t                             cpl_out_gen_q;
-  logic                                written_valid_q;
-  cl_jobref_t                          written_owner_q;
+  // Side outputs and command registers
+  logic                                 slot_free_push;
+  cl_slot_free_t                        slot_free_push_data;
+  logic                                 hist_push;
+  cl_hist_update_t                      hist_push_data;
+  logic                                 log_push;
+  cl_log_t                              log_push_data;
+  logic                                 side_room;
+  logic                                 written_valid;
+  cl_jobref_t                           written_owner;
 
   // Event arbitration
-  logic                                e1_valid_q;
-  logic                                side_room;
-  logic           [CL_EVENT_KINDS-1:0] request;
-  logic           [CL_EVENT_KINDS-1:0] grant;
-  logic                                grant_any;
-  cl_job_evt_t                         e0_evt;
-  logic                                e1_issue_cpl;
-  logic                                e1_issue_decode;
-  logic                                e1_issue_sense;
-  logic                                e1_issue_valley;
-
-  // Two free places, because the event in E1 may push one of its own
-  assign side_room = (slot_free_count <= SideCountBits'(SideDepth - 2))
-      && (hist_count <= SideCountBits'(SideDepth - 2))
-      && (log_count <= SideCountBits'(SideDepth - 2));
+  logic                                 e1_valid_q;
+  logic            [CL_EVENT_KINDS-1:0] request;
+  logic            [CL_EVENT_KINDS-1:0] grant;
+  logic                                 grant_any;
+  cl_job_evt_t                          e0_evt;
+  logic                                 e1_issue_cpl;
+  logic                                 e1_issue_decode;
+  logic                                 e1_issue_sense;
+  logic                                 e1_issue_valley;
 
   assign e1_issue_cpl = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_CPL);
-  assign e1_issue_decode = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_DECODE);
-  assign e1_issue_sense = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_SENSE);
+  // A lane action in E1 may load the decode or sense register as well
+  assign e1_issue_decode = e1_valid_q
+      && ((e1_evt_q.kind == CL_EVT_ISSUE_DECODE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
+  assign e1_issue_sense = e1_valid_q
+      && ((e1_evt_q.kind == CL_EVT_ISSUE_SENSE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
   assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
 
   // Soft slot pool
-  logic          soft_available;
-  cl_soft_slot_t soft_pick;
-  logic          soft_claim;
-  logic          soft_release;
-  logic          soft_return;
-  cl_soft_slot_t e1_soft_q;
+  logic                        soft_available;
+  cl_soft_slot_t               soft_pick;
+  logic                        soft_claim;
+  logic                        soft_release;
+  logic                        soft_return;
+  cl_soft_slot_t               e1_soft_q;
+  logic                        e1_soft_took_q;
+
+  // A queue head whose job ended or was aborted while it waited leaves the
+  // queue without taking a soft slot or an XOR lane, so such heads never pile
+  // up behind jobs that hold every slot
+  logic          [CL_JOBS-1:0] jobs_open;
+  logic                        soft_head_waits;
+  logic                        xor_head_waits;
+
+  assign soft_head_waits = jobs_open[queue_head[CL_QUEUE_SOFT].job]
+      && (gen_q[queue_head[CL_QUEUE_SOFT].job] == queue_head[CL_QUEUE_SOFT].gen);
+  assign xor_head_waits = jobs_open[queue_head[CL_QUEUE_XOR].job]
+      && (gen_q[queue_head[CL_QUEUE_XOR].job] == queue_head[CL_QUEUE_XOR].gen);
 
   cl_sched_soft u_soft_pool (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .available_o    (soft_available),
       .pick_o         (soft_pick),
-      .take_i         (grant[CL_EVT_SOFT_GRANT]),
+      .take_i         (grant[CL_EVT_SOFT_GRANT] && soft_available),
       .return_valid_i (soft_return),
       .return_i       (e1_soft_q),
       .claim_valid_i  (soft_claim),
@@ -385,13 +277,13 @@ module cl_sched
   assign e1_xor = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR);
   assign e1_xor_start = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_START);
   assign e1_xor_lane = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_LANE);
-  assign xor_sense_room = !sense_out_valid_q && !e1_issue_sense;
-  assign xor_dec_room = !dec_out_valid_q && !e1_issue_decode;
-  assign xor_cmd_room = !xor_out_valid_q && !e1_xor_start;
+  assign xor_sense_room = !sense_cmd_valid_o && !e1_issue_sense;
+  assign xor_dec_room = !dec_req_valid_o && !e1_issue_decode;
+  assign xor_cmd_room = !xor_cmd_valid_o && !e1_xor_start;
 
   always_comb begin
     request = '0;
-    request[CL_EVT_WRITTEN] = written_valid_q;
+    request[CL_EVT_WRITTEN] = written_valid;
     request[CL_EVT_ABORT_DONE] = abort_done_request && side_room;
     request[CL_EVT_ABORT] = abort_request && side_room;
     request[CL_EVT_POST] = post_in_valid && side_room;
@@ -399,14 +291,14 @@ module cl_sched
     request[CL_EVT_XOR] = xor_in_valid && xor_take && side_room && !e1_xor;
     request[CL_EVT_VALLEY] = valley_in_valid && side_room;
     request[CL_EVT_SENSE] = sense_in_valid && side_room;
-    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && soft_available;
-    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_out_valid_q && !e1_issue_cpl;
+    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && (soft_available || !soft_head_waits);
+    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_valid_o && !e1_issue_cpl;
     request[CL_EVT_XOR_LANE] = xor_lane_request && side_room && !e1_xor_lane;
-    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && xor_lane_free && xor_cmd_room
-        && !e1_xor_lane;
-    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_out_valid_q && !e1_issue_decode;
-    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_out_valid_q && !e1_issue_valley;
-    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_out_valid_q && !e1_issue_sense;
+    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && (xor_lane_free || !xor_head_waits)
+        && xor_cmd_room && !e1_xor_lane;
+    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_req_valid_o && !e1_issue_decode;
+    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_req_valid_o && !e1_issue_valley;
+    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_cmd_valid_o && !e1_issue_sense;
     request[CL_EVT_DESC] = desc_valid_i && up_q && cfg_i.enable && free_valid && side_room;
   end
 
@@ -415,7 +307,7 @@ module cl_sched
   assign grant_any = (request != '0);
 
   always_comb begin
-    e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner_q};
+    e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner};
     case (1'b1)
       grant[CL_EVT_ABORT_DONE]: e0_evt = '{kind: CL_EVT_ABORT_DONE, owner: abort_owner};
       grant[CL_EVT_ABORT]:
@@ -469,10 +361,12 @@ module cl_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= 1'b0;
-      e1_evt_q   <= '{kind: CL_EVT_WRITTEN, owner: '0};
+      e1_soft_took_q <= 1'b0;
+      e1_evt_q <= '{kind: CL_EVT_WRITTEN, owner: '0};
     end else begin
       e1_valid_q <= grant_any;
       if (grant_any) e1_evt_q <= e0_evt;
+      e1_soft_took_q <= grant[CL_EVT_SOFT_GRANT] && soft_available;
     end
   end
 
@@ -556,9 +450,9 @@ module cl_sched
       .dec_room_i       (xor_dec_room),
       .cmd_room_i       (xor_cmd_room),
       .side_room_i      (side_room),
-      .sense_free_i     (!sense_out_valid_q),
-      .dec_free_i       (!dec_out_valid_q),
-      .cmd_free_i       (!xor_out_valid_q),
+      .sense_free_i     (!sense_cmd_valid_o),
+      .dec_free_i       (!dec_req_valid_o),
+      .cmd_free_i       (!xor_cmd_valid_o),
       .lane_request_o   (xor_lane_request),
       .lane_owner_o     (xor_lane_owner),
       .lane_grant_i     (grant[CL_EVT_XOR_LANE]),
@@ -652,9 +546,9 @@ module cl_sched
   assign free_push_job = e1_job;
 
   // The abort goes out only once no output register holds a command of the job
-  assign abort_hold = (dec_out_valid_q && (dec_out_q.ctx.owner == abort_owner))
-      || (sense_out_valid_q && (sense_out_q.owner == abort_owner))
-      || (xor_out_valid_q && (xor_out_q.owner == abort_owner));
+  assign abort_hold = (dec_req_valid_o && (dec_req_o.ctx.owner == abort_owner))
+      || (sense_cmd_valid_o && (sense_cmd_o.owner == abort_owner))
+      || (xor_cmd_valid_o && (xor_cmd_o.owner == abort_owner));
 
   cl_sched_abort u_abort (
       .clk_i            (clk_i),
@@ -674,6 +568,7 @@ module cl_sched
       .timeout_o        (abort_timeout),
       .take_i           (abort_take),
       .take_owner_i     (e1_evt_q.owner),
+      .open_o           (jobs_open),
       .drop_i           (abort_drop),
       .hold_i           (abort_hold),
       .sent_o           (abort_sent),
@@ -686,7 +581,8 @@ module cl_sched
 
 
   // A grant the job no longer takes goes back to the pool
-  assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && !soft_claim;
+  assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
+      && !soft_claim;
   assign soft_claim_valid_o = soft_claim;
   assign soft_release_valid_o = soft_release;
 
@@ -705,70 +601,54 @@ module cl_sched
     end
   end
 
-  // Output registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dec_out_valid_q <= 1'b0;
-      sense_out_valid_q <= 1'b0;
-      valley_out_valid_q <= 1'b0;
-      cpl_out_valid_q <= 1'b0;
-      xor_out_valid_q <= 1'b0;
-      written_valid_q <= 1'b0;
-      written_owner_q <= '0;
-    end else begin
-      if (dec_load) begin
-        dec_out_valid_q <= 1'b1;
-      end else if (dec_req_ready_i) begin
-        dec_out_valid_q <= 1'b0;
-      end
-      if (sense_load) begin
-        sense_out_valid_q <= 1'b1;
-      end else if (sense_cmd_ready_i) begin
-        sense_out_valid_q <= 1'b0;
-      end
-      if (valley_load) begin
-        valley_out_valid_q <= 1'b1;
-      end else if (valley_req_ready_i) begin
-        valley_out_valid_q <= 1'b0;
-      end
-      if (cpl_load) begin
-        cpl_out_valid_q <= 1'b1;
-      end else if (cpl_ready_i) begin
-        cpl_out_valid_q <= 1'b0;
-      end
-      if (xor_cmd_load) begin
-        xor_out_valid_q <= 1'b1;
-      end else if (xor_cmd_ready_i) begin
-        xor_out_valid_q <= 1'b0;
-      end
-      written_valid_q <= cpl_out_valid_q && cpl_ready_i;
-      if (cpl_out_valid_q && cpl_ready_i) begin
-        written_owner_q <= '{job: cpl_out_q.job, gen: cpl_out_gen_q};
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dec_load) dec_out_q <= dec_load_data;
-    if (sense_load) sense_out_q <= sense_load_data;
-    if (valley_load) valley_out_q <= valley_load_data;
-    if (xor_cmd_load) xor_out_q <= xor_cmd;
-    if (cpl_load) begin
-      cpl_out_q <= cpl_load_data;
-      cpl_out_gen_q <= e1_evt_q.owner.gen;
-    end
-  end
-
-  assign dec_req_valid_o = dec_out_valid_q;
-  assign dec_req_o = dec_out_q;
-  assign sense_cmd_valid_o = sense_out_valid_q;
-  assign sense_cmd_o = sense_out_q;
-  assign valley_req_valid_o = valley_out_valid_q;
-  assign valley_req_o = valley_out_q;
-  assign xor_cmd_valid_o = xor_out_valid_q;
-  assign xor_cmd_o = xor_out_q;
-  assign cpl_valid_o = cpl_out_valid_q;
-  assign cpl_o = cpl_out_q;
+  cl_sched_out u_out (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slot_free_push_i     (slot_free_push),
+      .slot_free_push_data_i(slot_free_push_data),
+      .hist_push_i          (hist_push),
+      .hist_push_data_i     (hist_push_data),
+      .log_push_i           (log_push),
+      .log_push_data_i      (log_push_data),
+      .side_room_o          (side_room),
+      .slot_free_valid_o    (slot_free_valid_o),
+      .slot_free_ready_i    (slot_free_ready_i),
+      .slot_free_o          (slot_free_o),
+      .hist_upd_valid_o     (hist_upd_valid_o),
+      .hist_upd_ready_i     (hist_upd_ready_i),
+      .hist_upd_o           (hist_upd_o),
+      .log_valid_o          (log_valid_o),
+      .log_ready_i          (log_ready_i),
+      .log_o                (log_o),
+      .dec_load_i           (dec_load),
+      .dec_load_data_i      (dec_load_data),
+      .sense_load_i         (sense_load),
+      .sense_load_data_i    (sense_load_data),
+      .valley_load_i        (valley_load),
+      .valley_load_data_i   (valley_load_data),
+      .xor_load_i           (xor_cmd_load),
+      .xor_load_data_i      (xor_cmd),
+      .cpl_load_i           (cpl_load),
+      .cpl_load_data_i      (cpl_load_data),
+      .cpl_gen_i            (e1_evt_q.owner.gen),
+      .dec_req_valid_o      (dec_req_valid_o),
+      .dec_req_ready_i      (dec_req_ready_i),
+      .dec_req_o            (dec_req_o),
+      .sense_cmd_valid_o    (sense_cmd_valid_o),
+      .sense_cmd_ready_i    (sense_cmd_ready_i),
+      .sense_cmd_o          (sense_cmd_o),
+      .valley_req_valid_o   (valley_req_valid_o),
+      .valley_req_ready_i   (valley_req_ready_i),
+      .valley_req_o         (valley_req_o),
+      .xor_cmd_valid_o      (xor_cmd_valid_o),
+      .xor_cmd_ready_i      (xor_cmd_ready_i),
+      .xor_cmd_o            (xor_cmd_o),
+      .cpl_valid_o          (cpl_valid_o),
+      .cpl_ready_i          (cpl_ready_i),
+      .cpl_o                (cpl_o),
+      .written_valid_o      (written_valid),
+      .written_owner_o      (written_owner)
+  );
 
   // Job counts
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
@@ -788,19 +668,9 @@ module cl_sched
   assign active_jobs_o = active_q;
   assign quarantined_o = quarantined_q;
   assign idle_o = up_q && free_filled && (active_q == '0) && (quarantined_q == '0) && !e1_valid_q
-      && (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
-      && (valley_in_count == '0) && (xor_in_count == '0);
+      && inputs_empty;
 
   // Handshakes
-  `CL_ASSERT_STABLE(cl_sched_cpl_stable, cpl_valid_o, cpl_ready_i, cpl_o)
-  `CL_ASSERT_STABLE(cl_sched_sense_cmd_stable, sense_cmd_valid_o, sense_cmd_ready_i, sense_cmd_o)
-  `CL_ASSERT_STABLE(cl_sched_dec_req_stable, dec_req_valid_o, dec_req_ready_i, dec_req_o)
-  `CL_ASSERT_STABLE(cl_sched_xor_cmd_stable, xor_cmd_valid_o, xor_cmd_ready_i, xor_cmd_o)
-  `CL_ASSERT_STABLE(cl_sched_valley_req_stable, valley_req_valid_o, valley_req_ready_i,
-                    valley_req_o)
-  `CL_ASSERT_STABLE(cl_sched_slot_free_stable, slot_free_valid_o, slot_free_ready_i, slot_free_o)
-  `CL_ASSERT_STABLE(cl_sched_hist_upd_stable, hist_upd_valid_o, hist_upd_ready_i, hist_upd_o)
-  `CL_ASSERT_STABLE(cl_sched_log_stable, log_valid_o, log_ready_i, log_o)
   `CL_ASSERT_KNOWN(cl_sched_valids_known, {
                    cpl_valid_o, sense_cmd_valid_o, dec_req_valid_o, slot_free_valid_o,
                    hist_upd_valid_o, log_valid_o, desc_ready_o, sense_done_ready_o,
@@ -812,20 +682,14 @@ module cl_sched
                          || post_result_ready_o || valley_rsp_ready_o))
   // verilog_format: on
 
-  // Queues never overflow and output registers are loaded only when empty
-  `CL_ASSERT(cl_sched_xor_load_empty, xor_cmd_load |-> !xor_out_valid_q)
+  `CL_ASSERT(cl_sched_soft_claim_took, soft_claim |-> e1_soft_took_q)
+
+  // One loader of each register and side output a cycle
   `CL_ASSERT(cl_sched_one_dec_load, !(step_dec_load && xor_dec_load))
   `CL_ASSERT(cl_sched_one_sense_load, !(step_sense_load && xor_sense_load))
   `CL_ASSERT(cl_sched_one_slot_free, !(step_slot_free && xor_slot_free))
   `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
-  `CL_ASSERT(cl_sched_valley_load_empty, valley_load |-> !valley_out_valid_q)
-  `CL_ASSERT(cl_sched_slot_free_room, slot_free_push |-> slot_free_push_ready)
-  `CL_ASSERT(cl_sched_hist_room, hist_push |-> hist_push_ready)
-  `CL_ASSERT(cl_sched_log_room, log_push |-> log_push_ready)
-  `CL_ASSERT(cl_sched_dec_load_empty, dec_load |-> !dec_out_valid_q)
-  `CL_ASSERT(cl_sched_sense_load_empty, sense_load |-> !sense_out_valid_q)
-  `CL_ASSERT(cl_sched_cpl_load_empty, cpl_load |-> !cpl_out_valid_q)
-  `CL_ASSERT(cl_sched_written_taken, written_valid_q |-> grant[CL_EVT_WRITTEN])
+  `CL_ASSERT(cl_sched_written_taken, written_valid |-> grant[CL_EVT_WRITTEN])
 
   // Nothing new reaches the units for a job whose abort went out
   // verilog_format: off

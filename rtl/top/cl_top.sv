@@ -222,6 +222,7 @@ module cl_top
   logic [CL_ENGINES-1:0] eng_llr_rd_bank;
   cl_column_t [CL_ENGINES-1:0] eng_llr_rd_column;
   logic [CL_ENGINES-1:0][CL_Z*CL_LLR_BITS-1:0] eng_llr_rd_data;
+  logic [CL_ENGINES-1:0] eng_llr_rd_uncorrected;
   cl_ldpc_pkg::cl_emem_req_t [CL_ENGINES-1:0] emem_req;
   cl_ldpc_pkg::cl_emem_rsp_t [CL_ENGINES-1:0] emem_rsp;
   logic [CL_ENGINES-1:0] dec_out_valid;
@@ -489,7 +490,9 @@ module cl_top
       .sense_error_o       (sense_error),
       .log_valid_o         (log_valid[CL_LOG_SENSE]),
       .log_ready_i         (log_ready[CL_LOG_SENSE]),
-      .log_o               (log_entry[CL_LOG_SENSE])
+      .log_o               (log_entry[CL_LOG_SENSE]),
+      .abort_i             (abort),
+      .abort_ack_o         (abort_ack[CL_ABORT_SENSE])
   );
 
   cl_vref u_vref (
@@ -549,58 +552,66 @@ module cl_top
   );
 
   cl_dmem u_dmem (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_sync_n),
-      .cfg_i               (cfg),
-      .dec_req_valid_i     (dec_req_valid),
-      .dec_req_ready_o     (dec_req_ready),
-      .dec_req_i           (dec_req),
-      .dmem_evt_valid_o    (dmem_evt_valid),
-      .dmem_evt_ready_i    (dmem_evt_ready),
-      .dmem_evt_o          (dmem_evt),
-      .load_valid_o        (load_valid),
-      .load_ready_i        (load_ready),
-      .load_o              (load),
-      .bank_wr_valid_i     (bank_wr_valid),
-      .bank_wr_i           (bank_wr),
-      .load_done_valid_i   (load_done_valid),
-      .load_done_ready_o   (load_done_ready),
-      .load_done_i         (load_done),
-      .eng_start_valid_o   (eng_start_valid),
-      .eng_start_ready_i   (eng_start_ready),
-      .eng_start_o         (eng_start),
-      .eng_llr_rd_en_i     (eng_llr_rd_en),
-      .eng_llr_rd_bank_i   (eng_llr_rd_bank),
-      .eng_llr_rd_column_i (eng_llr_rd_column),
-      .eng_llr_rd_data_o   (eng_llr_rd_data),
-      .emem_req_i          (emem_req),
-      .emem_rsp_o          (emem_rsp),
-      .bank_release_valid_i(bank_release_valid),
-      .bank_release_i      (bank_release),
-      .log_valid_o         (log_valid[CL_LOG_DMEM]),
-      .log_ready_i         (log_ready[CL_LOG_DMEM]),
-      .log_o               (log_entry[CL_LOG_DMEM])
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_sync_n),
+      .cfg_i                   (cfg),
+      .dec_req_valid_i         (dec_req_valid),
+      .dec_req_ready_o         (dec_req_ready),
+      .dec_req_i               (dec_req),
+      .dmem_evt_valid_o        (dmem_evt_valid),
+      .dmem_evt_ready_i        (dmem_evt_ready),
+      .dmem_evt_o              (dmem_evt),
+      .load_valid_o            (load_valid),
+      .load_ready_i            (load_ready),
+      .load_o                  (load),
+      .bank_wr_valid_i         (bank_wr_valid),
+      .bank_wr_i               (bank_wr),
+      .load_done_valid_i       (load_done_valid),
+      .load_done_ready_o       (load_done_ready),
+      .load_done_i             (load_done),
+      .eng_start_valid_o       (eng_start_valid),
+      .eng_start_ready_i       (eng_start_ready),
+      .eng_start_o             (eng_start),
+      .eng_llr_rd_en_i         (eng_llr_rd_en),
+      .eng_llr_rd_bank_i       (eng_llr_rd_bank),
+      .eng_llr_rd_column_i     (eng_llr_rd_column),
+      .eng_llr_rd_data_o       (eng_llr_rd_data),
+      .eng_llr_rd_uncorrected_o(eng_llr_rd_uncorrected),
+      .emem_req_i              (emem_req),
+      .emem_rsp_o              (emem_rsp),
+      .bank_release_valid_i    (bank_release_valid),
+      .bank_release_i          (bank_release),
+      .log_valid_o             (log_valid[CL_LOG_DMEM]),
+      .log_ready_i             (log_ready[CL_LOG_DMEM]),
+      .log_o                   (log_entry[CL_LOG_DMEM]),
+      .inject_i                (inject),
+      .inject_done_o           (dmem_inject_done),
+      .mem_corrected_o         (dmem_mem_corrected),
+      .mem_uncorrected_o       (dmem_mem_uncorrected),
+      .abort_i                 (abort),
+      .abort_ack_o             (abort_ack[CL_ABORT_DMEM])
   );
 
   cl_ldpc u_ldpc (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_sync_n),
-      .cfg_i              (cfg),
-      .eng_start_valid_i  (eng_start_valid),
-      .eng_start_ready_o  (eng_start_ready),
-      .eng_start_i        (eng_start),
-      .eng_llr_rd_en_o    (eng_llr_rd_en),
-      .eng_llr_rd_bank_o  (eng_llr_rd_bank),
-      .eng_llr_rd_column_o(eng_llr_rd_column),
-      .eng_llr_rd_data_i  (eng_llr_rd_data),
-      .emem_req_o         (emem_req),
-      .emem_rsp_i         (emem_rsp),
-      .out_valid_o        (dec_out_valid),
-      .out_ready_i        (dec_out_ready),
-      .out_head_o         (dec_out_head),
-      .out_beat_o         (dec_out_beat),
-      .decode_done_o      (decode_done),
-      .stall_o            (stall)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_sync_n),
+      .cfg_i                   (cfg),
+      .eng_start_valid_i       (eng_start_valid),
+      .eng_start_ready_o       (eng_start_ready),
+      .eng_start_i             (eng_start),
+      .eng_llr_rd_en_o         (eng_llr_rd_en),
+      .eng_llr_rd_bank_o       (eng_llr_rd_bank),
+      .eng_llr_rd_column_o     (eng_llr_rd_column),
+      .eng_llr_rd_data_i       (eng_llr_rd_data),
+      .eng_llr_rd_uncorrected_i(eng_llr_rd_uncorrected),
+      .emem_req_o              (emem_req),
+      .emem_rsp_i              (emem_rsp),
+      .out_valid_o             (dec_out_valid),
+      .out_ready_i             (dec_out_ready),
+      .out_head_o              (dec_out_head),
+      .out_beat_o              (dec_out_beat),
+      .decode_done_o           (decode_done),
+      .stall_o                 (stall)
   );
 
   cl_post u_post (
@@ -712,23 +723,6 @@ module cl_top
 
     `CL_ASSERT_CLK(cl_top_no_xor_cmd, !xor_cmd_valid && !xor_beat_valid, clk_i, rst_sync_n)
   end
-
-  // cl_sense and cl_dmem take the abort and injection once merged
-  logic [1:0] pending_ack_q;
-
-  always_ff @(posedge clk_i or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      pending_ack_q <= '0;
-    end else begin
-      pending_ack_q <= {2{abort.valid}};
-    end
-  end
-
-  assign abort_ack[CL_ABORT_SENSE] = pending_ack_q[0];
-  assign abort_ack[CL_ABORT_DMEM] = pending_ack_q[1];
-  assign dmem_inject_done = 1'b0;
-  assign dmem_mem_corrected = '0;
-  assign dmem_mem_uncorrected = '0;
 
   cl_axi u_axi (
       .clk_i          (clk_i),
