@@ -728,7 +728,11 @@ ports as follows:
 * Sense requests already issued stay outstanding. Their responses must
   still be sent, and the block accepts and stages them as usual. The
   context stays quarantined (``STATUS``) until the last of them has
-  returned, and only then takes a new descriptor.
+  returned, and only then takes a new descriptor. A request that is
+  already shown on the port (``sense_req_valid_o`` high) when the abort
+  arrives stays valid until it is taken, because a valid is never
+  withdrawn, and it then counts as issued. It is taken before the
+  completion is written.
 * Bursts already issued end normally, and the completion is written only
   after every burst of the job has had its last response.
 * Data out stops before its next burst, so the output address of an
