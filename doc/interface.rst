@@ -481,6 +481,10 @@ Reading ``ERRLOG_DATA`` pops the oldest entry.
      - one bit per failed check: [0] reserved bit set, [1] page type 3,
        [2] step mask zero, [3] output address misaligned, [4] HARD input
        address misaligned, [5] XOR list address or member count
+   * - 8
+     - corrected memory error
+     - not used
+     - 
    * - 9
      - uncorrected memory error that stopped a decode, a soft load, a
        readout or an accumulation
@@ -504,10 +508,9 @@ Reading ``ERRLOG_DATA`` pops the oldest entry.
      - cl_sched
      - [16] 1, [3:0] the kind of the event
 
-Code 8 (corrected memory error) is not logged, because a single flipped
-bit is corrected at every read of its word and would fill the log. These
-events are counted in ``MEM_CORRECTED`` instead. Codes 13 to 15 are
-unused.
+Single-bit errors are never logged, because a single flipped bit is
+corrected at every read of its word and would fill the log. They are
+counted in ``MEM_CORRECTED`` instead. Codes 13 to 15 are unused.
 
 Rings
 -----
