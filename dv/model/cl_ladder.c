@@ -561,6 +561,13 @@ static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*dec
       job->reason = CL_REASON_STRIPE;
       return 0;
     }
+    /* An accumulator word flipped by an earlier member is found when this
+       member is accumulated into it */
+    if (faults->mem_kind == CL_MEM_FAULT_XOR && job->mem_left > 0 && m == faults->mem_decode) {
+      job->mem_left--;
+      memory_event(job);
+      return 0;
+    }
   }
   return 1;
 }
@@ -577,7 +584,7 @@ static int step_xor(job_t *job, const cl_page_addr_t *members)
   if (!read_members(job, members, decoded))
     return 0;
 
-  /* Accumulator error, found at the latest in the rebuild readout */
+  /* Accumulator error found in the rebuild readout */
   if (faults_xor_memory(job)) {
     memory_event(job);
     return 0;

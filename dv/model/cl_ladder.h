@@ -127,8 +127,9 @@ void cl_ladder_default_cfg(cl_ladder_cfg_t *cfg);
    the job's total (CL_MEM_FAULT_DECODE) or its full iteration count
    (CL_MEM_FAULT_OUT, found in the output buffer readout). A soft-slot error
    (CL_MEM_FAULT_SOFT) is found at the slot's load, so the step's senses are
-   repeated. An accumulator error (CL_MEM_FAULT_XOR) is found at the
-   rebuild, after every member has been accumulated.
+   repeated. An accumulator error (CL_MEM_FAULT_XOR) is found when member
+   mem_decode is accumulated, or at the rebuild when the stripe has no such
+   member.
 
    An abort or watchdog expiry (abort_status TIMEOUT or ABORTED) lands while
    sense abort_index of the job is outstanding (CL_ABORT_AT_SENSE) or while

@@ -811,10 +811,18 @@ static void xor_stripes(void)
     memset(&faults, 0, sizeof faults);
     faults.mem_kind = CL_MEM_FAULT_XOR;
     faults.mem_events = 1;
+    faults.mem_decode = count;
     cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
     CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_MEMORY &&
               res.restarts == 0 && res.senses == count && res.iterations == last_iterations,
-          "accumulator error in a stripe of %u", count);
+          "accumulator error found by the rebuild in a stripe of %u", count);
+    if (count > 1) {
+      faults.mem_decode = 1;
+      cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults,
+                    &res);
+      CHECK(res.reason == CL_REASON_MEMORY && res.decodes == 2 && res.senses == 2,
+            "accumulator error found by the second member in a stripe of %u", count);
+    }
 
     /* A member decode stopped by a double-bit error fails the step at once */
     faults.mem_kind = CL_MEM_FAULT_DECODE;

@@ -1712,6 +1712,8 @@
     int reused;
     int stopped_count;
     int starts;
+    int decodes_before;
+    int waited;
     logic [31:0] value;
     cycle_budget = 6_000_000;
     reset_dut();
@@ -1823,15 +1825,22 @@
 
     // Waiting for ring room: the outcome is fixed, so an abort and an expiry change nothing (R2)
     reader_hold = 1'b1;
+    reg_read(CL_REG_DECODES, value);
+    decodes_before = int'(value);
     launch_fresh(RING_ENTRIES);
     new_job(job, MaskHard, CW_NORMAL, 1'b0);
     launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_HARD, "abort while waiting for ring room");
+    waited = 0;
     do begin
       repeat (2000) @(posedge clk);
-      reg_read(CL_REG_STATUS, value);
-    end while (value[6:0] != 1 || !u_mem.idle());
+      waited += 2000;
+      reg_read(CL_REG_DECODES, value);
+    end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || !u_mem.idle()) && waited < 400_000);
+    void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
+                   "every decode done with the completion ring full"));
     reg_read(CL_REG_CPL_TAIL, value);
-    void'(tb_check_eq(value[6:0], RING_ENTRIES, "CPL_TAIL with the ring full"));
+    void'(tb_check_eq((int'(value[6:0]) - cpl_head) & 127, RING_ENTRIES, "completion ring fill"));
     abort_tag(job);
     reg_write(CL_REG_WATCHDOG, 32'd1);
     repeat (3 * WatchdogUnit) @(posedge clk);
@@ -2004,7 +2013,10 @@
       expect_job(job);
       // In a stripe the member that took the flip is not known, so the fields that
       // depend on it are left out as for a stopped job
-      if (job.members.size() != 0) job.aborted_check = 1'b1;
+      if (job.members.size() != 0) begin
+        job.aborted_check = 1'b1;
+        job.result[RES_SENSES] = job.members.size();
+      end
     end
     reader_hold = 1'b0;
     while (!job.completed) repeat (16) @(posedge clk);
@@ -2147,7 +2159,8 @@
       for (int d = 0; d < 2; d++) begin
         xor_job(job, MaskXor, 1'b0, 3);
         arm_inject(int'(CL_MEM_XOR), 0, d == 1, 1'b0, 0);
-        inject_job(job, int'(CL_MEM_XOR), d == 1, MEM_FAULT_XOR, 0, 0, 0, taken);
+        // The first accumulation takes the flip and the second one finds it
+        inject_job(job, int'(CL_MEM_XOR), d == 1, MEM_FAULT_XOR, 1, 0, 0, taken);
         void'(tb_check(taken, $sformatf("%s-bit error in an XOR accumulator taken",
                                         d == 1 ? "double" : "single")));
       end
