@@ -572,6 +572,9 @@ package cl_tb_pkg;
     bit                     race_any_stop;
     bit                     race_stopped;
     bit                     race_loose;
+    // Members are sensed ahead of their decodes, so a step that fails part way may have
+    // sensed members the model never reaches
+    bit                     members_ahead;
     int                     alt_result          [            RES_FIELDS];
     int                     completed_ctx;
     longint unsigned        load_cycle;
@@ -625,6 +628,7 @@ package cl_tb_pkg;
       race_any_stop = 1'b0;
       race_stopped = 1'b0;
       race_loose = 1'b0;
+      members_ahead = 1'b0;
       load_cycle = 0;
       stage_cycle = 0;
     endfunction

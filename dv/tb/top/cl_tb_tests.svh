@@ -1988,6 +1988,7 @@
     job.mem_target = mem;
     job.total_slack = slack;
     if (double_bit && up_front) job.mem_events = 1;
+    job.members_ahead = double_bit && job.members.size() != 0;
     reader_hold = 1'b1;
     repeat (64) @(posedge clk);
     reg_read(CL_REG_CPL_TAIL, value);

@@ -546,7 +546,7 @@ module cl_tb_top;
     for (n = 0; n < job.result[RES_SENSES]; n++)
       if (int'(job.sense_roles[n]) == int'(CL_ROLE_XOR_BASE) + member) listed = 1'b1;
     void'(tb_check(
-        listed || job.aborted_check,
+        listed || job.aborted_check || job.members_ahead,
         $sformatf(
             "%s member %0d sensed, the model does not read it", job.describe(), member)
     ));
@@ -1447,7 +1447,17 @@ module cl_tb_top;
     void'(tb_check_eq($signed(cpl.offset5), job.result[RES_OFFSET0+5], {who, " offset 5"}));
     void'(tb_check_eq($signed(cpl.offset6), job.result[RES_OFFSET0+6], {who, " offset 6"}));
     void'(tb_check_eq(cpl.retry_entry, job.result[RES_RETRY_ENTRY], {who, " retry entry"}));
-    void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
+    if (job.members_ahead)
+      void'(tb_check(
+          job.senses_seen >= job.result[RES_SENSES] && job.senses_seen <= job.members.size(),
+          $sformatf(
+              "%s: %0d sense requests, expected %0d to %0d",
+              who,
+              job.senses_seen,
+              job.result[RES_SENSES],
+              job.members.size())
+      ));
+    else void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
   endtask
 
   // Completion checks
