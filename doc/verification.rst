@@ -308,6 +308,44 @@ The engine start used to time an abort inside an engine is taken from
 cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the
 soft read latency.
 
+First runs at Z = 256
+---------------------
+
+The new tests were run at Z = 256 on the RTL of integ ead6e8d, built with the
+command of ``tb_top.mk`` at ``-O1`` (about 12 minutes on the shared
+machine). With assertions on, every test that runs a job stops at the first
+job on the scheduler assertion ``cl_sched_step_restart_limit``, whose fix was
+not yet merged, so the runs below used ``+verilator+noassert`` and count
+only as a diagnosis, never as a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, seed
+     - checks passed, failed
+     - run time
+   * - ``abort``, 1
+     - 5,185, 0
+     - 20 s
+   * - ``reset_mid``, 1
+     - 3,641, 0
+     - 17 s
+   * - ``regs``, 1 (no job, assertions on)
+     - 623, 0
+     - 1 s
+   * - ``xor``, 1
+     - 5,538, 5
+     - 31 s
+   * - ``memory``, 1
+     - 3,559, 6
+     - 30 s
+
+In ``xor`` the fields of member 0 are lost when member 1's decode input read
+fails, and in ``memory`` an APP error armed for the last iteration and an
+LLR error armed before a staged retry read were never taken. Both are with
+their owners. ``watchdog`` ran past its cycle budget without finishing and
+is not diagnosed yet.
+
 Known gaps
 ----------
 
