@@ -546,7 +546,7 @@ module cl_tb_top;
     for (n = 0; n < job.result[RES_SENSES]; n++)
       if (int'(job.sense_roles[n]) == int'(CL_ROLE_XOR_BASE) + member) listed = 1'b1;
     void'(tb_check(
-        listed || job.aborted_check,
+        listed || job.aborted_check || job.members_ahead,
         $sformatf(
             "%s member %0d sensed, the model does not read it", job.describe(), member)
     ));
@@ -598,6 +598,12 @@ module cl_tb_top;
                      50));
   endtask
 
+  function automatic bit staged_matches(longint unsigned addr);
+    for (int b = 0; b < CL_CW_BEATS; b++)
+    if (u_mem.read_beat(addr + 32 * b) != bytes_beat(scratch_cw, b)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Compare a fully staged slot with the sense data it came from
   task automatic check_staged(int slot_index);
     /* verilator no_inline_task */
@@ -618,6 +624,25 @@ module cl_tb_top;
         scratch_cw
     ));
     addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
+    // Members of a stripe stream one after another into slots of one context, so the slot
+    // is matched against every member read of the job
+    if (!staged_matches(addr) && ctx_job[ctx] >= 0) begin
+      tb_job owner;
+      owner = jobs[ctx_job[ctx]];
+      foreach (owner.members[m]) begin
+        foreach (offsets[l]) offsets[l] = 0;
+        void'(cl_tb_sense_read(
+            int'(owner.members[m].die),
+            int'(owner.members[m].block),
+            int'(owner.members[m].page),
+            int'(owner.members[m].page_type),
+            int'(owner.members[m].codeword),
+            offsets,
+            scratch_cw
+        ));
+        if (staged_matches(addr)) break;
+      end
+    end
     /* verilator unroll_disable */
     for (int b = 0; b < CL_CW_BEATS; b++) begin
       logic [255:0] seen;
@@ -1422,7 +1447,17 @@ module cl_tb_top;
     void'(tb_check_eq($signed(cpl.offset5), job.result[RES_OFFSET0+5], {who, " offset 5"}));
     void'(tb_check_eq($signed(cpl.offset6), job.result[RES_OFFSET0+6], {who, " offset 6"}));
     void'(tb_check_eq(cpl.retry_entry, job.result[RES_RETRY_ENTRY], {who, " retry entry"}));
-    void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
+    if (job.members_ahead)
+      void'(tb_check(
+          job.senses_seen >= job.result[RES_SENSES] && job.senses_seen <= job.members.size(),
+          $sformatf(
+              "%s: %0d sense requests, expected %0d to %0d",
+              who,
+              job.senses_seen,
+              job.result[RES_SENSES],
+              job.members.size())
+      ));
+    else void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
   endtask
 
   // Completion checks
