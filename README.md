@@ -151,8 +151,8 @@ requirements.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 256, 987 completions equal to the model in every field over the 18 runs that ran to the end (15 passing, 3 failing runs counted only for their equal completions), behind them 726 HARD, 844 RETRY, 20 VALLEY, 42 SOFT2, 38 SOFT3 and 97 XOR member decodes; 779 delivered payloads compared byte for byte. The Z = 512 list had not finished when this was written | `make tb-top TB_TOP_Z=256` (CI list) |
-| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 109 at Z = 256 (188 at Z = 512 before the abort, SECDED and XOR work) | `make tb-top` (`latency` test) |
-| the same with both engines in 20-iteration decodes | reported only | 4,624 at Z = 256 (4,509 at Z = 512 before) | `make tb-top` (`latency` test) |
+| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 (109 at Z = 256) | `make tb-top` (`latency` test) |
+| the same with both engines in 20-iteration decodes | reported only | 4,537 (4,624 at Z = 256) | `make tb-top` (`latency` test) |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -983.9 ps, 140 failing endpoints | `make synth` |
 | cells and macros at Z = 512 | | 1,577,478 cells (212,918 um2) and 516 macros (168,021 um2) | `make synth` |
 
@@ -165,11 +165,11 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `soft_errors` fails (Z = 256 and Z = 512) | every completion matches the model, but the soft-slot memory counters `MEM_CORRECTED[5]` and `MEM_UNCORRECTED[5]` count 46 and 100 (Z = 256) with no injection armed. A slot word left unwritten by a failed sense is probably read back through its check. Sent to the owner of cl_soft |
+| `soft_errors` fails (Z = 256 and Z = 512) | every completion matches the model, but the soft-slot memory counters `MEM_CORRECTED[5]` and `MEM_UNCORRECTED[5]` count 46 and 100 at Z = 256 (132 and 132 at Z = 512) with no injection armed. A slot word left unwritten by a failed sense is probably read back through its check. Sent to the owner of cl_soft |
 | `xor` fails (Z = 256) | 32 of 5,543 checks: the staging monitor finds member slots that differ from the sense data of the member it expected. The testbench change that matches staged members against every member read (verify f4d088a) came after this run and is merged but was not run here |
 | `abort` fails (Z = 256) | 6 of 5,180 checks: the ring-room case aborted a job before the ring was full (`CPL_TAIL` 94, expected 64), so the job completed ABORTED instead of DELIVERED. The testbench now waits for the decodes first (f4d088a), not run here |
 | `watchdog`, `memory`, `random_stops` not run to the end on this design | stopped for time at Z = 256. An earlier run of `random_stops` seed 3, on the design before the last scheduler and sense fixes, failed 10 of 10,429 checks (one RETRY job completed UNCORRECTABLE with reason AXI where the model delivers, and the `MISCORRECTIONS` and `DECODES` counters below their expected ranges); sent for triage |
-| Z = 512 top-level list incomplete | the list was still running at the deadline; its results so far are in the report of this change, not here |
+| Z = 512 top-level list incomplete | the list was still running at the deadline. The first 14 runs (smoke to latency) had ended, all passing but `soft_errors` |
 | mutant stage not run on this design | no time after the last merges; the rows were re-pointed only |
 | design review S3 not tested | see `doc/design_review.rst` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
