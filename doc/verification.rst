@@ -330,6 +330,9 @@ only as a diagnosis, never as a pass.
    * - ``reset_mid``, 1
      - 3,641, 0
      - 17 s
+   * - ``random_stops``, 3
+     - 10,435, 0
+     - 74 s
    * - ``regs``, 1 (no job, assertions on)
      - 623, 0
      - 1 s
@@ -343,7 +346,8 @@ only as a diagnosis, never as a pass.
 In ``xor`` the fields of member 0 are lost when member 1's decode input read
 fails, and in ``memory`` an APP error armed for the last iteration and an
 LLR error armed before a staged retry read were never taken. Both are with
-their owners. ``watchdog`` ran past its cycle budget without finishing and
+their owners. ``watchdog`` used a full core for over five minutes without
+reaching its 6,000,000-cycle budget or printing a line, and was stopped; it
 is not diagnosed yet.
 
 Known gaps
