@@ -131,15 +131,35 @@ module cl_soft_slots
 
   // Word pipeline: odd beat (read for a merge), stage 1, stage 2 (XOR and
   // write)
-  logic                    s1_valid_q;
-  word_entry_t             s1_q;
-  logic                    s2_valid_q;
-  word_entry_t             s2_q;
-  logic                    tap_merge;
-  logic        [Slots-1:0] flush;
-  logic                    s2_write;
+  logic                                            s1_valid_q;
+  word_entry_t                                     s1_q;
+  logic                                            s2_valid_q;
+  word_entry_t                                     s2_q;
+  logic                                            tap_merge;
+  logic        [Slots-1:0]                         flush;
+  logic                                            s2_write;
 
-  assign tap_merge = (tap_sense != tap_partner) && begun_q[tap_slot][tap_partner];
+  // A word merges only if the first sense of its plane wrote it. A first
+  // sense that failed in mid-stream leaves the rest of the plane unwritten,
+  // and reading those words would count their random check bits as errors.
+  logic        [Slots-1:0][Planes-1:0][WordBits:0] filled_q;
+
+  assign tap_merge = (tap_sense != tap_partner) && begun_q[tap_slot][tap_partner]
+                   && ({1'b0, tap_word} < filled_q[tap_slot][tap_plane]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (flush[s]) begin
+          filled_q[s] <= '0;
+        end else if (tap_pair && !tap_merge && (tap_slot == cl_soft_slot_t'(s))) begin
+          filled_q[s][tap_plane] <= {1'b0, tap_word} + 1'b1;
+        end
+      end
+    end
+  end
   assign tap_read = tap_pair && tap_merge;
 
   // Writes have their own port, so the tap is never held back
