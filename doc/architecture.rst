@@ -451,7 +451,11 @@ RAM. Each plane RAM has its own read and write port, so a pair of beats costs
 one read and one write on different ports and a slot keeps up with one beat
 per cycle. ``tap_ready_o`` is always high. Which sense counts as first is
 decided by which one began first, so the order in which cl_sched issues the
--1 and +1 senses does not matter.
+-1 and +1 senses does not matter. The slot counts the words that the first
+sense of each plane wrote, and the second sense merges only into those. A
+first sense that failed in mid-stream leaves the rest of the plane
+unwritten, and reading it would count random check bits as memory errors.
+The plane is not valid then, so it is never loaded.
 
 A tap is used only when its job and generation match the slot's owner, and
 every other tap is taken and dropped. A claim or release of a slot also
