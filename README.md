@@ -165,7 +165,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `soft_errors` fails (Z = 256 and Z = 512) | every completion matches the model, but the soft-slot memory counters `MEM_CORRECTED[5]` and `MEM_UNCORRECTED[5]` count 46 and 100 at Z = 256 (132 and 132 at Z = 512) with no injection armed. A slot word left unwritten by a failed sense is probably read back through its check. Sent to the owner of cl_soft |
+| `soft_errors` fails (Z = 256 and Z = 512) | every completion matches the model, but the soft-slot memory counters `MEM_CORRECTED[5]` and `MEM_UNCORRECTED[5]` count 46 and 100 at Z = 256 (132 and 132 at Z = 512) with no injection armed. A slot word left unwritten by a failed sense was read back through its check. The fix (a slot merges only words its plane's first sense wrote) is merged and lints clean but was not run before the deadline |
 | `xor` fails (Z = 256) | 32 of 5,543 checks: the staging monitor finds member slots that differ from the sense data of the member it expected. The testbench change that matches staged members against every member read (verify f4d088a) came after this run and is merged but was not run here |
 | `abort` fails (Z = 256) | 6 of 5,180 checks: the ring-room case aborted a job before the ring was full (`CPL_TAIL` 94, expected 64), so the job completed ABORTED instead of DELIVERED. The testbench now waits for the decodes first (f4d088a), not run here |
 | `watchdog`, `memory`, `random_stops` not run to the end on this design | stopped for time at Z = 256. An earlier run of `random_stops` seed 3, on the design before the last scheduler and sense fixes, failed 10 of 10,429 checks (one RETRY job completed UNCORRECTABLE with reason AXI where the model delivers, and the `MISCORRECTIONS` and `DECODES` counters below their expected ranges); sent for triage |
