@@ -1,0 +1,57 @@
+# Line and branch coverage of the RTL from the top-level tests, at Z = 256
+COV_DIR := dv/coverage
+COV_OUT := $(BUILD)/coverage
+COV_Z := 256
+COV_RTL_F := rtl/cl_top_z256.f
+COV_BIN := $(COV_OUT)/obj/cl_tb_top
+COV_MIN ?= 90
+COV_JOBS ?= 2
+
+# Same list as the CI run of tb-top
+COV_TESTS ?= $(TB_TOP_TESTS)
+COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \
+  $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(COV_RTL_F)))),$(wildcard $(d)/*.svh))
+
+COV_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
+  --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
+  --coverage-line -CFLAGS "-O2 -DCL_Z=$(COV_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm"
+
+COV_STAMPS := $(foreach t,$(COV_TESTS),$(COV_OUT)/run/$(subst :,_,$(t)).pass)
+
+.PHONY: coverage coverage-build coverage-runs
+
+coverage: $(COV_OUT)/summary.txt
+	@cat $(COV_OUT)/summary.txt
+	python3 $(COV_DIR)/cov_report.py --check --min $(COV_MIN) --summary $(COV_OUT)/summary.txt
+
+coverage-build: $(COV_BIN)
+
+coverage-runs: $(COV_STAMPS)
+
+$(COV_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(COV_RTL_F) $(COV_RTL_SRCS) $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
+	mkdir -p $(COV_OUT)
+	rm -rf $(COV_OUT)/run
+	verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \
+	  $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt -f $(COV_RTL_F) $(TB_TOP_SV) $(TB_TOP_C) \
+	  > $(COV_OUT)/build.log 2>&1 || { tail -n 60 $(COV_OUT)/build.log; exit 1; }
+
+# A run passes only with its pass line and its own coverage file
+$(COV_OUT)/run/%.pass: $(COV_BIN)
+	mkdir -p $(COV_OUT)/run
+	rm -f $(COV_OUT)/run/$*.dat
+	stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
+	$(COV_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
+	  +verilator+coverage+file+$(COV_OUT)/run/$*.dat > $(COV_OUT)/run/$*.log 2>&1 \
+	  || { tail -n 40 $(COV_OUT)/run/$*.log; exit 1; }
+	grep -q " passed, 0 failed" $(COV_OUT)/run/$*.log || { tail -n 20 $(COV_OUT)/run/$*.log; exit 1; }
+	test -s $(COV_OUT)/run/$*.dat || { echo "coverage: no data from $*"; exit 1; }
+	touch $@
+
+$(COV_OUT)/merged.dat: $(COV_STAMPS)
+	verilator_coverage --write $@ $(COV_STAMPS:.pass=.dat)
+
+$(COV_OUT)/summary.txt: $(COV_OUT)/merged.dat $(COV_DIR)/cov_report.py $(COV_DIR)/exclusions.txt
+	rm -rf $(COV_OUT)/annotated
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all $(COV_OUT)/merged.dat
+	python3 $(COV_DIR)/cov_report.py --dat $(COV_OUT)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
+	  --rtl-f $(COV_RTL_F) --uncovered $(COV_OUT)/uncovered.txt --out $@

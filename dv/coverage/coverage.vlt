@@ -1,0 +1,3 @@
+`verilator_config
+// Coverage counts the RTL only
+coverage_off -file "*dv/tb/*"
