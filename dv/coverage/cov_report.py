@@ -78,6 +78,26 @@ def read_exclusions(path):
     return rules
 
 
+def read_cover_points(path):
+    items = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, start=1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split(" | ")]
+            if len(fields) != 4 or not all(fields):
+                fail(f"{path}:{number}: expected 'test | file | pattern | point'")
+            items.append({
+                "where": f"{path}:{number}",
+                "test": fields[0],
+                "file": fields[1],
+                "pattern": re.compile(fields[2]),
+                "point": fields[3],
+            })
+    return items
+
+
 def rtl_files(path):
     files = []
     with open(path, encoding="utf-8") as handle:
@@ -195,6 +215,30 @@ def report(args):
             uncovered[name].append((min(entry["lines"]), max(entry["lines"]), kind, label,
                                     entry["lines"]))
 
+    # Cover points of the test plan: the first line of the file matching the
+    # pattern, and on it every point of the given kind and label ("*" for all)
+    cover_lines = []
+    cover_missed = 0
+    for item in read_cover_points(args.cover_points) if args.cover_points else []:
+        name = item["file"]
+        if not os.path.isfile(name):
+            fail(f"{item['where']}: no file {name}")
+        source_line(name, 1)
+        line = next((index for index, text in enumerate(sources[name], start=1)
+                     if item["pattern"].search(text)), None)
+        found = [(key, entry) for key, entry in merged.items()
+                 if line and key[0] == name and key[1] == line
+                 and (item["point"] == "*" or f"{key[3]} {key[4]}" == item["point"])]
+        if not found:
+            state = "NO POINT"
+        elif all(entry["count"] > 0 for _, entry in found):
+            state = "hit " + ",".join(str(entry["count"]) for _, entry in found)
+        else:
+            state = "MISSED"
+        if not state.startswith("hit"):
+            cover_missed += 1
+        cover_lines.append(f"{state:<16} {item['test']:<52} {name}:{line or '?'} {item['point']}")
+
     stale = [r for r in rules if r["points"] == 0]
     for rule in stale:
         print(f"coverage: {rule['where']}: exclusion matches no point", file=sys.stderr)
@@ -227,6 +271,9 @@ def report(args):
     branch_percent = total.percent("branch")
     if line_percent is None or branch_percent is None:
         fail("no RTL points in the coverage file")
+    if cover_lines:
+        out += ["", "Cover points of the test plan", ""] + cover_lines + [""]
+        out.append(f"cover points missed {cover_missed} of {len(cover_lines)}")
     out.append(f"total line {line_percent:.2f}% branch {branch_percent:.2f}%")
 
     # Uncovered areas: runs of uncovered points at most three lines apart
@@ -269,13 +316,18 @@ def check(args):
     match = re.search(r"^total line ([0-9.]+)% branch ([0-9.]+)%$", text, re.M)
     if not match:
         fail(f"{args.summary}: no total line")
+    cover = re.search(r"^cover points missed (\d+) of (\d+)$", text, re.M)
+    if not cover:
+        fail(f"{args.summary}: no cover point line")
     line_percent, branch_percent = float(match.group(1)), float(match.group(2))
-    short = [f"{kind} {value:.2f}%" for kind, value in
-             (("line", line_percent), ("branch", branch_percent)) if value < args.min]
-    if short:
-        fail(f"under {args.min}%: " + ", ".join(short))
-    print(f"coverage: line {line_percent:.2f}% and branch {branch_percent:.2f}% "
-          f"reach {args.min}%")
+    faults = [f"{kind} {value:.2f}% is under {args.min:g}%" for kind, value in
+              (("line", line_percent), ("branch", branch_percent)) if value < args.min]
+    if int(cover.group(1)):
+        faults.append(f"{cover.group(1)} of {cover.group(2)} cover points missed")
+    if faults:
+        fail(", ".join(faults))
+    print(f"coverage: line {line_percent:.2f}%, branch {branch_percent:.2f}%, "
+          f"all {cover.group(2)} cover points hit")
 
 
 def main():
@@ -285,6 +337,7 @@ def main():
     parser.add_argument("--rtl-f")
     parser.add_argument("--uncovered")
     parser.add_argument("--out")
+    parser.add_argument("--cover-points")
     parser.add_argument("--check", action="store_true")
     parser.add_argument("--summary")
     parser.add_argument("--min", type=float, default=90.0)

@@ -50,8 +50,11 @@ $(COV_OUT)/run/%.pass: $(COV_BIN)
 $(COV_OUT)/merged.dat: $(COV_STAMPS)
 	verilator_coverage --write $@ $(COV_STAMPS:.pass=.dat)
 
-$(COV_OUT)/summary.txt: $(COV_OUT)/merged.dat $(COV_DIR)/cov_report.py $(COV_DIR)/exclusions.txt
+$(COV_OUT)/summary.txt: $(COV_OUT)/merged.dat $(COV_DIR)/cov_report.py $(COV_DIR)/exclusions.txt \
+  $(COV_DIR)/cover_points.txt
 	rm -rf $(COV_OUT)/annotated
-	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all $(COV_OUT)/merged.dat
+	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all --annotate-min 1 \
+	  $(COV_OUT)/merged.dat > $(COV_OUT)/annotate.log
 	python3 $(COV_DIR)/cov_report.py --dat $(COV_OUT)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
-	  --rtl-f $(COV_RTL_F) --uncovered $(COV_OUT)/uncovered.txt --out $@
+	  --cover-points $(COV_DIR)/cover_points.txt --rtl-f $(COV_RTL_F) \
+	  --uncovered $(COV_OUT)/uncovered.txt --out $@
