@@ -285,44 +285,48 @@ module cl_tb_top;
   bit reader_irq = 0;
   int reader_delay = 0;
 
-  // Staging slots: free, being written, fully staged and not yet loaded, or not tracked
+  // Staging slots: free, being written, fully staged and not yet loaded, loaded once (a
+  // restart may load it again), or not tracked
   typedef enum int {
     SLOT_FREE,
     SLOT_FILLING,
     SLOT_STAGED,
+    SLOT_LOADED,
     SLOT_UNTRACKED
   } slot_state_e;
 
-  slot_state_e                      slot_state                [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_written              [    SlotCount];
-  bit             [CL_CW_BEATS-1:0] slot_read                 [    SlotCount];
-  int                               ctx_gen                   [      CL_JOBS];
-  int                               ctx_job                   [      CL_JOBS];
-  bit                               ctx_faulted               [      CL_JOBS];
-  sense_request_t                   ctx_request               [      CL_JOBS];
-  int                               ctx_scratch               [      CL_JOBS];
+  slot_state_e                      slot_state                 [    SlotCount];
+  sense_request_t                   slot_request               [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_written               [    SlotCount];
+  bit             [CL_CW_BEATS-1:0] slot_read                  [    SlotCount];
+  int                               ctx_gen                    [      CL_JOBS];
+  int                               ctx_job                    [      CL_JOBS];
+  bit                               ctx_faulted                [      CL_JOBS];
+  sense_request_t                   ctx_request                [      CL_JOBS];
+  int                               ctx_scratch                [      CL_JOBS];
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
+  int                               reloaded_slots = 0;
 
   // Soft senses at the port: requests not yet answered per job and generation, the jobs
   // holding soft senses at once, and the end of each job's latest soft response
-  int                               soft_pending              [int];
+  int                               soft_pending               [int];
   int                               soft_jobs_max = 0;
-  realtime                          soft_end_time             [      CL_JOBS];
-  cl_role_t                         soft_end_role             [      CL_JOBS];
+  realtime                          soft_end_time              [      CL_JOBS];
+  cl_role_t                         soft_end_role              [      CL_JOBS];
 
   // Decoder starts at cl_top's engine start handshake
-  realtime                          eng_start_times           [            $];
+  realtime                          eng_start_times            [            $];
   int                               eng_starts;
 
   // Completions that matched the model in every field, and their decodes per step
   int                               exact_jobs;
-  int                               exact_payloads            [     CL_STEPS];
-  int                               exact_decodes             [     CL_STEPS];
+  int                               exact_payloads             [     CL_STEPS];
+  int                               exact_decodes              [     CL_STEPS];
 
   // Events expected in the error log and counters since the last reset
-  int                               expect_log                [           16];
+  int                               expect_log                 [           16];
   int                               expect_miscorrections = 0;
   int                               expect_decodes = 0;
   int                               expect_decodes_slack = 0;
@@ -330,10 +334,11 @@ module cl_tb_top;
   int                               expect_timeouts = 0;
   int                               expect_aborts = 0;
   int                               expect_corrected_bits = 0;
-  int                               expect_delivered_step     [     CL_STEPS];
-  int                               expect_mem_corrected      [      CL_MEMS];
-  int                               expect_mem_uncorrected    [      CL_MEMS];
+  int                               expect_delivered_step      [     CL_STEPS];
+  int                               expect_mem_corrected       [      CL_MEMS];
+  int                               expect_mem_uncorrected     [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
+  bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
   int                               sense_failed_base;
   int                               sense_length_base;
@@ -343,10 +348,10 @@ module cl_tb_top;
   int                               mem_read_beat_fail_base;
 
   // Scratch buffers for DPI calls
-  byte unsigned                     scratch_cw                [     CW_BYTES];
-  byte unsigned                     scratch_payload           [PAYLOAD_BYTES];
-  int                               scratch_kinds             [        3 * 4];
-  byte                              scratch_offsets           [    CL_LEVELS];
+  byte unsigned                     scratch_cw                 [     CW_BYTES];
+  byte unsigned                     scratch_payload            [PAYLOAD_BYTES];
+  int                               scratch_kinds              [        3 * 4];
+  byte                              scratch_offsets            [    CL_LEVELS];
 
   // Reset rule: every ready and valid output low while rst_ni is low and for the first
   // three edges after it rises (two synchronizer edges and the first cycle after release)
@@ -409,13 +414,22 @@ module cl_tb_top;
 
   // Scoreboard events from the channel model
   task automatic handle_sense_request(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     tb_job job;
     int n;
     key = addr_key(request.address);
-    // A sense that an aborted job had queued may reach the port after its completion
+    // Queued senses of a stopped job are withdrawn before its completion is written
     if (!live_by_addr.exists(key) && stopped_by_addr.exists(key)) begin
       late_requests++;
+      tb_fail($sformatf(
+              "sense request tag %h for %s after its %s completion",
+              request.req.tag,
+              jobs[stopped_by_addr[key]].describe(),
+              status_name(
+                  jobs[stopped_by_addr[key]].result[RES_STATUS]
+              )
+              ));
       return;
     end
     if (!live_by_addr.exists(key) && member_owner.exists(key)) begin
@@ -493,6 +507,7 @@ module cl_tb_top;
   // A stripe member sense: role 32 + m and zero offsets, once per member, issued by the
   // member's own job. Members may be requested in any order, so they are matched by role.
   task automatic handle_member_request(sense_request_t request, tb_job job, int member);
+    /* verilator no_inline_task */
     int n;
     bit listed;
     job.senses_seen++;
@@ -537,6 +552,7 @@ module cl_tb_top;
 
   // A response starts streaming: arm staging and load faults for its walk position
   task automatic handle_sense_start(sense_request_t request);
+    /* verilator no_inline_task */
     longint unsigned key;
     longint unsigned lo;
     int ctx;
@@ -582,12 +598,13 @@ module cl_tb_top;
 
   // Compare a fully staged slot with the sense data it came from
   task automatic check_staged(int slot_index);
+    /* verilator no_inline_task */
     int ctx;
     longint unsigned addr;
     sense_request_t request;
     byte offsets[CL_LEVELS];
     ctx = slot_index / CL_SLOTS_PER_JOB;
-    request = ctx_request[ctx];
+    request = slot_request[slot_index];
     for (int l = 0; l < CL_LEVELS; l++) offsets[l] = request.req.offsets[l];
     void'(cl_tb_sense_read(
         int'(request.address.die),
@@ -621,6 +638,7 @@ module cl_tb_top;
 
   // Every burst the buffer saw, checked against the live jobs and the staging slots
   task automatic handle_burst(axi_burst_t burst);
+    /* verilator no_inline_task */
     longint unsigned first;
     longint unsigned last;
     int beats;
@@ -694,7 +712,8 @@ module cl_tb_top;
       end
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
-        slot_state[slot_index] = SLOT_STAGED;
+        slot_state[slot_index]   = SLOT_STAGED;
+        slot_request[slot_index] = ctx_request[ctx];
         staged_slots++;
         check_staged(slot_index);
       end
@@ -748,6 +767,13 @@ module cl_tb_top;
           return;
         end
         if (slot_state[slot_index] == SLOT_UNTRACKED) return;
+        // A restart loads the slot again; it must still hold the read it was staged with
+        if (slot_state[slot_index] == SLOT_LOADED) begin
+          reloaded_slots++;
+          slot_state[slot_index] = SLOT_STAGED;
+          slot_read[slot_index]  = '0;
+          check_staged(slot_index);
+        end
         if (slot_state[slot_index] != SLOT_STAGED) begin
           tb_fail($sformatf(
                   "decode input read 0x%08h of staging slot %0d (context %0d) that is not fully staged",
@@ -763,7 +789,7 @@ module cl_tb_top;
         end
         for (int b = 0; b < beats; b++) slot_read[slot_index][beat0+b] = 1'b1;
         if (&slot_read[slot_index]) begin
-          slot_state[slot_index] = SLOT_FREE;
+          slot_state[slot_index] = SLOT_LOADED;
           loaded_slots++;
         end
         return;
@@ -868,24 +894,29 @@ module cl_tb_top;
 
   // Register helpers
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::write(addr, data);
   endtask
 
   task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    /* verilator no_inline_task */
     regbus::read(addr, data);
   endtask
 
   task automatic set_iter_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ITER_LIMIT, 32'(value));
     cfg_iter_limit = value;
   endtask
 
   task automatic set_retry_limit(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LIMIT, 32'(value));
     cfg_retry_limit = value;
   endtask
 
   task automatic set_retry_length(int lower, int middle, int upper);
+    /* verilator no_inline_task */
     reg_write(CL_REG_RETRY_LENGTH, {10'd0, 6'(upper), 2'd0, 6'(middle), 2'd0, 6'(lower)});
     cfg_retry_length[0] = lower;
     cfg_retry_length[1] = middle;
@@ -893,17 +924,20 @@ module cl_tb_top;
   endtask
 
   task automatic set_erased_threshold(int value);
+    /* verilator no_inline_task */
     reg_write(CL_REG_ERASED_THRESHOLD, 32'(value));
     cfg_erased_threshold = value;
   endtask
 
   task automatic set_steps(int soft_step, int sweep_step);
+    /* verilator no_inline_task */
     reg_write(CL_REG_STEPS, {16'd0, 8'(sweep_step), 8'(soft_step)});
     cfg_soft_step  = soft_step;
     cfg_sweep_step = sweep_step;
   endtask
 
   task automatic set_retry_entry(int page_type, int entry, byte offsets[CL_LEVELS]);
+    /* verilator no_inline_task */
     logic [31:0] word0;
     logic [31:0] word1;
     for (int l = 0; l < 4; l++) word0[8*l+:8] = offsets[l];
@@ -915,11 +949,13 @@ module cl_tb_top;
   endtask
 
   task automatic set_history(int group, int page_type, int entry);
+    /* verilator no_inline_task */
     reg_write(history_addr(group, page_type), 32'(entry));
     history_shadow[3*group+page_type] = CL_HISTORY_EN ? (entry & 31) : 0;
   endtask
 
   task automatic set_llr(int die, int page_type, int mode, int values[8]);
+    /* verilator no_inline_task */
     reg_write(llr_addr(die, page_type, mode), llr_word(values));
     for (int i = 0; i < 8; i++) llr_shadow[die][page_type][8*mode+i] = 8'(values[i]);
   endtask
@@ -998,6 +1034,7 @@ module cl_tb_top;
       expect_mem_uncorrected[i] = 0;
     end
     log_internal_free = 1'b0;
+    mem_corrected_loose = 1'b0;
     refused_writes = 0;
     sense_failed_base = u_sense.failed_sent;
     sense_length_base = u_sense.length_errors_sent;
@@ -1010,18 +1047,21 @@ module cl_tb_top;
   endfunction
 
   task automatic assert_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.4;
     rst_n = 1'b0;
   endtask
 
   task automatic release_reset();
+    /* verilator no_inline_task */
     @(posedge clk);
     #0.7;
     rst_n = 1'b1;
   endtask
 
   task automatic reset_dut();
+    /* verilator no_inline_task */
     assert_reset();
     repeat (5) @(posedge clk);
     scoreboard_reset();
@@ -1032,6 +1072,7 @@ module cl_tb_top;
 
   // Base configuration of the job tests
   task automatic configure(int iter_limit);
+    /* verilator no_inline_task */
     cfg_staging_base = 32'h2000_0000 + 32 * 32'(rng.range(0, 127));
     reg_write(CL_REG_STAGING_BASE, cfg_staging_base);
     set_iter_limit(iter_limit);
@@ -1068,6 +1109,7 @@ module cl_tb_top;
 
   task automatic create_job_now(tb_job job, nand_addr_t address, int step_mask, cw_kind_e kind,
                                 real retention, real disturb);
+    /* verilator no_inline_task */
     job.tag = 16'(next_tag);
     next_tag = (next_tag + 1) & 16'hFFFF;
     job.address = address;
@@ -1130,6 +1172,7 @@ module cl_tb_top;
 
   // Expected outcome from the ladder model, with the configuration as it is now
   task automatic expect_job(tb_job job);
+    /* verilator no_inline_task */
     int page_type;
     int history_index_value;
     byte unsigned hard_bytes[CW_BYTES];
@@ -1201,6 +1244,7 @@ module cl_tb_top;
 
   // Wait for room, post the descriptor and ring the doorbell
   task automatic post_descriptor(tb_job job);
+    /* verilator no_inline_task */
     int entry;
     logic [31:0] head;
     while (((desc_tail - desc_head_seen) & 127) >= RING_ENTRIES) begin
@@ -1217,6 +1261,7 @@ module cl_tb_top;
 
   // Register the job with the models and the scoreboard, then submit it
   task automatic launch_now(tb_job job);
+    /* verilator no_inline_task */
     longint unsigned key;
     int slot;
     if (job.race) begin
@@ -1309,6 +1354,7 @@ module cl_tb_top;
   end
 
   task automatic run_service(tb_service command);
+    /* verilator no_inline_task */
     int unsigned ticket;
     ticket = service_next++;
     service_queue.push_back(command);
@@ -1319,6 +1365,7 @@ module cl_tb_top;
   task automatic create_job(output tb_job job, input nand_addr_t address, input int step_mask,
                             input cw_kind_e kind, input bit aged, input real retention = -1.0,
                             input real disturb = 0.0);
+    /* verilator no_inline_task */
     tb_service command;
     job = new(jobs.size());
     jobs.push_back(job);
@@ -1336,6 +1383,7 @@ module cl_tb_top;
 
   // Expect, register and post one job
   task automatic launch(tb_job job);
+    /* verilator no_inline_task */
     tb_service command;
     command = new();
     command.launch = 1'b1;
@@ -1346,6 +1394,7 @@ module cl_tb_top;
 
   // Completion fields that an abort leaves as they stand
   task automatic check_fields(cl_cpl_t cpl, tb_job job, string who);
+    /* verilator no_inline_task */
     void'(tb_check_eq(cpl.iterations, job.result[RES_ITERATIONS], {who, " iterations"}));
     void'(tb_check(
         int'(cpl.iterations_total) >= job.result[RES_ITERATIONS_TOTAL] &&
@@ -1374,6 +1423,7 @@ module cl_tb_top;
 
   // Completion checks
   task automatic check_completion(logic [31:0] words[8]);
+    /* verilator no_inline_task */
     cl_cpl_t cpl;
     tb_job   job;
     string   who;
@@ -1559,6 +1609,7 @@ module cl_tb_top;
 
   // Completion ring reader; reader_hold lets the ring fill
   task automatic cpl_reader();
+    /* verilator no_inline_task */
     int epoch;
     reader_active = 1'b1;
     epoch = reset_epoch;
@@ -1615,6 +1666,7 @@ module cl_tb_top;
   endtask
 
   task automatic start_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b1;
     fork
       cpl_reader();
@@ -1623,18 +1675,21 @@ module cl_tb_top;
   endtask
 
   task automatic stop_reader();
+    /* verilator no_inline_task */
     reader_run = 1'b0;
     while (reader_active) @(posedge clk);
   endtask
 
   // Wait until every launched job has completed
   task automatic wait_done(string what);
+    /* verilator no_inline_task */
     while (live_count != 0) repeat (256) @(posedge clk);
     tb_note($sformatf("%s: all jobs done at cycle %0d", what, cycle));
   endtask
 
   // Counters, error log and interrupt once the block is quiet
   task automatic check_counters(bit check_log);
+    /* verilator no_inline_task */
     logic [31:0] value;
     int sense_errors;
     int read_fail_bursts;
@@ -1694,18 +1749,15 @@ module cl_tb_top;
       expect_log[CL_LOG_AXI_WRITE] = write_fail_bursts;
       expect_log[CL_LOG_AXI_READ] = read_fail_bursts;
       expect_log[CL_LOG_REG_REFUSED] = refused_writes;
+      // Corrected errors are counted, never logged, and stale events of aborted jobs
+      // are logged as they come
       expect_log[CL_LOG_MEM_CORRECTED] = 0;
-      foreach (expect_mem_corrected[m]) expect_log[CL_LOG_MEM_CORRECTED] += expect_mem_corrected[m];
-      // Corrected errors may be counted only or also logged (the contract and
-      // doc/ladder.rst differ), and stale events of aborted jobs are logged as they come
       flexible = '0;
-      flexible[CL_LOG_MEM_CORRECTED] = 1'b1;
       flexible[CL_LOG_INTERNAL] = log_internal_free;
       total_expected = 0;
       total_flexible = 0;
       foreach (expect_log[i]) begin
-        if (flexible[i])
-          total_flexible += 4 * expect_log[i] + ((i == int'(CL_LOG_INTERNAL)) ? 64 : 0);
+        if (flexible[i]) total_flexible += 64;
         else total_expected += expect_log[i];
       end
       foreach (counts[i]) counts[i] = 0;
@@ -1740,16 +1792,7 @@ module cl_tb_top;
       if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES)) begin
         /* verilator unroll_disable */
         foreach (counts[i]) begin
-          if (i == int'(CL_LOG_MEM_CORRECTED))
-            void'(tb_check(
-                counts[i] <= 4 * expect_log[i],
-                $sformatf(
-                    "error log entries with code %0d: %0d, expected at most %0d",
-                    i,
-                    counts[i],
-                    4 * expect_log[i])
-            ));
-          else if (!flexible[i])
+          if (!flexible[i])
             void'(tb_check_eq(
                 counts[i], expect_log[i], $sformatf("error log entries with code %0d", i)
             ));
@@ -1772,6 +1815,7 @@ module cl_tb_top;
 
   // Completion and memory counters of the contract's register map
   task automatic check_job_counters();
+    /* verilator no_inline_task */
     logic [31:0] value;
     reg_read(REG_TIMEOUTS, value);
     void'(tb_check_eq(value, expect_timeouts, "TIMEOUTS"));
@@ -1791,7 +1835,8 @@ module cl_tb_top;
       // One flipped bit is counted each time its word is read before it is rewritten
       reg_read(REG_MEM_CORRECTED + 16'(4 * m), value);
       void'(tb_check(
-          int'(value) >= expect_mem_corrected[m] && int'(value) <= 4 * expect_mem_corrected[m],
+          (mem_corrected_loose || int'(value) >= expect_mem_corrected[m]) &&
+              int'(value) <= 4 * expect_mem_corrected[m],
           $sformatf(
               "MEM_CORRECTED %0d: %0d, expected %0d to %0d",
               m,
@@ -1799,8 +1844,17 @@ module cl_tb_top;
               expect_mem_corrected[m],
               4 * expect_mem_corrected[m])
       ));
+      // A double-bit APP error found by the check sweep may be read twice
       reg_read(REG_MEM_UNCORRECTED + 16'(4 * m), value);
-      void'(tb_check_eq(value, expect_mem_uncorrected[m], $sformatf("MEM_UNCORRECTED %0d", m)));
+      void'(tb_check(
+          int'(value) >= expect_mem_uncorrected[m] && int'(value) <= 2 * expect_mem_uncorrected[m],
+          $sformatf(
+              "MEM_UNCORRECTED %0d: %0d, expected %0d to %0d",
+              m,
+              value,
+              expect_mem_uncorrected[m],
+              2 * expect_mem_uncorrected[m])
+      ));
     end
   endtask
 
@@ -1862,9 +1916,9 @@ module cl_tb_top;
         exact_decodes[4], exact_decodes[5], exact_payloads[0], exact_payloads[1],
         exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
-        "summary: %0d slots staged, %0d loaded; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
-        staged_slots, loaded_slots, u_mem.failed_write_bursts, u_mem.failed_read_bursts,
-        u_mem.max_outstanding_seen, max_cpl_fill);
+        "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
+        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts,
+        u_mem.failed_read_bursts, u_mem.max_outstanding_seen, max_cpl_fill);
   endfunction
 
   function automatic void finish_run();
