@@ -226,9 +226,16 @@ def report(args):
         source_line(name, 1)
         line = next((index for index, text in enumerate(sources[name], start=1)
                      if item["pattern"].search(text)), None)
-        found = [(key, entry) for key, entry in merged.items()
-                 if line and key[0] == name and key[1] == line
-                 and (item["point"] == "*" or f"{key[3]} {key[4]}" == item["point"])]
+        # Points of that line, or else the block that holds it
+        here = [(key, entry) for key, entry in merged.items()
+                if line and key[0] == name and key[1] == line]
+        if not here:
+            around = [(key, entry) for key, entry in merged.items()
+                      if line and key[0] == name and line in entry["lines"]]
+            least = min((len(entry["lines"]) for _, entry in around), default=0)
+            here = [(key, entry) for key, entry in around if len(entry["lines"]) == least]
+        found = [(key, entry) for key, entry in here
+                 if item["point"] == "*" or f"{key[3]} {key[4]}" == item["point"]]
         if not found:
             state = "NO POINT"
         elif all(entry["count"] > 0 for _, entry in found):

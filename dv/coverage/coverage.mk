@@ -5,16 +5,16 @@ COV_Z := 256
 COV_RTL_F := rtl/cl_top_z256.f
 COV_BIN := $(COV_OUT)/obj/cl_tb_top
 COV_MIN ?= 90
-COV_JOBS ?= 2
 
-# Same list as the CI run of tb-top
+# Same list as the CI run of tb-top; run with make -j2, one test a job
 COV_TESTS ?= $(TB_TOP_TESTS)
 COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \
   $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(COV_RTL_F)))),$(wildcard $(d)/*.svh))
 
 COV_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
-  --coverage-line -CFLAGS "-O2 -DCL_Z=$(COV_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm"
+  --coverage-line -CFLAGS "-DCL_Z=$(COV_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
 
 COV_STAMPS := $(foreach t,$(COV_TESTS),$(COV_OUT)/run/$(subst :,_,$(t)).pass)
 
