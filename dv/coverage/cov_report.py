@@ -148,16 +148,27 @@ def report(args):
         lines = sources[name]
         return lines[number - 1] if 0 < number <= len(lines) else ""
 
-    # A region runs from its opening line to the matching `endif
+    # A region runs from its opening line to the matching `endif, or to the
+    # endfunction when it opens a function
     def in_region(name, number, pattern):
         source_line(name, 1)
         depth = 0
         inside = False
+        function = False
         for index, text in enumerate(sources[name][:number], start=1):
             if not inside and pattern.search(text):
                 inside, depth = True, 0
+                function = re.search(r"\bfunction\b", text) is not None
                 if index == number:
-                    return False
+                    return function
+                continue
+            if inside and function:
+                if re.match(r"\s*endfunction\b", text):
+                    inside = False
+                    if index == number:
+                        return True
+                if index == number:
+                    return inside
                 continue
             if inside and re.match(r"\s*`if(n?def)?\b", text):
                 depth += 1
