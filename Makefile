@@ -26,13 +26,15 @@ include dv/tb/engine/tb_engine.mk
 include dv/tb/top/tb_top.mk
 include dv/tb/vref/tb_vref.mk
 include dv/tb/xor/tb_xor.mk
+include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
 
 .PHONY: help setup lint lint-verilator lint-slang elab test tb-top-reduced code-check ci clean
 
 help:
-	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | mutants | synth"
+	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | formal coverage | mutants | synth"
 
 setup: $(VENV)/.ready
 
@@ -103,7 +105,7 @@ MUTANT_UNITS_CI := axi common descr dmem ldpc post regs sched sense soft top
 MUTANT_JOBS_CI := 2
 MUTANT_TIMEOUT_CI := 600
 
-ci: lint elab test
+ci: lint elab test formal
 	$(MAKE) mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_JOBS=$(MUTANT_JOBS_CI) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT_CI)
 

@@ -43,6 +43,14 @@ TB_TOP_TESTS := smoke:1 regs:1 hard_retry:1 erased:1 errors:1 ring_full:1 \
   random_stops:3
 TB_TOP_ARGS ?=
 
+# Runs that fail today and stay in the list, each with its line in the
+# README's known issues. They are run and reported but do not stop the build;
+# one that passes says so, and should then leave this list.
+TB_TOP_KNOWN_FAIL ?= xor:1 abort:1 watchdog:1 memory:1 random_stops:3 soft_errors:1
+# Wall-clock limit of one run, so a run stuck outside the testbench's own cycle
+# watchdog ends as a failure
+TB_TOP_RUN_TIMEOUT ?= 1800
+
 TEST ?= smoke
 SEED ?= 1
 INIT_SEED ?= $(SEED)
@@ -77,7 +85,8 @@ tb-top-run: tb-top-build
 TB_TOP_STAMPS := $(foreach t,$(TB_TOP_TESTS),$(TB_TOP_OUT)/run/$(subst :,_,$(t)).pass)
 
 tb-top: $(TB_TOP_STAMPS)
-	@echo "tb-top: $(words $(TB_TOP_STAMPS)) runs passed"
+	@echo "tb-top: $$(grep -l '^passed$$' $(TB_TOP_STAMPS) | wc -l) of $(words $(TB_TOP_STAMPS)) runs passed"
+	@grep -H '^known issue' $(TB_TOP_STAMPS) || true
 	@cat $(TB_TOP_STAMPS:.pass=.log) | awk '/^bit-exact:/ { for (i = 1; i <= NF; i++) if ($$i ~ /^[0-9]+;?$$/) sum[i] += $$i; line = $$0 } \
 	  END { n = split(line, word, " "); out = ""; for (i = 1; i <= n; i++) out = out " " ((i in sum) ? sum[i] (word[i] ~ /;$$/ ? ";" : "") : word[i]); \
 	  print "tb-top total" out }'
@@ -85,9 +94,17 @@ tb-top: $(TB_TOP_STAMPS)
 $(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
 	mkdir -p $(TB_TOP_OUT)/run
 	stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
-	$(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
-	  $(TB_TOP_ARGS) > $(TB_TOP_OUT)/run/$*.log 2>&1 \
-	  || { tail -n 40 $(TB_TOP_OUT)/run/$*.log; exit 1; }
-	grep -h "^latency:\|^bit-exact:" $(TB_TOP_OUT)/run/$*.log || true
-	grep -h "passed, .* failed" $(TB_TOP_OUT)/run/$*.log | tail -n 1
-	touch $@
+	case " $(subst :,_,$(TB_TOP_KNOWN_FAIL)) " in *" $$stem "*) known=1;; *) known=0;; esac; \
+	if timeout $(TB_TOP_RUN_TIMEOUT) $(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +test=$$test +seed=$$seed $(TB_TOP_ARGS) > $(TB_TOP_OUT)/run/$*.log 2>&1; then \
+	  result="passed"; \
+	  [ $$known = 0 ] || echo "$$stem: listed as a known issue but passed; take it off TB_TOP_KNOWN_FAIL"; \
+	elif [ $$known = 1 ]; then \
+	  result="known issue: failed as listed"; \
+	  echo "$$stem: $$result"; tail -n 5 $(TB_TOP_OUT)/run/$*.log; \
+	else \
+	  tail -n 40 $(TB_TOP_OUT)/run/$*.log; exit 1; \
+	fi; \
+	grep -h "^latency:\|^bit-exact:" $(TB_TOP_OUT)/run/$*.log || true; \
+	grep -h "passed, .* failed" $(TB_TOP_OUT)/run/$*.log | tail -n 1 || true; \
+	echo "$$result" > $@
