@@ -223,3 +223,14 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``memory`` (top) plants single-bit and double-bit errors in a soft
        slot, and the double-bit error must repeat the step's senses into a
        fresh slot.
+
+Two of the named top-level runs fail on the landed design and are listed in
+the README's known issues, so the rows that rely on them are covered only in
+part. ``xor`` fails on a stripe whose member 1 fails its load (the completion
+lacks member 0's decode), while its other stripes, including the 30 and 31
+member stripes of R8, pass. ``memory`` fails because a double-bit APP error
+armed for the last iteration and a double-bit LLR error armed before a
+staged retry read are never taken, so R11's restart at the last iteration is
+not shown by a passing top-level run. The engine testbench's ``ecc`` run
+stops a decode on an APP error injected at its last iteration and compares
+the decodes that follow on the same engine bit for bit.

@@ -362,6 +362,70 @@ sweeps the expiry across those events and accepts either outcome of the
 race. A double-bit error in the output buffer is injected into its first
 write, so no burst of the payload has been written when the readout stops.
 
+Proofs
+------
+
+``make formal`` runs three SymbiYosys proofs by k-induction, each on a small
+harness in ``dv/formal`` around one unit, and then runs the same properties
+as concurrent assertions in Verilator for 200,000 cycles of random stimulus
+that keeps to the harness assumptions. It takes under a minute and is part
+of ``make ci``. A proof that ends UNKNOWN, FAIL or ERROR fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - unit
+     - property
+     - assumptions
+   * - ``fv_fifo``
+     - cl_fifo, 3 entries
+     - order and nothing lost or duplicated: push number k (any k below 16)
+       is pop number k with the same data, pops never outrun pushes, and the
+       count equals pushes minus pops
+     - none besides a reset in the first cycle; the properties are checked
+       over the first 30 pushes, where the push counter is exact
+   * - ``fv_arb_rr``
+     - cl_arb_rr, 4 requesters
+     - progress within a bound: a request held up is served within 12 cycles
+     - a request stays up until it is served, and a grant is accepted within
+       two cycles
+   * - ``fv_axi_credit``
+     - cl_axi_credit with the shipped sizes
+     - at most 32 bursts outstanding, at most 24 per client, the shared pool
+       never over 16, and a client below its reserve of 4 is never refused
+     - at most one read and one write burst issue a cycle (as cl_axi
+       asserts), a burst issues only when allowed and ends only when one is
+       outstanding
+
+Each harness was also run against a planted fault in a copy of its unit (a
+stuck read pointer, a fixed-priority arbiter, an off-by-one pool check), and
+each proof failed. The scheduler's exclusive ownership of contexts and slots
+and its exactly-once completion are checked by assertions and the
+scoreboard only, not proved.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench once at Z = 256 with
+Verilator line coverage of the RTL only, runs the CI list against it, and
+reports line and branch coverage per file, per unit and in total, with an
+annotated copy of the sources in ``build/coverage/annotated``. Verilator
+counts statement blocks and case arms as lines and the arms of ``if`` and
+``?:`` as branches. The target requires 90% of each and every cover point in
+``dv/coverage/cover_points.txt``, each a line of the RTL that runs only on
+the event it stands for. ``dv/coverage/exclusions.txt`` leaves out, each
+with its reason, assertion helper code, functions that only compute a
+constant, and default arms of unused state encodings.
+
+The target is not part of ``make ci`` and fails today. It stops on the
+failing runs of the CI list, and the 16 runs that passed on the last
+measured tree reach 87.1% of the lines and 86.8% of the branches. The
+largest gaps are the XOR step in cl_sched and cl_xor and the restart paths
+of cl_sched, which only the failing ``xor`` and ``memory`` runs reach. The
+build took 6 minutes on the shared machine and the runs about 22 minutes
+with two jobs.
+
 Planted faults
 --------------
 

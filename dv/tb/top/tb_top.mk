@@ -46,10 +46,12 @@ TB_TOP_ARGS ?=
 # Runs that fail today and stay in the list, each with its line in the
 # README's known issues. They are run and reported but do not stop the build;
 # one that passes says so, and should then leave this list.
-TB_TOP_KNOWN_FAIL ?= xor:1 abort:1 watchdog:1 memory:1 random_stops:3 soft_errors:1
+TB_TOP_KNOWN_FAIL ?= xor:1 watchdog:1 memory:1
 # Wall-clock limit of one run, so a run stuck outside the testbench's own cycle
-# watchdog ends as a failure
+# watchdog ends as a failure. A listed run gets less, because it is not
+# expected to pass and must not hold up the rest of CI.
 TB_TOP_RUN_TIMEOUT ?= 1800
+TB_TOP_KNOWN_TIMEOUT ?= 600
 
 TEST ?= smoke
 SEED ?= 1
@@ -92,10 +94,12 @@ tb-top: $(TB_TOP_STAMPS)
 	  print "tb-top total" out }'
 
 $(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
-	mkdir -p $(TB_TOP_OUT)/run
-	stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
+	@mkdir -p $(TB_TOP_OUT)/run
+	@stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
+	echo "tb-top run $$test seed $$seed"; \
 	case " $(subst :,_,$(TB_TOP_KNOWN_FAIL)) " in *" $$stem "*) known=1;; *) known=0;; esac; \
-	if timeout $(TB_TOP_RUN_TIMEOUT) $(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed \
+	limit=$(TB_TOP_RUN_TIMEOUT); [ $$known = 0 ] || limit=$(TB_TOP_KNOWN_TIMEOUT); \
+	if timeout $$limit $(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +test=$$test +seed=$$seed $(TB_TOP_ARGS) > $(TB_TOP_OUT)/run/$*.log 2>&1; then \
 	  result="passed"; \
 	  [ $$known = 0 ] || echo "$$stem: listed as a known issue but passed; take it off TB_TOP_KNOWN_FAIL"; \

@@ -47,8 +47,8 @@ architecture in `doc/architecture.rst`. Software sees the block through
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and
-`make test`. It needs Verilator 5.052, slang, Yosys with `read_slang`, GCC,
+The test command is `make ci`, which runs `make lint`, `make elab`,
+`make test`, `make formal` and the planted-fault stage. It needs Verilator 5.052, slang, Yosys with `read_slang`, GCC,
 zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 `build/venv`. `.ci/run` installs the rest and calls `make ci`.
 
@@ -62,6 +62,8 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
+| `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound and cl_axi_credit's burst limits, and the same properties as assertions in a Verilator run (part of `make ci`) |
+| `make coverage` | line and branch coverage of the RTL over the CI list at Z = 256, with the cover points of the test plan (outside CI, fails today) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
 
 ## Planted faults
@@ -150,9 +152,9 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 256, 987 completions equal to the model in every field over the 18 runs that ran to the end (15 passing, 3 failing runs counted only for their equal completions), behind them 726 HARD, 844 RETRY, 20 VALLEY, 42 SOFT2, 38 SOFT3 and 97 XOR member decodes; 779 delivered payloads compared byte for byte. The Z = 512 list had not finished when this was written | `make tb-top TB_TOP_Z=256` (CI list) |
-| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 (109 at Z = 256) | `make tb-top` (`latency` test) |
-| the same with both engines in 20-iteration decodes | reported only | 4,537 (4,624 at Z = 256) | `make tb-top` (`latency` test) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 1,152 completions equal to the model in every field over 20 runs of the CI list (18 passing; the failing `xor` and `memory` runs counted only for their equal completions; `watchdog` gives none), behind them 845 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 42 SOFT3 and 102 XOR member decodes; 860 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
+| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
+| the same with both engines in 20-iteration decodes | reported only | 4,537 | `make tb-top` (`latency` test) |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -983.9 ps, 140 failing endpoints | `make synth` |
 | cells and macros at Z = 512 | | 1,577,478 cells (212,918 um2) and 516 macros (168,021 um2) | `make synth` |
 
@@ -165,15 +167,14 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `soft_errors` fails (Z = 256 and Z = 512) | every completion matches the model, but the soft-slot memory counters `MEM_CORRECTED[5]` and `MEM_UNCORRECTED[5]` count 46 and 100 at Z = 256 (132 and 132 at Z = 512) with no injection armed. A slot word left unwritten by a failed sense was read back through its check. The fix (a slot merges only words its plane's first sense wrote) is merged and lints clean but was not run before the deadline |
-| `xor` fails (Z = 256) | 32 of 5,543 checks: the staging monitor finds member slots that differ from the sense data of the member it expected. The testbench change that matches staged members against every member read (verify f4d088a) came after this run and is merged but was not run here |
-| `abort` fails (Z = 256) | 6 of 5,180 checks: the ring-room case aborted a job before the ring was full (`CPL_TAIL` 94, expected 64), so the job completed ABORTED instead of DELIVERED. The testbench now waits for the decodes first (f4d088a), not run here |
-| `watchdog`, `memory`, `random_stops` not run to the end on this design | stopped for time at Z = 256. An earlier run of `random_stops` seed 3, on the design before the last scheduler and sense fixes, failed 10 of 10,429 checks (one RETRY job completed UNCORRECTABLE with reason AXI where the model delivers, and the `MISCORRECTIONS` and `DECODES` counters below their expected ranges); sent for triage |
-| Z = 512 top-level list incomplete | the list was still running at the deadline. The first 14 runs (smoke to latency) had ended, all passing but `soft_errors` |
-| mutant stage not run on this design | no time after the last merges; the rows were re-pointed only |
+| `xor` fails (Z = 512, listed in `TB_TOP_KNOWN_FAIL`) | 5 of 6,390 checks. In a 4-member stripe whose member 1 fails its load, the model decodes member 0 first and reports its iterations (2), corrected bits (8) and ones disparity (-8), but the completion carries 0 for each and `DECODES` is one short, so member 0's decode did not run or was not recorded before the step failed with reason AXI |
+| `memory` fails (Z = 512, listed) | 3 of 3,869 checks. A double-bit APP injection armed for the last iteration of a decode is never taken, and neither is a double-bit LLR injection armed before a staged RETRY read, so that read's restart (and the staging-slot reload check behind it) never happens. The other memory cases pass, among them restarts from the output buffer and the soft slot |
+| `watchdog` fails (listed) | it has never been seen to end: two runs at Z = 256 and one at Z = 512 ran past 15 minutes without a line of output while the simulation kept advancing, so the test waits out a cycle budget of millions of cycles or hangs in a wait of its own; the cause was not found before the landing. As a listed run it is stopped after `TB_TOP_KNOWN_TIMEOUT` (600 s) so it cannot hold up CI |
+| coverage under target | `make coverage` fails: 87.1% of lines and 86.8% of branches over the 16 runs that passed on the last measured tree (target 90%), and it stops on the failing runs of the CI list. The XOR and restart paths of cl_sched are the largest gaps |
+| stale codeword table of cl_post | cl_post drops a codeword of an aborted job generation that arrives after its acknowledge, from a table with one entry per context that only a codeword of the next generation clears. A context reused 15 more times without any codeword reaching cl_post would see its next codewords dropped, and only the watchdog would end that job |
+| injections armed for an iteration that never runs | an `ERR_INJECT` request at an iteration the decode does not reach stays armed for a later decode, or is taken by a Q, sign or row write that runs ahead of the engine's stop decision |
 | design review S3 not tested | see `doc/design_review.rst` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
-| coverage targets not written | later work |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | `make synth` was not run again after cl_xor, SECDED and the abort paths were added, so the figures below are those of the design before them. It was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
 | layout not run | `make pnr` is not written yet |
