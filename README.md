@@ -178,7 +178,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | `make synth` was not run again after cl_xor, SECDED and the abort paths were added, so the figures below are those of the design before them. It was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
 | layout not run | `make pnr` is not written yet |
-| CI time | not measured as a whole on this design. Parts measured on the shared 8-core machine (load 12 to 15): `make lint` 1 min 44 s, `make elab` 7 min 10 s, and one top-level testbench build at Z = 256 with two jobs 8 min 32 s. That build had taken over 45 minutes once the abort, XOR and memory tests were added, because every test task was inlined into one coroutine of 241,493 lines that GCC compiles as a single function; the tasks are now kept out of line. Before the new tests the same build took 17 min 20 s. The reduced builds now run in `make test` at `-O1`, which has not been timed, and the mutant stage was not run. The earlier whole-run figure was 52 minutes with `make -j8 ci` and 51 minutes pinned to two cores |
+| CI time | over the 30-minute aim. `.ci/run` on a clean clone of this tree took 39 min 38 s with `make -j8 ci` on the shared 8-core machine and 130 min 33 s of CPU time, so a 2-core machine needs over an hour (not measured). The top-level testbench builds, the reduced builds, the planted-fault stage (19 min 11 s, 27 killed, 0 survived) and the listed `watchdog` run, which is stopped at its 600 s limit, take most of it. The Z = 256 top-level testbench once took over 45 minutes to build because every test task had been inlined into one coroutine of 241,493 lines; the tasks are now kept out of line |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | repeated code left | the AR and AW channel registers of `cl_axi_rd` and `cl_axi_wr`, the tile geometry of the two RAM wrappers, and the output clearing of `cl_sched_step` still repeat each other (found with `duplicates`) |
