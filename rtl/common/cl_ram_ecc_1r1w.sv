@@ -29,9 +29,7 @@ module cl_ram_ecc_1r1w #(
   localparam int unsigned SliceBits = cl_pkg::CL_ECC_DATA_BITS;
   localparam int unsigned SliceCode = cl_pkg::CL_ECC_CODE_BITS;
   localparam int unsigned Slices = (WIDTH + SliceBits - 1) / SliceBits;
-  localparam int unsigned LastBits = WIDTH - (Slices - 1) * SliceBits;
-  localparam int unsigned LastCheck = $clog2(LastBits + $clog2(LastBits + 1) + 1) + 1;
-  localparam int unsigned CodeWidth = (Slices - 1) * SliceCode + LastBits + LastCheck;
+  localparam int unsigned CodeWidth = cl_pkg::cl_ecc_code_width(WIDTH);
 
   // Eight code words fill nine 64-bit macro columns, so a group of eight
   // slices gets its own RAM and its own copy of the write registers, which
@@ -47,33 +45,23 @@ module cl_ram_ecc_1r1w #(
   logic [   Groups-1:0][AddrBits-1:0] waddr_q;
   logic                               read_q;
   logic [    WIDTH-1:0]               checked;
-  logic [   Slices-1:0]               slice_corrected;
-  logic [   Slices-1:0]               slice_uncorrected;
+  logic                               word_corrected;
+  logic                               word_uncorrected;
   logic [    WIDTH-1:0]               rdata_q;
   logic                               corrected_q;
   logic                               uncorrected_q;
 
-  // Slices
-  for (genvar s = 0; s < Slices; s++) begin : g_slice
-    localparam int unsigned Bits = (s == Slices - 1) ? LastBits : SliceBits;
-    localparam int unsigned Check = $clog2(Bits + $clog2(Bits + 1) + 1) + 1;
-
-    cl_secded_enc #(
-        .DataBits(Bits)
-    ) u_enc (
-        .data_i(wdata_i[s*SliceBits+:Bits]),
-        .code_o(code[s*SliceCode+:Bits+Check])
-    );
-
-    cl_secded_dec #(
-        .DataBits(Bits)
-    ) u_dec (
-        .code_i       (stored[s*SliceCode+:Bits+Check]),
-        .data_o       (checked[s*SliceBits+:Bits]),
-        .corrected_o  (slice_corrected[s]),
-        .uncorrected_o(slice_uncorrected[s])
-    );
-  end
+  // Code words
+  cl_secded_word #(
+      .WIDTH(WIDTH)
+  ) u_word (
+      .data_i       (wdata_i),
+      .code_o       (code),
+      .code_i       (stored),
+      .data_o       (checked),
+      .corrected_o  (word_corrected),
+      .uncorrected_o(word_uncorrected)
+  );
 
   // Encode stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,8 +106,8 @@ module cl_ram_ecc_1r1w #(
       uncorrected_q <= 1'b0;
     end else begin
       read_q <= re_i;
-      corrected_q <= read_q && (|slice_corrected);
-      uncorrected_q <= read_q && (|slice_uncorrected);
+      corrected_q <= read_q && word_corrected;
+      uncorrected_q <= read_q && word_uncorrected;
     end
   end
 
@@ -131,7 +119,6 @@ module cl_ram_ecc_1r1w #(
   assign corrected_o = corrected_q;
   assign uncorrected_o = uncorrected_q;
 
-  `CL_ASSERT_INIT(cl_ram_ecc_1r1w_code_bits, SliceCode == SliceBits + 8)
   `CL_ASSERT_KNOWN(cl_ram_ecc_1r1w_enables_known, {re_i, we_i, inject_i})
   `CL_ASSERT(cl_ram_ecc_1r1w_inject_write, (|inject_i) |-> we_i)
 

@@ -409,6 +409,19 @@ package cl_pkg;
   localparam int unsigned CL_ECC_CHECK_BITS = 8;
   localparam int unsigned CL_ECC_CODE_BITS = CL_ECC_DATA_BITS + CL_ECC_CHECK_BITS;
 
+  // Check bits of one code word, and stored bits of a word of any width
+  function automatic int unsigned cl_ecc_check_bits(int unsigned bits);
+    return $clog2(bits + $clog2(bits + 1) + 1) + 1;
+  endfunction
+
+  function automatic int unsigned cl_ecc_code_width(int unsigned width);
+    int unsigned slices;
+    int unsigned last;
+    slices = (width + CL_ECC_DATA_BITS - 1) / CL_ECC_DATA_BITS;
+    last = width - (slices - 1) * CL_ECC_DATA_BITS;
+    return (slices - 1) * CL_ECC_CODE_BITS + last + cl_ecc_check_bits(last);
+  endfunction
+
   typedef enum logic [2:0] {
     CL_MEM_LLR  = 3'd0,
     CL_MEM_APP  = 3'd1,

@@ -16,6 +16,7 @@ TB_XOR_RTL := \
   rtl/common/cl_ram_1p.sv \
   rtl/common/cl_secded_enc.sv \
   rtl/common/cl_secded_dec.sv \
+  rtl/common/cl_secded_word.sv \
   rtl/common/cl_ram_ecc_1p.sv \
   $(sort $(wildcard rtl/xor/*.sv))
 
