@@ -742,6 +742,21 @@ ports as follows:
   aborted job can hold any number of whole bursts of the payload. Software
   must ignore it, because the completion says ABORTED or TIMEOUT.
 
+Whether an abort or a result ends a job is decided in the scheduler, which
+takes the events of a job one at a time, results (decode results, load
+events, sense results, valley results and XOR events) ahead of aborts. An
+``ABORT`` request or a watchdog expiry marks the job in the cycle it
+arrives, and the mark is taken as soon as no result waits, so a result that
+has reached the scheduler by the cycle of the mark is always taken before
+it. A result taken first latches the job's outcome when it decides it
+(DELIVERED, ERASED, DELIVERY_ERROR, or a failure of the job's last step),
+and from then on the job ignores aborts and the watchdog. An abort taken
+first fixes the status at ABORTED or TIMEOUT, and no result of the job that
+follows changes its completion. Aborts are carried out one at a time, so a
+mark also waits while an earlier abort is carried out, and results of the
+marked job are taken meanwhile. The cases where the watchdog meets another
+event are listed below.
+
 A double-bit memory error looks like a slower decode at the ports, with
 three exceptions. A decode restart reads its staged input again from the
 staging buffer (or the HARD input from the input address). A soft-slot
@@ -810,17 +825,30 @@ Ordering where requests meet
        takes the result
    * - decode result, load event or XOR event of a job that reaches the
        scheduler after its abort was taken
-     - dropped as stale (its generation no longer matches) and logged as
-       code 12; it changes no field of the completion
+     - dropped as stale, because the job no longer waits for it, and
+       logged as code 12; it changes no field of the completion
    * - sense response of an aborted job
-     - staged as usual and then dropped as stale; the context leaves
-       quarantine with the last such response
-   * - watchdog expiry and ``ABORT`` of the same job
-     - one abort is carried out. The first to mark the job decides its
-       status, and in the same cycle the software abort wins (ABORTED)
-   * - watchdog expiry or abort while the job's completion waits for room
-       in the ring
-     - no effect, the job keeps its decided outcome
+     - staged as usual and counted as returned, without a log entry; the
+       context leaves quarantine with the last such response
+   * - watchdog expiry in the cycle a decode result or load event of the
+       job reaches the scheduler
+     - the result is taken first. When it decides the outcome, the job
+       completes with it and the expiry has no effect. Otherwise the ladder
+       moves on, the abort is taken next, and the job completes TIMEOUT
+       with a code 10 entry
+   * - watchdog expiry in the cycle a sense result of the job reaches the
+       scheduler
+     - the same: the sense result is taken first, and the job completes
+       TIMEOUT unless that result failed the job's last step (UNCORRECTABLE)
+   * - watchdog expiry in the cycle an ``ABORT`` request for the job's tag
+       reaches the scheduler
+     - the job completes ABORTED, with no code 10 entry. At different
+       cycles the first to mark the job decides, and only one abort is
+       carried out
+   * - watchdog expiry or abort of a job whose outcome is latched,
+       including while its completion waits for room in the ring
+     - no effect. The job completes once with its latched outcome, and
+       nothing is logged or counted in ``TIMEOUTS`` or ``ABORTS``
    * - ``ERR_INJECT`` write in the cycle the armed request is applied
      - the flip belongs to the old request, which sets ``IRQ_STATUS[5]``;
        the write then replaces the request, so a new request with ARM set

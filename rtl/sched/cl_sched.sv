@@ -708,24 +708,66 @@ module cl_sched
   `CL_ASSERT(cl_sched_active_no_underflow, active_dec |-> (active_q != '0))
   `CL_ASSERT(cl_sched_quarantine_no_underflow, quarantine_dec |-> (quarantined_q != '0))
   `CL_ASSERT(cl_sched_one_grant, $onehot0(grant))
-  // verilog_format: off
-  // verilog_format: on
 
 `ifndef CL_NO_ASSERT
-  // One completion per job
-  logic [CL_JOBS-1:0] completed_q;
+  // Stop rules. Every accepted job is completed exactly once, an outcome is
+  // latched once and reaches the completion unchanged, and an aborted job
+  // completes only after every unit has acknowledged its abort.
+  logic          [CL_JOBS-1:0] accepted_q;
+  logic          [CL_JOBS-1:0] decided_q;
+  cl_status_e    [CL_JOBS-1:0] decided_status_q;
+  logic          [CL_JOBS-1:0] stopping_q;
+  cl_abort_ack_t               acks_seen_q;
+  logic                        cpl_taken;
+  logic                        outcome_latch;
+
+  assign cpl_taken = cpl_valid_o && cpl_ready_i;
+  assign outcome_latch = queue_push[CL_QUEUE_CPL] || abort_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      completed_q <= '0;
+      accepted_q <= '0;
+      decided_q <= '0;
+      decided_status_q <= '0;
+      stopping_q <= '0;
+      acks_seen_q <= '0;
     end else begin
-      if (alloc) completed_q[e1_job] <= 1'b0;
-      if (cpl_valid_o && cpl_ready_i) completed_q[cpl_o.job] <= 1'b1;
+      if (alloc) begin
+        accepted_q[e1_job] <= 1'b1;
+        decided_q[e1_job]  <= 1'b0;
+      end
+      if (cpl_taken) accepted_q[cpl_o.job] <= 1'b0;
+      if (outcome_latch && (alloc || !decided_q[e1_job])) begin
+        decided_q[e1_job] <= 1'b1;
+        decided_status_q[e1_job] <= ctx_wr.status;
+      end
+      if (abort_take) stopping_q[e1_job] <= 1'b1;
+      if (grant[CL_EVT_ABORT_DONE]) stopping_q[abort_owner.job] <= 1'b0;
+      if (abort_o.valid) begin
+        acks_seen_q <= '0;
+      end else begin
+        acks_seen_q <= acks_seen_q | abort_ack_i;
+      end
     end
   end
 
-  `CL_ASSERT(cl_sched_one_completion_per_job,
-             (cpl_valid_o && cpl_ready_i) |-> !completed_q[cpl_o.job])
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_completion_accepted, cpl_taken |-> accepted_q[cpl_o.job])
+  `CL_ASSERT(cl_sched_completion_before_reuse,
+             (alloc || free_push) |-> !accepted_q[e1_job])
+  `CL_ASSERT(cl_sched_completion_all_written, idle_o |-> (accepted_q == '0))
+  `CL_ASSERT(cl_sched_outcome_latched_once, (outcome_latch && !alloc && decided_q[e1_job])
+                                            |-> (queue_push[CL_QUEUE_CPL] && !abort_take))
+  `CL_ASSERT(cl_sched_outcome_kept,
+             (ctx_we && !alloc && decided_q[e1_job])
+             |-> (ctx_wr.status == decided_status_q[e1_job]))
+  `CL_ASSERT(cl_sched_outcome_in_completion,
+             cpl_taken |-> (decided_q[cpl_o.job] && (cpl_o.status == decided_status_q[cpl_o.job])))
+  `CL_ASSERT(cl_sched_completion_after_acks,
+             (queue_push[CL_QUEUE_CPL] || cpl_load) |-> !stopping_q[e1_job])
+  `CL_ASSERT(cl_sched_abort_done_after_acks,
+             grant[CL_EVT_ABORT_DONE] |-> (stopping_q[abort_owner.job] && (acks_seen_q == '1)))
+  // verilog_format: on
 
   // A decode from a slot finds the planes of its mode valid in cl_soft
   cl_soft_valid_t dec_planes;
