@@ -88,69 +88,32 @@ module cl_sched
     end
   end
 
-  // Input buffers
-  logic            sense_in_valid;
-  logic            sense_in_ready;
-  cl_sense_done_t  sense_in;
-  logic            dmem_in_valid;
-  logic            dmem_in_ready;
-  cl_dmem_evt_t    dmem_in;
-  logic            post_in_valid;
-  logic            post_in_ready;
-  cl_post_result_t post_in;
-  logic            valley_in_valid;
-  logic            valley_in_ready;
-  cl_valley_rsp_t  valley_in;
-  logic            xor_in_valid;
-  logic            xor_in_ready;
-  cl_xor_evt_t     xor_in;
-  logic            inputs_empty;
-
-  cl_sched_in u_in (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .up_i               (up_q),
-      .sense_done_valid_i (sense_done_valid_i),
-      .sense_done_ready_o (sense_done_ready_o),
-      .sense_done_i       (sense_done_i),
-      .dmem_evt_valid_i   (dmem_evt_valid_i),
-      .dmem_evt_ready_o   (dmem_evt_ready_o),
-      .dmem_evt_i         (dmem_evt_i),
-      .post_result_valid_i(post_result_valid_i),
-      .post_result_ready_o(post_result_ready_o),
-      .post_result_i      (post_result_i),
-      .valley_rsp_valid_i (valley_rsp_valid_i),
-      .valley_rsp_ready_o (valley_rsp_ready_o),
-      .valley_rsp_i       (valley_rsp_i),
-      .xor_evt_valid_i    (xor_evt_valid_i),
-      .xor_evt_ready_o    (xor_evt_ready_o),
-      .xor_evt_i          (xor_evt_i),
-      .sense_valid_o      (sense_in_valid),
-      .sense_ready_i      (sense_in_ready),
-      .sense_o            (sense_in),
-      .dmem_valid_o       (dmem_in_valid),
-      .dmem_ready_i       (dmem_in_ready),
-      .dmem_o             (dmem_in),
-      .post_valid_o       (post_in_valid),
-      .post_ready_i       (post_in_ready),
-      .post_o             (post_in),
-      .valley_valid_o     (valley_in_valid),
-      .valley_ready_i     (valley_in_ready),
-      .valley_o           (valley_in),
-      .xor_valid_o        (xor_in_valid),
-      .xor_ready_i        (xor_in_ready),
-      .xor_o              (xor_in),
-      .empty_o            (inputs_empty)
-  );
-
+  // Event pipeline front and the step stage's event
+  logic                                 e1_valid_q;
+  cl_job_evt_t                          e1_evt_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [CL_EVENT_KINDS-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 grant_any;
+  cl_job_t                              e0_job;
+  cl_desc_t                             e1_desc_q;
+  cl_sense_done_t                       e1_sense_q;
+  cl_dmem_evt_t                         e1_dmem_q;
+  cl_post_result_t                      e1_post_q;
+  cl_valley_rsp_t                       e1_valley_q;
+  cl_xor_evt_t                          e1_xor_q;
+  cl_soft_slot_t                        e1_soft_q;
+  logic                                 e1_soft_took_q;
+  cl_xor_evt_t                          xor_head;
+  logic                                 inputs_empty;
 
   // Free contexts
-  logic    free_push;
-  cl_job_t free_push_job;
-  logic    free_valid;
-  logic    free_pop;
-  cl_job_t free_job;
-  logic    free_filled;
+  logic                                 free_push;
+  cl_job_t                              free_push_job;
+  logic                                 free_valid;
+  logic                                 free_pop;
+  cl_job_t                              free_job;
+  logic                                 free_filled;
 
   cl_sched_freelist u_freelist (
       .clk_i       (clk_i),
@@ -164,15 +127,14 @@ module cl_sched
   );
 
   // Generation and allocation per context
-  cl_gen_t     [  CL_JOBS-1:0] gen_q;
-  logic        [  CL_JOBS-1:0] allocated_q;
+  cl_gen_t    [  CL_JOBS-1:0] gen_q;
+  logic       [  CL_JOBS-1:0] allocated_q;
 
   // Job queues, one entry per job at most
-  logic        [CL_QUEUES-1:0] queue_push;
-  logic        [CL_QUEUES-1:0] queue_valid;
-  logic        [CL_QUEUES-1:0] queue_pop;
-  cl_jobref_t  [CL_QUEUES-1:0] queue_head;
-  cl_job_evt_t                 e1_evt_q;
+  logic       [CL_QUEUES-1:0] queue_push;
+  logic       [CL_QUEUES-1:0] queue_valid;
+  logic       [CL_QUEUES-1:0] queue_pop;
+  cl_jobref_t [CL_QUEUES-1:0] queue_head;
 
   cl_sched_queues u_queues (
       .clk_i       (clk_i),
@@ -185,50 +147,31 @@ module cl_sched
   );
 
   // Side outputs and command registers
-  logic                                 slot_free_push;
-  cl_slot_free_t                        slot_free_push_data;
-  logic                                 hist_push;
-  cl_hist_update_t                      hist_push_data;
-  logic                                 log_push;
-  cl_log_t                              log_push_data;
-  logic                                 side_room;
-  logic                                 written_valid;
-  cl_jobref_t                           written_owner;
-
-  // Event arbitration
-  logic                                 e1_valid_q;
-  logic            [CL_EVENT_KINDS-1:0] request;
-  logic            [CL_EVENT_KINDS-1:0] grant;
-  logic                                 grant_any;
-  cl_job_evt_t                          e0_evt;
-  logic                                 e1_issue_cpl;
-  logic                                 e1_issue_decode;
-  logic                                 e1_issue_sense;
-  logic                                 e1_issue_valley;
-
-  assign e1_issue_cpl = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_CPL);
-  // A lane action in E1 may load the decode or sense register as well
-  assign e1_issue_decode = e1_valid_q
-      && ((e1_evt_q.kind == CL_EVT_ISSUE_DECODE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
-  assign e1_issue_sense = e1_valid_q
-      && ((e1_evt_q.kind == CL_EVT_ISSUE_SENSE) || (e1_evt_q.kind == CL_EVT_XOR_LANE));
-  assign e1_issue_valley = e1_valid_q && (e1_evt_q.kind == CL_EVT_ISSUE_VALLEY);
+  logic                          slot_free_push;
+  cl_slot_free_t                 slot_free_push_data;
+  logic                          hist_push;
+  cl_hist_update_t               hist_push_data;
+  logic                          log_push;
+  cl_log_t                       log_push_data;
+  logic                          side_room;
+  logic                          written_valid;
+  cl_jobref_t                    written_owner;
 
   // Soft slot pool
-  logic                        soft_available;
-  cl_soft_slot_t               soft_pick;
-  logic                        soft_claim;
-  logic                        soft_release;
-  logic                        soft_return;
-  cl_soft_slot_t               e1_soft_q;
-  logic                        e1_soft_took_q;
+  logic                          soft_available;
+  cl_soft_slot_t                 soft_pick;
+  logic                          soft_claim;
+  cl_soft_claim_t                soft_claim_data;
+  logic                          soft_release;
+  cl_soft_slot_t                 soft_release_data;
+  logic                          soft_return;
 
   // A queue head whose job ended or was aborted while it waited leaves the
   // queue without taking a soft slot or an XOR lane, so such heads never pile
   // up behind jobs that hold every slot
-  logic          [CL_JOBS-1:0] jobs_open;
-  logic                        soft_head_waits;
-  logic                        xor_head_waits;
+  logic            [CL_JOBS-1:0] jobs_open;
+  logic                          soft_head_waits;
+  logic                          xor_head_waits;
 
   assign soft_head_waits = jobs_open[queue_head[CL_QUEUE_SOFT].job]
       && (gen_q[queue_head[CL_QUEUE_SOFT].job] == queue_head[CL_QUEUE_SOFT].gen);
@@ -244,9 +187,9 @@ module cl_sched
       .return_valid_i (soft_return),
       .return_i       (e1_soft_q),
       .claim_valid_i  (soft_claim),
-      .claim_i        (soft_claim_o),
+      .claim_i        (soft_claim_data),
       .release_valid_i(soft_release),
-      .release_i      (soft_release_o)
+      .release_i      (soft_release_data)
   );
 
   // Aborts and the watchdog
@@ -267,118 +210,79 @@ module cl_sched
   logic       xor_lane_request;
   cl_jobref_t xor_lane_owner;
   logic       xor_lane_free;
-  logic       e1_xor;
-  logic       e1_xor_start;
-  logic       e1_xor_lane;
   logic       xor_sense_room;
   logic       xor_dec_room;
   logic       xor_cmd_room;
 
-  assign e1_xor = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR);
-  assign e1_xor_start = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_START);
-  assign e1_xor_lane = e1_valid_q && (e1_evt_q.kind == CL_EVT_XOR_LANE);
-  assign xor_sense_room = !sense_cmd_valid_o && !e1_issue_sense;
-  assign xor_dec_room = !dec_req_valid_o && !e1_issue_decode;
-  assign xor_cmd_room = !xor_cmd_valid_o && !e1_xor_start;
+  cl_sched_in u_in (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .up_i                (up_q),
+      .sense_done_valid_i  (sense_done_valid_i),
+      .sense_done_ready_o  (sense_done_ready_o),
+      .sense_done_i        (sense_done_i),
+      .dmem_evt_valid_i    (dmem_evt_valid_i),
+      .dmem_evt_ready_o    (dmem_evt_ready_o),
+      .dmem_evt_i          (dmem_evt_i),
+      .post_result_valid_i (post_result_valid_i),
+      .post_result_ready_o (post_result_ready_o),
+      .post_result_i       (post_result_i),
+      .valley_rsp_valid_i  (valley_rsp_valid_i),
+      .valley_rsp_ready_o  (valley_rsp_ready_o),
+      .valley_rsp_i        (valley_rsp_i),
+      .xor_evt_valid_i     (xor_evt_valid_i),
+      .xor_evt_ready_o     (xor_evt_ready_o),
+      .xor_evt_i           (xor_evt_i),
+      .enable_i            (cfg_i.enable),
+      .desc_valid_i        (desc_valid_i),
+      .desc_ready_o        (desc_ready_o),
+      .desc_i              (desc_i),
+      .free_valid_i        (free_valid),
+      .free_owner_i        ('{job: free_job, gen: gen_q[free_job] + 1'b1}),
+      .written_valid_i     (written_valid),
+      .written_owner_i     (written_owner),
+      .abort_done_request_i(abort_done_request),
+      .abort_done_owner_i  (abort_owner),
+      .abort_request_i     (abort_request),
+      .abort_owner_i       ('{job: abort_job, gen: gen_q[abort_job]}),
+      .side_room_i         (side_room),
+      .xor_take_i          (xor_take),
+      .queue_valid_i       (queue_valid),
+      .queue_head_i        (queue_head),
+      .queue_pop_o         (queue_pop),
+      .soft_available_i    (soft_available),
+      .soft_head_waits_i   (soft_head_waits),
+      .soft_pick_i         (soft_pick),
+      .lane_request_i      (xor_lane_request),
+      .lane_owner_i        (xor_lane_owner),
+      .lane_free_i         (xor_lane_free),
+      .xor_head_waits_i    (xor_head_waits),
+      .cpl_busy_i          (cpl_valid_o),
+      .dec_busy_i          (dec_req_valid_o),
+      .valley_busy_i       (valley_req_valid_o),
+      .sense_busy_i        (sense_cmd_valid_o),
+      .xor_cmd_busy_i      (xor_cmd_valid_o),
+      .grant_o             (grant),
+      .read_o              (grant_any),
+      .read_job_o          (e0_job),
+      .evt_valid_o         (e1_valid_q),
+      .evt_o               (e1_evt_q),
+      .desc_o              (e1_desc_q),
+      .sense_o             (e1_sense_q),
+      .dmem_o              (e1_dmem_q),
+      .post_o              (e1_post_q),
+      .valley_o            (e1_valley_q),
+      .xor_o               (e1_xor_q),
+      .soft_slot_o         (e1_soft_q),
+      .soft_took_o         (e1_soft_took_q),
+      .xor_head_o          (xor_head),
+      .sense_room_o        (xor_sense_room),
+      .dec_room_o          (xor_dec_room),
+      .cmd_room_o          (xor_cmd_room),
+      .empty_o             (inputs_empty)
+  );
 
-  always_comb begin
-    request = '0;
-    request[CL_EVT_WRITTEN] = written_valid;
-    request[CL_EVT_ABORT_DONE] = abort_done_request && side_room;
-    request[CL_EVT_ABORT] = abort_request && side_room;
-    request[CL_EVT_POST] = post_in_valid && side_room;
-    request[CL_EVT_DMEM] = dmem_in_valid && side_room;
-    request[CL_EVT_XOR] = xor_in_valid && xor_take && side_room && !e1_xor;
-    request[CL_EVT_VALLEY] = valley_in_valid && side_room;
-    request[CL_EVT_SENSE] = sense_in_valid && side_room;
-    request[CL_EVT_SOFT_GRANT] = queue_valid[CL_QUEUE_SOFT] && (soft_available || !soft_head_waits);
-    request[CL_EVT_ISSUE_CPL] = queue_valid[CL_QUEUE_CPL] && !cpl_valid_o && !e1_issue_cpl;
-    request[CL_EVT_XOR_LANE] = xor_lane_request && side_room && !e1_xor_lane;
-    request[CL_EVT_XOR_START] = queue_valid[CL_QUEUE_XOR] && (xor_lane_free || !xor_head_waits)
-        && xor_cmd_room && !e1_xor_lane;
-    request[CL_EVT_ISSUE_DECODE] = queue_valid[CL_QUEUE_DECODE] && !dec_req_valid_o && !e1_issue_decode;
-    request[CL_EVT_ISSUE_VALLEY] = queue_valid[CL_QUEUE_VALLEY] && !valley_req_valid_o && !e1_issue_valley;
-    request[CL_EVT_ISSUE_SENSE] = queue_valid[CL_QUEUE_SENSE] && !sense_cmd_valid_o && !e1_issue_sense;
-    request[CL_EVT_DESC] = desc_valid_i && up_q && cfg_i.enable && free_valid && side_room;
-  end
-
-  // Lowest kind first
-  assign grant = request & (~request + 1'b1);
-  assign grant_any = (request != '0);
-
-  always_comb begin
-    e0_evt = '{kind: CL_EVT_WRITTEN, owner: written_owner};
-    case (1'b1)
-      grant[CL_EVT_ABORT_DONE]: e0_evt = '{kind: CL_EVT_ABORT_DONE, owner: abort_owner};
-      grant[CL_EVT_ABORT]:
-      e0_evt = '{kind: CL_EVT_ABORT, owner: '{job: abort_job, gen: gen_q[abort_job]}};
-      grant[CL_EVT_POST]: e0_evt = '{kind: CL_EVT_POST, owner: post_in.owner};
-      grant[CL_EVT_DMEM]: e0_evt = '{kind: CL_EVT_DMEM, owner: dmem_in.owner};
-      grant[CL_EVT_XOR]: e0_evt = '{kind: CL_EVT_XOR, owner: xor_in.owner};
-      grant[CL_EVT_XOR_LANE]: e0_evt = '{kind: CL_EVT_XOR_LANE, owner: xor_lane_owner};
-      grant[CL_EVT_XOR_START]:
-      e0_evt = '{kind: CL_EVT_XOR_START, owner: queue_head[CL_QUEUE_XOR]};
-      grant[CL_EVT_VALLEY]: e0_evt = '{kind: CL_EVT_VALLEY, owner: valley_in.owner};
-      grant[CL_EVT_SENSE]: e0_evt = '{kind: CL_EVT_SENSE, owner: sense_in.owner};
-      grant[CL_EVT_SOFT_GRANT]:
-      e0_evt = '{kind: CL_EVT_SOFT_GRANT, owner: queue_head[CL_QUEUE_SOFT]};
-      grant[CL_EVT_ISSUE_CPL]:
-      e0_evt = '{kind: CL_EVT_ISSUE_CPL, owner: queue_head[CL_QUEUE_CPL]};
-      grant[CL_EVT_ISSUE_DECODE]:
-      e0_evt = '{kind: CL_EVT_ISSUE_DECODE, owner: queue_head[CL_QUEUE_DECODE]};
-      grant[CL_EVT_ISSUE_VALLEY]:
-      e0_evt = '{kind: CL_EVT_ISSUE_VALLEY, owner: queue_head[CL_QUEUE_VALLEY]};
-      grant[CL_EVT_ISSUE_SENSE]:
-      e0_evt = '{kind: CL_EVT_ISSUE_SENSE, owner: queue_head[CL_QUEUE_SENSE]};
-      grant[CL_EVT_DESC]:
-      e0_evt = '{kind: CL_EVT_DESC, owner: '{job: free_job, gen: gen_q[free_job] + 1'b1}};
-      default: ;
-    endcase
-  end
-
-  assign post_in_ready = grant[CL_EVT_POST];
-  assign dmem_in_ready = grant[CL_EVT_DMEM];
-  assign sense_in_ready = grant[CL_EVT_SENSE];
-  assign valley_in_ready = grant[CL_EVT_VALLEY];
-  assign xor_in_ready = grant[CL_EVT_XOR];
-  assign queue_pop[CL_QUEUE_XOR] = grant[CL_EVT_XOR_START];
-  assign queue_pop[CL_QUEUE_SOFT] = grant[CL_EVT_SOFT_GRANT];
-  assign queue_pop[CL_QUEUE_VALLEY] = grant[CL_EVT_ISSUE_VALLEY];
-  assign queue_pop[CL_QUEUE_CPL] = grant[CL_EVT_ISSUE_CPL];
-  assign queue_pop[CL_QUEUE_DECODE] = grant[CL_EVT_ISSUE_DECODE];
-  assign queue_pop[CL_QUEUE_SENSE] = grant[CL_EVT_ISSUE_SENSE];
-  assign desc_ready_o = grant[CL_EVT_DESC];
   assign free_pop = grant[CL_EVT_DESC];
-
-  // Event register into the step stage
-  cl_desc_t        e1_desc_q;
-  cl_sense_done_t  e1_sense_q;
-  cl_dmem_evt_t    e1_dmem_q;
-  cl_post_result_t e1_post_q;
-  cl_valley_rsp_t  e1_valley_q;
-  cl_xor_evt_t     e1_xor_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      e1_valid_q <= 1'b0;
-      e1_soft_took_q <= 1'b0;
-      e1_evt_q <= '{kind: CL_EVT_WRITTEN, owner: '0};
-    end else begin
-      e1_valid_q <= grant_any;
-      if (grant_any) e1_evt_q <= e0_evt;
-      e1_soft_took_q <= grant[CL_EVT_SOFT_GRANT] && soft_available;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant[CL_EVT_DESC]) e1_desc_q <= desc_i;
-    if (grant[CL_EVT_SENSE]) e1_sense_q <= sense_in;
-    if (grant[CL_EVT_DMEM]) e1_dmem_q <= dmem_in;
-    if (grant[CL_EVT_POST]) e1_post_q <= post_in;
-    if (grant[CL_EVT_VALLEY]) e1_valley_q <= valley_in;
-    if (grant[CL_EVT_XOR]) e1_xor_q <= xor_in;
-    if (grant[CL_EVT_SOFT_GRANT]) e1_soft_q <= soft_pick;
-  end
 
   // Context store
   cl_job_ctx_t ctx_rd;
@@ -392,7 +296,7 @@ module cl_sched
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (grant_any),
-      .rd_addr_i(e0_evt.owner.job),
+      .rd_addr_i(e0_job),
       .rd_data_o(ctx_rd),
       .wr_en_i  (ctx_we),
       .wr_addr_i(e1_evt_q.owner.job),
@@ -444,7 +348,7 @@ module cl_sched
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .staging_base_i   (cfg_i.staging_base),
-      .evt_head_i       (xor_in),
+      .evt_head_i       (xor_head),
       .evt_take_o       (xor_take),
       .sense_room_i     (xor_sense_room),
       .dec_room_i       (xor_dec_room),
@@ -532,9 +436,9 @@ module cl_sched
       .cpl_load_o          (cpl_load),
       .cpl_o               (cpl_load_data),
       .soft_claim_valid_o  (soft_claim),
-      .soft_claim_o        (soft_claim_o),
+      .soft_claim_o        (soft_claim_data),
       .soft_release_valid_o(soft_release),
-      .soft_release_o      (soft_release_o),
+      .soft_release_o      (soft_release_data),
       .slot_free_valid_o   (step_slot_free),
       .slot_free_o         (step_slot_free_data),
       .hist_upd_valid_o    (hist_push),
@@ -583,8 +487,11 @@ module cl_sched
   // A grant the job no longer takes goes back to the pool
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
       && !soft_claim;
+
   assign soft_claim_valid_o = soft_claim;
+  assign soft_claim_o = soft_claim_data;
   assign soft_release_valid_o = soft_release;
+  assign soft_release_o = soft_release_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -689,7 +596,6 @@ module cl_sched
   `CL_ASSERT(cl_sched_one_sense_load, !(step_sense_load && xor_sense_load))
   `CL_ASSERT(cl_sched_one_slot_free, !(step_slot_free && xor_slot_free))
   `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
-  `CL_ASSERT(cl_sched_written_taken, written_valid |-> grant[CL_EVT_WRITTEN])
 
   // Nothing new reaches the units for a job whose abort went out
   // verilog_format: off
@@ -707,7 +613,6 @@ module cl_sched
   `CL_ASSERT(cl_sched_job_count_range, (32'(active_q) + 32'(quarantined_q)) <= CL_JOBS)
   `CL_ASSERT(cl_sched_active_no_underflow, active_dec |-> (active_q != '0))
   `CL_ASSERT(cl_sched_quarantine_no_underflow, quarantine_dec |-> (quarantined_q != '0))
-  `CL_ASSERT(cl_sched_one_grant, $onehot0(grant))
 
 `ifndef CL_NO_ASSERT
   // Stop rules. Every accepted job is completed exactly once, an outcome is

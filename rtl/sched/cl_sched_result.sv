@@ -38,6 +38,34 @@ module cl_sched_result
   assign member_decode = (ctx_i.state == CL_JOB_XOR_RUN);
   assign rebuild_wait = (ctx_i.state == CL_JOB_XOR_REBUILD);
 
+  // Fields of a finished decode, a member's or the job's own. Soft decodes
+  // are not hard reads, and members report no read offsets.
+  cl_job_ctx_t decoded_ctx;
+
+  always_comb begin
+    decoded_ctx = ctx_i;
+    decoded_ctx.iterations = post_result_i.iterations;
+    decoded_ctx.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
+                                 : iter_sum[CL_ITER_TOTAL_BITS-1:0];
+    if (post_result_i.outcome != CL_POST_MEMORY) begin
+      decoded_ctx.corrected_bits = post_result_i.corrected_bits;
+    end
+    if (!soft_decode) begin
+      decoded_ctx.loaded = 1'b1;
+      decoded_ctx.zero_count = post_result_i.zero_count;
+    end
+    if (member_decode) begin
+      decoded_ctx.entry   = '0;
+      decoded_ctx.offsets = '0;
+    end else begin
+      if (!soft_decode) begin
+        decoded_ctx.first_read = 1'b0;
+      end
+      decoded_ctx.entry   = ctx_i.read_entry;
+      decoded_ctx.offsets = ctx_i.read_offsets;
+    end
+  end
+
   always_comb begin
     ctx_o = ctx_i;
     result_o = '0;
@@ -97,64 +125,16 @@ module cl_sched_result
     end else begin
       if (live_i && member_decode && !member_stale_i) begin
         // Member decode: its fields stand until a later member's
-        ctx_o.iterations = post_result_i.iterations;
-        ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
-                               : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-        if (post_result_i.outcome != CL_POST_MEMORY) begin
-          ctx_o.corrected_bits = post_result_i.corrected_bits;
-        end
-        ctx_o.loaded = 1'b1;
-        ctx_o.zero_count = post_result_i.zero_count;
-        ctx_o.entry = '0;
-        ctx_o.offsets = '0;
-      end else if (live_i && rebuild_wait) begin
-        // The rebuilt target has no decode of its own
-        unique case (post_result_i.outcome)
-          CL_POST_DELIVERED: begin
-            result_o.finish = 1'b1;
-          end
-          CL_POST_DELIVERY_ERROR: begin
-            result_o.finish = 1'b1;
-            result_o.finish_status = CL_STATUS_DELIVERY_ERROR;
-            result_o.finish_reason = CL_REASON_AXI;
-          end
-          CL_POST_MISCORRECTION: begin
-            if (ctx_i.miscorrections != MiscorrectionsMax) begin
-              ctx_o.miscorrections = ctx_i.miscorrections + 1'b1;
-            end
-            result_o.fail = 1'b1;
-            result_o.fail_reason = CL_REASON_MISCORRECTION;
-          end
-          CL_POST_MEMORY: begin
-            result_o.log = 1'b1;
-            result_o.log_code = CL_LOG_MEM_UNCORRECTED;
-            result_o.log_info = 17'(post_result_i.mem);
-            result_o.fail = 1'b1;
-            result_o.fail_reason = CL_REASON_MEMORY;
-          end
-          default: begin
-            result_o.fail = 1'b1;
-            result_o.fail_reason = CL_REASON_ITER_LIMIT;
-          end
-        endcase
-      end else if (!live_i || !decoding) begin
+        ctx_o = decoded_ctx;
+      end else if (!live_i || !(decoding || rebuild_wait)) begin
         result_o.stale = 1'b1;
       end else begin
+        // The rebuilt target has no decode of its own, no restart and no
+        // walk, so its failures end the XOR step
         result_o.slot_free = staged_decode;
-        ctx_o.iterations = post_result_i.iterations;
-        ctx_o.iterations_total = iter_sum[CL_ITER_TOTAL_BITS] ? IterTotalMax
-                               : iter_sum[CL_ITER_TOTAL_BITS-1:0];
-        if (post_result_i.outcome != CL_POST_MEMORY) begin
-          ctx_o.corrected_bits = post_result_i.corrected_bits;
+        if (decoding) begin
+          ctx_o = decoded_ctx;
         end
-        // Soft decodes are not hard reads
-        if (!soft_decode) begin
-          ctx_o.loaded = 1'b1;
-          ctx_o.zero_count = post_result_i.zero_count;
-          ctx_o.first_read = 1'b0;
-        end
-        ctx_o.entry   = ctx_i.read_entry;
-        ctx_o.offsets = ctx_i.read_offsets;
         unique case (post_result_i.outcome)
           CL_POST_DELIVERED: begin
             result_o.finish   = 1'b1;
@@ -166,11 +146,11 @@ module cl_sched_result
             result_o.finish_reason = CL_REASON_AXI;
           end
           CL_POST_MEMORY: begin
-            // The decode runs again from its source, which is still held
+            // A decode runs again from its source, which is still held
             result_o.log = 1'b1;
             result_o.log_code = CL_LOG_MEM_UNCORRECTED;
             result_o.log_info = 17'(post_result_i.mem);
-            if (restart_i) begin
+            if (restart_i && decoding) begin
               ctx_o.restarts = ctx_i.restarts + 1'b1;
               result_o.slot_free = 1'b0;
               result_o.dec_push = 1'b1;

@@ -115,10 +115,6 @@ module cl_sched_step
     return step;
   endfunction
 
-  function automatic cl_count_t magnitude(cl_disparity_t value);
-    return cl_count_t'(value[CL_DISPARITY_BITS-1] ? -value : value);
-  endfunction
-
   cl_job_t                           job;
   cl_desc_check_t                    check;
   logic                              bad;
@@ -129,12 +125,6 @@ module cl_sched_step
   logic                              decoding;
   logic                              staged_decode;
   logic                              soft_decode;
-  logic                              last_sense;
-  logic                              read_sense;
-  logic                              group_sense;
-  logic                              first_failure;
-  cl_reason_e                        group_reason;
-  logic                              closer;
   logic                              fail;
   cl_reason_e                        fail_reason;
   logic                              decode_failed;
@@ -150,9 +140,6 @@ module cl_sched_step
   logic                              ended;
   logic                              member_decode;
   logic                              rebuild_wait;
-  logic                              member_sense;
-  logic                              staged_sense;
-  cl_offsets_t                       soft_center;
 
   assign job = evt_i.owner.job;
 
@@ -179,31 +166,41 @@ module cl_sched_step
   assign ended = (ctx_i.state == CL_JOB_DONE) || (ctx_i.state == CL_JOB_QUARANTINE);
   assign member_decode = (ctx_i.state == CL_JOB_XOR_RUN);
   assign rebuild_wait = (ctx_i.state == CL_JOB_XOR_REBUILD);
-  assign member_sense = member_decode && (sense_done_i.role >= CL_ROLE_XOR_BASE);
-  assign staged_sense = (sense_done_i.role == CL_ROLE_READ)
-      || (sense_done_i.role >= CL_ROLE_XOR_BASE);
   assign staged_decode = (ctx_i.state == CL_JOB_RETRY_DECODE)
       || (ctx_i.state == CL_JOB_VALLEY_DECODE);
   assign soft_decode = (ctx_i.state == CL_JOB_SOFT_DECODE);
   assign decoding = (ctx_i.state == CL_JOB_HARD_DECODE) || staged_decode || soft_decode;
-  assign last_sense = (ctx_i.senses == CL_SENSE_COUNT_BITS'(1'b1));
-  assign soft_center = ctx_i.searched ? ctx_i.best : ctx_i.center;
 
-  // Sense results the job waits for
-  assign read_sense = ((ctx_i.state == CL_JOB_RETRY_SENSE) || (ctx_i.state == CL_JOB_VALLEY_SENSE))
-      && (sense_done_i.role == CL_ROLE_READ);
-  assign group_sense = ((ctx_i.state == CL_JOB_VALLEY_SWEEP) || (ctx_i.state == CL_JOB_SOFT_SENSE))
-      && (sense_done_i.role != CL_ROLE_READ);
+  // Sense results
+  cl_job_ctx_t sense_ctx;
+  logic        sense_stale;
+  logic        sense_fail;
+  cl_reason_e  sense_fail_reason;
+  logic        sense_slot_free;
+  logic        sense_dec_push;
+  logic        sense_valley_push;
+  logic        sense_soft_release;
+  logic        sense_free;
+  logic        sense_quarantine_dec;
 
-  // The first failure in role order decides the reason of a sweep or soft step
-  assign first_failure = !sense_done_i.ok
-      && (!ctx_i.sense_failed || (sense_done_i.role < ctx_i.fail_role));
-  assign group_reason = first_failure ? sense_done_i.reason : ctx_i.reason;
-
-  // Retry read closer to balanced ones and zeros than the center so far
-  assign closer = !ctx_i.center_known || (magnitude(
-      sense_done_i.disparity
-  ) < ctx_i.center_disparity);
+  cl_sched_sense_done u_sense_done (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (evt_valid_i && (evt_i.kind == CL_EVT_SENSE)),
+      .live_i          (live_i),
+      .sense_done_i    (sense_done_i),
+      .ctx_i           (ctx_i),
+      .ctx_o           (sense_ctx),
+      .stale_o         (sense_stale),
+      .fail_o          (sense_fail),
+      .fail_reason_o   (sense_fail_reason),
+      .slot_free_o     (sense_slot_free),
+      .dec_push_o      (sense_dec_push),
+      .valley_push_o   (sense_valley_push),
+      .soft_release_o  (sense_soft_release),
+      .free_o          (sense_free),
+      .quarantine_dec_o(sense_quarantine_dec)
+  );
 
   // Load events and decode results
   cl_job_ctx_t result_ctx;
@@ -456,73 +453,17 @@ module cl_sched_step
 
       // Sense result
       CL_EVT_SENSE: begin
-        if (!live_i) begin
-          stale = 1'b1;
-        end else begin
-          ctx_o.senses = ctx_i.senses - 1'b1;
-          slot_free_o.slot = sense_done_i.slot;
-          if (member_sense) begin
-            // Slots of members are the lane's, and the lane fails the step
-            // once its member in decode has ended
-          end else if (read_sense) begin
-            if (sense_done_i.ok) begin
-              if ((ctx_i.state == CL_JOB_RETRY_SENSE) && closer) begin
-                ctx_o.center_known = 1'b1;
-                ctx_o.center_disparity = magnitude(sense_done_i.disparity);
-                ctx_o.center = sense_done_i.offsets;
-              end
-              ctx_o.slot = sense_done_i.slot;
-              ctx_o.read_entry = sense_done_i.entry;
-              ctx_o.read_offsets = sense_done_i.offsets;
-              ctx_o.state = (ctx_i.state == CL_JOB_RETRY_SENSE) ? CL_JOB_RETRY_DECODE
-                                                                 : CL_JOB_VALLEY_DECODE;
-              dec_push_o = 1'b1;
-            end else begin
-              slot_free_valid_o = 1'b1;
-              fail = 1'b1;
-              fail_reason = sense_done_i.reason;
-            end
-          end else if (group_sense) begin
-            // Sweep and soft senses report the center of their command
-            if (!ctx_i.center_known) begin
-              ctx_o.center_known = 1'b1;
-              ctx_o.center = sense_done_i.offsets;
-            end
-            if (first_failure) begin
-              ctx_o.sense_failed = 1'b1;
-              ctx_o.fail_role = sense_done_i.role;
-              ctx_o.reason = sense_done_i.reason;
-            end
-            if (last_sense) begin
-              if (ctx_i.sense_failed || !sense_done_i.ok) begin
-                ctx_o.planes_valid = 1'b0;
-                fail = 1'b1;
-                fail_reason = group_reason;
-              end else if (ctx_i.state == CL_JOB_VALLEY_SWEEP) begin
-                ctx_o.state   = CL_JOB_VALLEY_SEARCH;
-                valley_push_o = 1'b1;
-              end else begin
-                ctx_o.planes_valid = 1'b1;
-                ctx_o.read_entry = '0;
-                ctx_o.read_offsets = ctx_i.center_known ? soft_center : sense_done_i.offsets;
-                ctx_o.state = CL_JOB_SOFT_DECODE;
-                dec_push_o = 1'b1;
-              end
-            end
-          end else begin
-            // A read the job no longer waits for still holds its slot
-            slot_free_valid_o = staged_sense;
-            if (ended && last_sense && ctx_i.soft_held) begin
-              soft_release_valid_o = 1'b1;
-              ctx_o.soft_held = 1'b0;
-              ctx_o.planes_valid = 1'b0;
-            end
-            if ((ctx_i.state == CL_JOB_QUARANTINE) && last_sense) begin
-              free_o = 1'b1;
-              quarantine_dec_o = 1'b1;
-            end
-          end
-        end
+        ctx_o = sense_ctx;
+        stale = sense_stale;
+        fail = sense_fail;
+        fail_reason = sense_fail_reason;
+        slot_free_valid_o = sense_slot_free;
+        slot_free_o.slot = sense_done_i.slot;
+        dec_push_o = sense_dec_push;
+        valley_push_o = sense_valley_push;
+        soft_release_valid_o = sense_soft_release;
+        free_o = sense_free;
+        quarantine_dec_o = sense_quarantine_dec;
       end
 
       // Load events and decode results
@@ -705,8 +646,6 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_written_live,
              (evt_valid_i && (evt_i.kind == CL_EVT_WRITTEN))
              |-> (live_i && (ctx_i.state == CL_JOB_DONE)))
-  `CL_ASSERT(cl_sched_step_sense_outstanding,
-             (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i) |-> (ctx_i.senses != '0))
   `CL_ASSERT(cl_sched_step_result_expected,
              (evt_valid_i && ((evt_i.kind == CL_EVT_DMEM) || (evt_i.kind == CL_EVT_POST)) && live_i)
              |-> (decoding || member_decode || rebuild_wait || ended
@@ -722,6 +661,9 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_restart_limit,
              (ctx_we_o && !alloc_o && (ctx_o.restarts != ctx_i.restarts))
              |-> ((ctx_o.restarts == ctx_i.restarts + 1'b1) && restart))
+  // A rebuild result is taken only in the XOR step, where no walk goes on
+  `CL_ASSERT(cl_sched_step_rebuild_in_xor,
+             (evt_valid_i && rebuild_wait) |-> (ctx_i.step == CL_STEP_XOR))
   `CL_ASSERT(cl_sched_step_abort_done_aborting,
              (evt_valid_i && (evt_i.kind == CL_EVT_ABORT_DONE))
              |-> (live_i && (ctx_i.state == CL_JOB_ABORTING)))
@@ -735,10 +677,6 @@ module cl_sched_step
              (dec_load_o && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
   `CL_ASSERT(cl_sched_step_soft_claim_quiet, soft_claim_valid_o |-> (ctx_i.senses == '0))
   `CL_ASSERT(cl_sched_step_soft_claim_unheld, soft_claim_valid_o |-> !ctx_i.soft_held)
-  `CL_ASSERT(cl_sched_step_group_sense_expected,
-             (evt_valid_i && (evt_i.kind == CL_EVT_SENSE) && live_i
-              && (sense_done_i.role != CL_ROLE_READ))
-             |-> (group_sense || member_sense || ended || (ctx_i.state == CL_JOB_ABORTING)))
   // verilog_format: on
 
 endmodule

@@ -335,6 +335,8 @@ module cl_sched_xor
   logic       [CL_AXI_ADDR_BITS-1:0] member_addr;
   logic                              lane_fail;
   cl_reason_e                        lane_reason;
+  logic                              free_valid;
+  position_t                         free_index;
 
   always_comb begin
     unique case (action)
@@ -356,6 +358,8 @@ module cl_sched_xor
     claim = 1'b0;
     lane_fail = 1'b0;
     lane_reason = CL_REASON_NONE;
+    free_valid = 1'b0;
+    free_index = decoding_pos[lane];
     verdict_o = '0;
     verdict_o.lane = lane;
     sense_load_o = 1'b0;
@@ -442,9 +446,8 @@ module cl_sched_xor
                 pos_d[action_pos].state = PosDecoding;
               end
               ActDrain: begin
-                slot_free_valid_o = 1'b1;
-                slot_free_o.slot = action_entry.slot;
-                pos_d[action_pos].state = PosFree;
+                free_valid = 1'b1;
+                free_index = action_pos;
               end
               ActRelease: begin
                 cmd_load_o = run;
@@ -530,8 +533,8 @@ module cl_sched_xor
             slot_free_o.slot = sense_done_i.slot;
             pos_d[sense_pos].slot = sense_done_i.slot;
             if (cur.failed) begin
-              slot_free_valid_o = 1'b1;
-              pos_d[sense_pos].state = PosFree;
+              free_valid = 1'b1;
+              free_index = sense_pos;
             end else if (sense_done_i.ok) begin
               pos_d[sense_pos].state = PosStaged;
             end else begin
@@ -548,52 +551,41 @@ module cl_sched_xor
           end
         end
 
-        // Load result of the member in decode
-        CL_EVT_DMEM: begin
+        // Load or decode result of the member in decode
+        CL_EVT_DMEM, CL_EVT_POST: begin
           if (run && owner_lane && decoding[lane]) begin
             lane_we = 1'b1;
-            slot_free_valid_o = 1'b1;
-            slot_free_o.slot = pos_q[lane][decoding_pos[lane]].slot;
-            pos_d[decoding_pos[lane]].state = PosFree;
-            lane_fail = 1'b1;
-            if (dmem_evt_i.kind == CL_DMEM_EVT_LOAD_ERROR) begin
-              lane_reason = CL_REASON_AXI;
-            end else begin
-              log_valid_o = (dmem_evt_i.kind == CL_DMEM_EVT_MEMORY);
-              log_o.info  = 17'(dmem_evt_i.mem);
-              lane_reason = CL_REASON_MEMORY;
-            end
-          end else begin
-            verdict_o.stale = 1'b1;
-          end
-        end
-
-        // Decode result of the member in decode
-        CL_EVT_POST: begin
-          if (run && owner_lane && decoding[lane]) begin
-            lane_we = 1'b1;
-            slot_free_valid_o = 1'b1;
-            slot_free_o.slot = pos_q[lane][decoding_pos[lane]].slot;
-            pos_d[decoding_pos[lane]].state = PosFree;
-            unique case (post_result_i.outcome)
-              CL_POST_ACCUMULATED: begin
-                lane_d.next = cur.next + 1'b1;
-                if (after_failed) begin
-                  lane_fail   = 1'b1;
-                  lane_reason = after_reason;
-                end
-              end
-              CL_POST_MEMORY: begin
-                log_valid_o = 1'b1;
-                log_o.info  = 17'(post_result_i.mem);
-                lane_fail   = 1'b1;
+            free_valid = 1'b1;
+            if (evt_i.kind == CL_EVT_DMEM) begin
+              lane_fail = 1'b1;
+              if (dmem_evt_i.kind == CL_DMEM_EVT_LOAD_ERROR) begin
+                lane_reason = CL_REASON_AXI;
+              end else begin
+                log_valid_o = (dmem_evt_i.kind == CL_DMEM_EVT_MEMORY);
+                log_o.info  = 17'(dmem_evt_i.mem);
                 lane_reason = CL_REASON_MEMORY;
               end
-              default: begin
-                lane_fail   = 1'b1;
-                lane_reason = CL_REASON_STRIPE;
-              end
-            endcase
+            end else begin
+              unique case (post_result_i.outcome)
+                CL_POST_ACCUMULATED: begin
+                  lane_d.next = cur.next + 1'b1;
+                  if (after_failed) begin
+                    lane_fail   = 1'b1;
+                    lane_reason = after_reason;
+                  end
+                end
+                CL_POST_MEMORY: begin
+                  log_valid_o = 1'b1;
+                  log_o.info  = 17'(post_result_i.mem);
+                  lane_fail   = 1'b1;
+                  lane_reason = CL_REASON_MEMORY;
+                end
+                default: begin
+                  lane_fail   = 1'b1;
+                  lane_reason = CL_REASON_STRIPE;
+                end
+              endcase
+            end
           end else begin
             verdict_o.stale = 1'b1;
           end
@@ -617,6 +609,13 @@ module cl_sched_xor
 
         default: ;
       endcase
+    end
+
+    // Position given up with its staging slot
+    if (free_valid) begin
+      slot_free_valid_o = 1'b1;
+      slot_free_o.slot = pos_d[free_index].slot;
+      pos_d[free_index].state = PosFree;
     end
 
     // The first failure in list order decides
