@@ -40,6 +40,7 @@ rtl/sched/cl_sched_in.sv
 rtl/sched/cl_sched_out.sv
 rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_result.sv
+rtl/sched/cl_sched_sense_done.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
 rtl/sched/cl_sched_xor.sv
