@@ -2196,6 +2196,6 @@
       "abort": test_abort();
       "watchdog": test_watchdog();
       "memory": test_memory();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_cov_test(name);
     endcase
   endtask

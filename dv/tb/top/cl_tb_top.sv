@@ -1927,6 +1927,7 @@ module cl_tb_top;
 
   // Test bodies
   `include "cl_tb_tests.svh"
+  `include "cl_tb_tests_cov.svh"
 
   // Cycle watchdog
   initial begin
