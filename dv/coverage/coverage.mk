@@ -5,16 +5,20 @@ COV_Z := 256
 COV_RTL_F := rtl/cl_top_z256.f
 COV_BIN := $(COV_OUT)/obj/cl_tb_top
 COV_MIN ?= 90
+COV_OPT_FAST ?= -O1
 
-# Same list as the CI run of tb-top; run with make -j2, one test a job
-COV_TESTS ?= $(TB_TOP_TESTS)
+# The CI list of tb-top and the directed tests of cl_tb_tests_cov.svh; run with
+# make -j2, one test a job
+COV_OWN_TESTS :=
+COV_TESTS ?= $(TB_TOP_TESTS) $(COV_OWN_TESTS)
+COV_RUN_TIMEOUT ?= 1200
 COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \
   $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(COV_RTL_F)))),$(wildcard $(d)/*.svh))
 
 COV_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
   --coverage-line -CFLAGS "-DCL_Z=$(COV_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm" \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
+  -MAKEFLAGS "OPT_FAST=$(COV_OPT_FAST) OPT_SLOW=-O0"
 
 COV_STAMPS := $(foreach t,$(COV_TESTS),$(COV_OUT)/run/$(subst :,_,$(t)).pass)
 
@@ -40,7 +44,7 @@ $(COV_OUT)/run/%.pass: $(COV_BIN)
 	mkdir -p $(COV_OUT)/run
 	rm -f $(COV_OUT)/run/$*.dat
 	stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
-	$(COV_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
+	timeout $(COV_RUN_TIMEOUT) $(COV_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
 	  +verilator+coverage+file+$(COV_OUT)/run/$*.dat > $(COV_OUT)/run/$*.log 2>&1 \
 	  || { tail -n 40 $(COV_OUT)/run/$*.log; exit 1; }
 	grep -q " passed, 0 failed" $(COV_OUT)/run/$*.log || { tail -n 20 $(COV_OUT)/run/$*.log; exit 1; }
