@@ -66,12 +66,24 @@ def read_exclusions(path):
             fields = [field.strip() for field in text.split(" | ")]
             if len(fields) != 3 or not all(fields):
                 fail(f"{path}:{number}: expected 'file | pattern | reason'")
-            region = fields[1].startswith("region ")
+            pattern = fields[1]
+            region = pattern.startswith("region ")
+            if region:
+                pattern = pattern[len("region "):]
+            # "only KIND LABEL RE" takes just the points of that kind and label
+            only = None
+            if pattern.startswith("only "):
+                parts = pattern.split(" ", 3)
+                if len(parts) != 4 or parts[1] not in KIND_PAGES.values():
+                    fail(f"{path}:{number}: expected 'only line|branch LABEL RE'")
+                only = (parts[1], parts[2])
+                pattern = parts[3]
             rules.append({
                 "where": f"{path}:{number}",
                 "file": fields[0],
                 "region": region,
-                "pattern": re.compile(fields[1][len("region "):] if region else fields[1]),
+                "only": only,
+                "pattern": re.compile(pattern),
                 "reason": fields[2],
                 "points": 0,
             })
@@ -181,8 +193,10 @@ def report(args):
                 return inside
         return inside
 
-    def matches(rule, name, line):
+    def matches(rule, name, line, kind, label):
         if not fnmatch.fnmatch(name, rule["file"]):
+            return False
+        if rule["only"] and rule["only"] != (kind, label):
             return False
         if rule["region"]:
             return in_region(name, line, rule["pattern"])
@@ -212,7 +226,7 @@ def report(args):
     uncovered = defaultdict(list)
     excluded = []
     for (name, line, column, kind, label), entry in sorted(merged.items()):
-        rule = next((r for r in rules if matches(r, name, line)), None)
+        rule = next((r for r in rules if matches(r, name, line, kind, label)), None)
         tally = tallies[name]
         if rule:
             rule["points"] += 1
