@@ -70,6 +70,10 @@ def read_exclusions(path):
             region = pattern.startswith("region ")
             if region:
                 pattern = pattern[len("region "):]
+            # "span RE" takes a point when any line of its block matches
+            span = pattern.startswith("span ")
+            if span:
+                pattern = pattern[len("span "):]
             # "only KIND LABEL RE" takes just the points of that kind and label
             only = None
             if pattern.startswith("only "):
@@ -82,6 +86,7 @@ def read_exclusions(path):
                 "where": f"{path}:{number}",
                 "file": fields[0],
                 "region": region,
+                "span": span,
                 "only": only,
                 "pattern": re.compile(pattern),
                 "reason": fields[2],
@@ -193,11 +198,13 @@ def report(args):
                 return inside
         return inside
 
-    def matches(rule, name, line, kind, label):
+    def matches(rule, name, line, kind, label, lines):
         if not fnmatch.fnmatch(name, rule["file"]):
             return False
         if rule["only"] and rule["only"] != (kind, label):
             return False
+        if rule["span"]:
+            return any(rule["pattern"].search(source_line(name, number)) for number in lines)
         if rule["region"]:
             return in_region(name, line, rule["pattern"])
         return bool(rule["pattern"].search(source_line(name, line)))
@@ -226,7 +233,8 @@ def report(args):
     uncovered = defaultdict(list)
     excluded = []
     for (name, line, column, kind, label), entry in sorted(merged.items()):
-        rule = next((r for r in rules if matches(r, name, line, kind, label)), None)
+        rule = next((r for r in rules if matches(r, name, line, kind, label, entry["lines"])),
+                    None)
         tally = tallies[name]
         if rule:
             rule["points"] += 1
