@@ -1,8 +1,289 @@
 // Directed tests for paths the CI list leaves unreached, included in the module body
 
+  // Retry tables in which no entry reads an aged wordline back
+  task automatic load_failing_retry_tables(int length);
+    /* verilator no_inline_task */
+    set_retry_length(length, length, length);
+    set_retry_limit(length);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, length, -1);
+  endtask
+
+  // A stopped stripe is held to the steps and senses of the whole run
+  function automatic void stop_anywhere(tb_job job, int status);
+    job.race = 1'b1;
+    job.race_loose = 1'b1;
+    job.race_any_stop = 1'b1;
+    expect_stop(job, status, ABORT_AT_DECODE, 0);
+  endfunction
+
+  task automatic await_completion(tb_job job);
+    /* verilator no_inline_task */
+    while (!job.completed) repeat (16) @(posedge clk);
+  endtask
+
+  // XOR stripes that fail part way, end in a write error, follow a failed ladder, are
+  // stopped at any point, or queue for an accumulator with members sensed out of order
+  task automatic test_cov_xor();
+    /* verilator no_inline_task */
+    tb_job job;
+    int stopped_count;
+    cycle_budget = 6_000_000;
+    reset_dut();
+    configure(8);
+    start_reader();
+    if (!CL_XOR_EN) $fatal(1, "test cov_xor needs a build with XOR");
+    tune_retry_vectors();
+    load_failing_retry_tables(2);
+    log_internal_free = 1'b1;
+
+    // Rebuilt payload written with SLVERR
+    xor_job(job, MaskXor, 1'b0, 3);
+    job.out_write_error = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_DELIVERY_ERROR, CL_STEP_XOR, CL_REASON_AXI,
+                   "cov_xor rebuilt payload write error");
+    wait_done("cov_xor rebuilt payload write error");
+
+    // HARD and a two-read walk fail on an aged read, then the stripe rebuilds
+    xor_job(job, MaskHard | MaskRetry | MaskXor, 1'b1, 5);
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "cov_xor after a failed walk");
+    wait_done("cov_xor after a failed walk");
+
+    // A member in the middle that does not decode, with later members sensed ahead
+    xor_job(job, MaskXor, 1'b0, 9, 2);
+    job.members_ahead = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE,
+                   "cov_xor member 2 of 9 that does not decode");
+    wait_done("cov_xor middle member failure");
+
+    // The first member fails to sense and a middle one hits a staging write error
+    xor_job(job, MaskXor, 1'b0, 6);
+    job.member_sense_fail[0] = 1'b1;
+    job.members_ahead = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_SENSE,
+                   "cov_xor first member sense failure");
+    xor_job(job, MaskXor, 1'b0, 8);
+    job.member_stage_error[3] = 1'b1;
+    job.members_ahead = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_AXI,
+                   "cov_xor middle member staging error");
+    wait_done("cov_xor sense and staging failures");
+
+    // Aborts from the list read to the rebuild, each stripe alone
+    stopped_count = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 10; i++) begin
+      xor_job(job, MaskXor, 1'b0, 4 + 3 * i);
+      stop_anywhere(job, CL_STATUS_ABORTED);
+      launch(job);
+      repeat (100 + rng.range(0, 800) + 700 * i) @(posedge clk);
+      abort_tag(job);
+      await_completion(job);
+      if (job.race_stopped) stopped_count++;
+    end
+    $display("cov_xor: %0d of 10 aborted stripes stopped", stopped_count);
+    wait_done("cov_xor aborts");
+
+    // Expiry of a long stripe, then one at once with the sense port taking nothing
+    reg_write(CL_REG_WATCHDOG, 32'd2);
+    xor_job(job, MaskXor, 1'b0, 31);
+    stop_anywhere(job, CL_STATUS_TIMEOUT);
+    launch(job);
+    await_completion(job);
+    // The shown member sense must leave before the completion, so the port opens once the
+    // expiry is due
+    u_sense.req_ready_pct = 0;
+    xor_job(job, MaskXor, 1'b0, 5);
+    stop_anywhere(job, CL_STATUS_TIMEOUT);
+    launch(job);
+    wait_fetched();
+    repeat (3 * WatchdogUnit) @(posedge clk);
+    u_sense.req_ready_pct = 60;
+    await_completion(job);
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    wait_done("cov_xor expiry");
+
+    // Four stripes at once on slow, scattered senses: two wait for an accumulator
+    u_sense.sense_min = 200;
+    u_sense.sense_max = 4000;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 4; i++) begin
+      xor_job(job, (i % 2 == 0) ? MaskXor : (MaskHard | MaskXor), i % 2 == 1, 7 + 2 * i);
+      launch(job);
+      require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "cov_xor stripes at once");
+    end
+    wait_done("cov_xor stripes at once");
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1500;
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Aborts that withdraw queued soft senses, ahead of and behind another job's read, and
+  // expiries that let a held soft slot go when the job's last sense returns
+  task automatic test_cov_stops();
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job ahead;
+    cycle_budget = 4_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+    log_internal_free = 1'b1;
+
+    // SOFT3 alone: its first sense is shown at a port that takes nothing, the rest queue
+    /* verilator unroll_disable */
+    for (int i = 0; i < 2; i++) begin
+      u_sense.req_ready_pct = 0;
+      new_stressed_job(job, MaskSoft3, CW_NORMAL, 185.0, 0.0);
+      expect_stop(job, (i == 0) ? CL_STATUS_ABORTED : CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+      if (i == 1) reg_write(CL_REG_WATCHDOG, 32'd1);
+      launch(job);
+      wait_fetched();
+      repeat (400) @(posedge clk);
+      if (i == 0) abort_tag(job);
+      else repeat (2 * WatchdogUnit) @(posedge clk);
+      repeat (200) @(posedge clk);
+      u_sense.req_ready_pct = 60;
+      await_completion(job);
+      reg_write(CL_REG_WATCHDOG, 32'd0);
+    end
+    wait_done("cov_stops soft senses queued");
+
+    // A retry read shown at the port with a SOFT3 job queued behind it; the port opens a
+    // few cycles after the abort, so the read leaves while the queue is withdrawn
+    /* verilator unroll_disable */
+    for (int i = 0; i < 6; i++) begin
+      u_sense.req_ready_pct = 0;
+      new_job(ahead, MaskRetry, CW_NORMAL, 1'b1);
+      launch(ahead);
+      wait_fetched();
+      repeat (300) @(posedge clk);
+      new_stressed_job(job, (i % 2 == 0) ? MaskSoft3 : MaskValley, CW_NORMAL, 185.0, 0.0);
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+      launch(job);
+      wait_fetched();
+      repeat (400) @(posedge clk);
+      abort_tag(job);
+      repeat (i) @(posedge clk);
+      u_sense.req_ready_pct = 100;
+      await_completion(job);
+      await_completion(ahead);
+      u_sense.req_ready_pct = 60;
+    end
+    wait_done("cov_stops withdrawn behind a read");
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Double-bit errors with RESTART_LIMIT = 0 in each engine memory and the soft slot, so
+  // the step fails with MEMORY and the ladder goes on, and in an accumulator at the rebuild
+  task automatic test_cov_memory();
+    /* verilator no_inline_task */
+    tb_job job;
+    bit taken;
+    int engine;
+    cycle_budget = 4_000_000;
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+    reg_write(CL_REG_RESTART_LIMIT, 32'd0);
+    cfg_restart_limit = 0;
+
+    engine = rng.range(0, 1);
+    memory_case(int'(CL_MEM_LLR), engine, 1'b1, 1'b0, 0, "double-bit LLR error at the restart limit");
+    memory_case(int'(CL_MEM_APP), 1 - engine, 1'b1, 1'b1, 0, "double-bit APP error at the restart limit");
+    memory_case(int'(CL_MEM_Q), engine, 1'b1, 1'b1, 1, "double-bit Q error at the restart limit");
+    memory_case(int'(CL_MEM_SIGN), 1 - engine, 1'b1, 1'b1, 1, "double-bit SIGN error at the restart limit");
+    memory_case(int'(CL_MEM_ROW), engine, 1'b1, 1'b1, 1, "double-bit ROW error at the restart limit");
+
+    // Soft slot at the limit: SOFT2 fails with MEMORY and SOFT3 senses into a fresh slot
+    taken = 1'b0;
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 2 && !taken; attempt++) begin
+      new_stressed_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, 170.0, 0.0);
+      arm_inject(int'(CL_MEM_SOFT), 0, 1'b1, 1'b0, 0);
+      inject_job(job, int'(CL_MEM_SOFT), 1'b1, MEM_FAULT_SOFT, 0, 0, 0, taken);
+    end
+    void'(tb_check(taken, "double-bit soft slot error at the restart limit taken"));
+
+    // Accumulator of a one-member stripe, found when the rebuild reads it
+    if (CL_XOR_EN) begin
+      xor_job(job, MaskXor, 1'b0, 1);
+      arm_inject(int'(CL_MEM_XOR), 0, 1'b1, 1'b0, 0);
+      inject_job(job, int'(CL_MEM_XOR), 1'b1, MEM_FAULT_XOR, 1, 0, 0, taken);
+      void'(tb_check(taken, "double-bit accumulator error found at the rebuild taken"));
+      require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_MEMORY,
+                     "cov_memory accumulator error at the rebuild");
+    end
+
+    reg_write(CL_REG_RESTART_LIMIT, 32'd2);
+    cfg_restart_limit = 2;
+    wait_done("cov_memory");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Many jobs on both engines with one in three aborted at a random point and a short
+  // watchdog over part of the run, so that stops meet the events of every unit; fast
+  // senses let sweep counts of one job arrive while another job's valley search reads
+  task automatic test_cov_storm();
+    /* verilator no_inline_task */
+    int total;
+    total = (job_scale > 0) ? job_scale : 120;
+    cycle_budget = 1_000_000 + 20_000 * longint'(total);
+    reset_dut();
+    configure(12);
+    start_reader();
+    tune_retry_vectors();
+    randomize_traffic();
+    u_sense.sense_min = 100;
+    u_sense.sense_max = 700;
+    set_steps(3, 3);
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 2);
+    log_internal_free = 1'b1;
+
+    /* verilator unroll_disable */
+    for (int i = 0; i < total; i++) begin
+      tb_job job;
+      int pick;
+      while (live_count >= 80) @(posedge clk);
+      if (i == total / 2) reg_write(CL_REG_WATCHDOG, 32'd2);
+      if (i == 3 * total / 4) reg_write(CL_REG_WATCHDOG, 32'd0);
+      pick = rng.range(0, 99);
+      if (pick < 30) new_job(job, MaskHard, CW_NORMAL, 1'b0);
+      else if (pick < 55) new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b1);
+      else if (pick < 80)
+        new_stressed_job(job, rng.chance(50) ? MaskValley : (MaskValley | MaskSoft2), CW_NORMAL,
+                         real'(rng.range(200, 280)), 0.0);
+      else new_stressed_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, real'(rng.range(165, 190)), 0.0);
+      stop_anywhere(job, CL_STATUS_ABORTED);
+      launch(job);
+      if (rng.chance(33)) abort_later(job, rng.range(0, 6000));
+    end
+    wait_done("cov_storm");
+    u_sense.release_stale();
+    while (!u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_cov_test(string name);
     /* verilator no_inline_task */
     case (name)
+      "cov_xor": test_cov_xor();
+      "cov_stops": test_cov_stops();
+      "cov_memory": test_cov_memory();
+      "cov_storm": test_cov_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
