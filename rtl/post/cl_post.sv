@@ -4,8 +4,8 @@
 // shortened-bit and corrected-bit checks on the fly while all 72 columns go
 // into one of two output buffers. A decode that its engine stopped on a
 // double-bit error skips the checks and is answered MEMORY. An abort marks
-// every codeword of the job for dropping, including one that arrives later,
-// and is acknowledged once no buffer holds the job.
+// every codeword of the job for dropping, including one that arrives after
+// our acknowledge, until cl_dmem and cl_xor have acknowledged it too.
 `include "cl_assert.svh"
 
 module cl_post
@@ -48,6 +48,8 @@ module cl_post
     // Abort
     input  cl_abort_t                        abort_i,
     output logic                             abort_ack_o,
+    input  logic                             dmem_abort_ack_i,
+    input  logic                             xor_abort_ack_i,
     // Error injection and memory events
     input  cl_inject_t                       inject_i,
     output logic                             inject_done_o,
@@ -282,16 +284,16 @@ module cl_post
     end
   end
 
-  // Abort. The generation of the last abort of each job is kept, so that a
-  // codeword already in an engine's output pass is dropped when it arrives
-  // after the acknowledge. Such a job has at most one decode in flight, except
-  // for stripe members, so the entry is cleared by the dropped codeword itself
-  // unless it is a member, and otherwise by the next generation of the job.
-  logic       [CL_JOBS-1:0] killed_q;
-  cl_gen_t    [CL_JOBS-1:0] killed_gen_q;
+  // Abort. A codeword whose output pass had begun in an engine is not stopped
+  // there, and neither is a rebuild that is already streaming, so either can
+  // reach us after our acknowledge. We drop every codeword of the aborted job
+  // generation that is granted until cl_dmem and cl_xor have acknowledged the
+  // abort too. cl_dmem waits for every bank of the job, and we release a bank
+  // only after its codeword's last beat, while cl_xor waits for its stream to
+  // end, so nothing of that generation can arrive once both are in.
   logic                     granted_q;
   cl_jobref_t               granted_owner;
-  logic                     killed_hit;
+  logic                     late_hit;
   logic       [Buffers-1:0] dropped_q;
   logic       [Buffers-1:0] abort_match;
   logic       [Buffers-1:0] pending_match;
@@ -299,10 +301,15 @@ module cl_post
   cl_jobref_t               abort_owner_q;
   logic                     abort_ack_q;
   logic                     abort_done;
+  logic                     late_open_q;
+  logic                     dmem_acked_q;
+  logic                     xor_acked_q;
+  logic                     late_close;
 
   assign granted_owner = head_q[write_buffer_q].ctx.owner;
-  assign killed_hit = granted_q && killed_q[granted_owner.job]
-                    && (killed_gen_q[granted_owner.job] == granted_owner.gen);
+  assign late_hit = granted_q && late_open_q && (granted_owner == abort_owner_q);
+  assign late_close = late_open_q && (dmem_acked_q || dmem_abort_ack_i)
+                    && (xor_acked_q || xor_abort_ack_i);
 
   for (genvar b = 0; b < Buffers; b++) begin : gen_abort_match
     assign abort_match[b]   = abort_i.valid && busy_q[b] && (head_q[b].ctx.owner == abort_i.owner);
@@ -314,27 +321,20 @@ module cl_post
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       granted_q <= 1'b0;
-      killed_q <= '0;
-      killed_gen_q <= '0;
       dropped_q <= '0;
       abort_pending_q <= 1'b0;
       abort_owner_q <= '0;
       abort_ack_q <= 1'b0;
+      late_open_q <= 1'b0;
+      dmem_acked_q <= 1'b0;
+      xor_acked_q <= 1'b0;
     end else begin
       granted_q <= grant;
-      if (granted_q && (killed_hit ? !head_q[write_buffer_q].ctx.xor_member
-                                   : killed_q[granted_owner.job])) begin
-        killed_q[granted_owner.job] <= 1'b0;
-      end
-      if (abort_i.valid) begin
-        killed_q[abort_i.owner.job] <= 1'b1;
-        killed_gen_q[abort_i.owner.job] <= abort_i.owner.gen;
-      end
       for (int unsigned b = 0; b < Buffers; b++) begin
         if ((grant && (write_buffer_q == BufferBits'(b)))
             || (buffer_free_valid && (buffer_free == BufferBits'(b)))) begin
           dropped_q[b] <= 1'b0;
-        end else if (abort_match[b] || (killed_hit && (write_buffer_q == BufferBits'(b)))) begin
+        end else if (abort_match[b] || (late_hit && (write_buffer_q == BufferBits'(b)))) begin
           dropped_q[b] <= 1'b1;
         end
       end
@@ -344,6 +344,17 @@ module cl_post
         abort_owner_q   <= abort_i.owner;
       end else if (abort_done) begin
         abort_pending_q <= 1'b0;
+      end
+
+      // Late codeword window
+      if (abort_i.valid) begin
+        late_open_q  <= 1'b1;
+        dmem_acked_q <= 1'b0;
+        xor_acked_q  <= 1'b0;
+      end else begin
+        if (late_close) late_open_q <= 1'b0;
+        if (dmem_abort_ack_i) dmem_acked_q <= 1'b1;
+        if (xor_abort_ack_i) xor_acked_q <= 1'b1;
       end
     end
   end
@@ -456,5 +467,17 @@ module cl_post
   `CL_ASSERT(cl_post_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_post_ack_once, abort_ack_q |-> !abort_pending_q)
   `CL_ASSERT(cl_post_dropped_busy, (dropped_q & ~busy_q) == '0)
+
+  // Late codeword window
+  `CL_ASSERT_KNOWN(cl_post_late_ack_known, {dmem_abort_ack_i, xor_abort_ack_i})
+  `CL_ASSERT(cl_post_late_abort_alone, abort_i.valid |-> !late_open_q)
+  `CL_ASSERT(cl_post_late_dmem_ack_once, dmem_abort_ack_i |-> (late_open_q && !dmem_acked_q))
+  `CL_ASSERT(cl_post_late_xor_ack_once, xor_abort_ack_i |-> (late_open_q && !xor_acked_q))
+  `CL_ASSERT(cl_post_late_intake_over,
+             late_close |-> !(active_q && (in_head.ctx.owner == abort_owner_q)))
+  for (genvar s = 0; s < Sources; s++) begin : gen_late_checks
+    `CL_ASSERT(cl_post_late_source_quiet,
+               late_close |-> !(source_valid[s] && (source_head[s].ctx.owner == abort_owner_q)))
+  end
 
 endmodule
