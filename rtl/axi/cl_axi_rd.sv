@@ -45,37 +45,28 @@ module cl_axi_rd
 );
 
   localparam int unsigned FreeBits = $clog2(BUFFER_BEATS + 1);
-  localparam int unsigned ClientBits = (CL_RD_CLIENTS > 1) ? $clog2(CL_RD_CLIENTS) : 1;
 
   typedef logic [FreeBits-1:0] free_t;
 
   // Request side
-  logic  [   CL_RD_CLIENTS-1:0]                       burst_valid;
-  logic  [   CL_RD_CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] burst_addr;
-  logic  [   CL_RD_CLIENTS-1:0][                 3:0] burst_len;
-  logic  [   CL_RD_CLIENTS-1:0]                       burst_last;
-  free_t [   CL_RD_CLIENTS-1:0]                       free;
-  logic  [   CL_RD_CLIENTS-1:0]                       record_space;
-  logic  [   CL_RD_CLIENTS-1:0]                       eligible;
+  logic  [CL_RD_CLIENTS-1:0]                       burst_valid;
+  logic  [CL_RD_CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] burst_addr;
+  logic  [CL_RD_CLIENTS-1:0][                 3:0] burst_len;
+  logic  [CL_RD_CLIENTS-1:0]                       burst_last;
+  free_t [CL_RD_CLIENTS-1:0]                       free;
+  logic  [CL_RD_CLIENTS-1:0]                       record_space;
+  logic  [CL_RD_CLIENTS-1:0]                       eligible;
 
-  // AR register
-  logic                                               ar_valid_q;
-  logic  [  CL_AXI_ID_BITS-1:0]                       ar_id_q;
-  logic  [CL_AXI_ADDR_BITS-1:0]                       ar_addr_q;
-  logic  [                 3:0]                       ar_len_q;
-  logic                                               ar_open;
-  logic  [   CL_RD_CLIENTS-1:0]                       grant;
-  logic  [      ClientBits-1:0]                       grant_index;
-  logic                                               ar_load;
+  logic  [CL_RD_CLIENTS-1:0]                       grant;
 
   // R routing
-  logic                                               r_take;
-  logic                                               r_error;
-  logic  [   CL_RD_CLIENTS-1:0]                       beat_valid;
-  logic  [   CL_RD_CLIENTS-1:0]                       burst_error;
+  logic                                            r_take;
+  logic                                            r_error;
+  logic  [CL_RD_CLIENTS-1:0]                       beat_valid;
+  logic  [CL_RD_CLIENTS-1:0]                       burst_error;
 
   // The EXOKAY bit is not used
-  wire                                                unused_resp;
+  wire                                             unused_resp;
   assign unused_resp = m_axi_rresp_i[0];
 
   for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client
@@ -122,42 +113,22 @@ module cl_axi_rd
                          && (free_t'(burst_len[c]) < free[c]);
   end
 
-  // AR arbitration, one burst per cycle
-  assign ar_open = !ar_valid_q || m_axi_arready_i;
-
-  cl_arb_rr #(
-    .N(CL_RD_CLIENTS)
-  ) u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (ar_open ? eligible : '0),
-    .accept_i     (ar_load),
-    .grant_o      (grant),
-    .grant_index_o(grant_index)
+  // AR channel
+  cl_axi_addr #(
+    .CLIENTS(CL_RD_CLIENTS)
+  ) u_ar (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .eligible_i(eligible),
+    .addr_i    (burst_addr),
+    .len_i     (burst_len),
+    .grant_o   (grant),
+    .valid_o   (m_axi_arvalid_o),
+    .ready_i   (m_axi_arready_i),
+    .id_o      (m_axi_arid_o),
+    .addr_o    (m_axi_araddr_o),
+    .len_o     (m_axi_arlen_o)
   );
-
-  assign ar_load = (grant != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_id_q <= '0;
-      ar_addr_q <= '0;
-      ar_len_q <= '0;
-    end else if (ar_open) begin
-      ar_valid_q <= ar_load;
-      if (ar_load) begin
-        ar_id_q   <= CL_AXI_ID_BITS'(grant_index);
-        ar_addr_q <= burst_addr[grant_index];
-        ar_len_q  <= burst_len[grant_index];
-      end
-    end
-  end
-
-  assign m_axi_arvalid_o = ar_valid_q;
-  assign m_axi_arid_o = ar_id_q;
-  assign m_axi_araddr_o = ar_addr_q;
-  assign m_axi_arlen_o = 8'(ar_len_q);
 
   // R channel never stalls, the buffers hold every issued beat
   assign m_axi_rready_o = live_i;
@@ -174,11 +145,6 @@ module cl_axi_rd
   assign done_o  = beat_valid & {CL_RD_CLIENTS{m_axi_rlast_i}};
   assign error_o = ((done_o & burst_error) != '0);
 
-  `CL_ASSERT_STABLE(cl_axi_rd_ar_stable, m_axi_arvalid_o, m_axi_arready_i, {
-                    m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o})
-  `CL_ASSERT(cl_axi_rd_ar_no_4k_cross,
-             m_axi_arvalid_o |-> ((32'(m_axi_araddr_o[11:5]) + 32'(m_axi_arlen_o)) < 128))
-  `CL_ASSERT(cl_axi_rd_ar_max_len, m_axi_arvalid_o |-> (m_axi_arlen_o < 8'd16))
   `CL_ASSERT(cl_axi_rd_rid_known, r_take |-> (32'(m_axi_rid_i) < CL_RD_CLIENTS))
   `CL_ASSERT(cl_axi_rd_quiet_before_live,
              !live_i |-> !(m_axi_arvalid_o || m_axi_rready_o || (rd_req_ready_o != '0)))

@@ -80,15 +80,8 @@ module cl_axi_wr
   logic     [        CL_WR_CLIENTS-1:0]                           record_space;
   logic     [        CL_WR_CLIENTS-1:0]                           eligible;
 
-  // AW register
-  logic                                                           aw_valid_q;
-  logic     [       CL_AXI_ID_BITS-1:0]                           aw_id_q;
-  logic     [     CL_AXI_ADDR_BITS-1:0]                           aw_addr_q;
-  logic     [                      3:0]                           aw_len_q;
-  logic                                                           aw_open;
+  // AW channel
   logic     [        CL_WR_CLIENTS-1:0]                           grant;
-  client_t                                                        grant_index;
-  logic                                                           aw_load;
   logic                                                           aw_take;
 
   // W engine
@@ -198,47 +191,27 @@ module cl_axi_wr
     assign resp_push[c] = b_client[c] && record_last[c];
   end
 
-  // AW arbitration, one burst per cycle
-  assign aw_open = !aw_valid_q || m_axi_awready_i;
-
-  cl_arb_rr #(
-    .N(CL_WR_CLIENTS)
-  ) u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (aw_open ? eligible : '0),
-    .accept_i     (aw_load),
-    .grant_o      (grant),
-    .grant_index_o(grant_index)
+  // AW channel
+  cl_axi_addr #(
+    .CLIENTS(CL_WR_CLIENTS)
+  ) u_aw (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .eligible_i(eligible),
+    .addr_i    (burst_addr),
+    .len_i     (burst_len),
+    .grant_o   (grant),
+    .valid_o   (m_axi_awvalid_o),
+    .ready_i   (m_axi_awready_i),
+    .id_o      (m_axi_awid_o),
+    .addr_o    (m_axi_awaddr_o),
+    .len_o     (m_axi_awlen_o)
   );
-
-  assign aw_load = (grant != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_id_q <= '0;
-      aw_addr_q <= '0;
-      aw_len_q <= '0;
-    end else if (aw_open) begin
-      aw_valid_q <= aw_load;
-      if (aw_load) begin
-        aw_id_q   <= CL_AXI_ID_BITS'(grant_index);
-        aw_addr_q <= burst_addr[grant_index];
-        aw_len_q  <= burst_len[grant_index];
-      end
-    end
-  end
-
-  assign m_axi_awvalid_o = aw_valid_q;
-  assign m_axi_awid_o = aw_id_q;
-  assign m_axi_awaddr_o = aw_addr_q;
-  assign m_axi_awlen_o = 8'(aw_len_q);
 
   // W data follows AW order and starts only after the AW handshake, which
   // some subordinates need
   assign aw_take = m_axi_awvalid_o && m_axi_awready_i;
-  assign order_push = '{client: client_t'(aw_id_q), len: aw_len_q};
+  assign order_push = '{client: client_t'(m_axi_awid_o), len: m_axi_awlen_o[3:0]};
 
   cl_fifo #(
     .T    (w_burst_t),
@@ -328,13 +301,8 @@ module cl_axi_wr
   assign done_o  = b_client;
   assign error_o = b_take && b_error;
 
-  `CL_ASSERT_STABLE(cl_axi_wr_aw_stable, m_axi_awvalid_o, m_axi_awready_i, {
-                    m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o})
   `CL_ASSERT_STABLE(cl_axi_wr_w_stable, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o,
                                                                          m_axi_wlast_o})
-  `CL_ASSERT(cl_axi_wr_aw_no_4k_cross,
-             m_axi_awvalid_o |-> ((32'(m_axi_awaddr_o[11:5]) + 32'(m_axi_awlen_o)) < 128))
-  `CL_ASSERT(cl_axi_wr_aw_max_len, m_axi_awvalid_o |-> (m_axi_awlen_o < 8'd16))
   `CL_ASSERT(cl_axi_wr_w_room, w_in_flight_q |-> w_push_ready)
   `CL_ASSERT(cl_axi_wr_bid_known, b_take |-> (32'(m_axi_bid_i) < CL_WR_CLIENTS))
   `CL_ASSERT(cl_axi_wr_b_expected, b_take |-> ((b_client & ~record_valid) == '0))
@@ -363,7 +331,7 @@ module cl_axi_wr
     .rst_ni      (rst_ni),
     .push_valid_i(aw_take),
     .push_ready_o(unused_check_ready),
-    .push_data_i (aw_len_q),
+    .push_data_i (m_axi_awlen_o[3:0]),
     .pop_valid_o (check_valid),
     .pop_ready_i (w_pop && m_axi_wlast_o),
     .pop_data_o  (check_len),
