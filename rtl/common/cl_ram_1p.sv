@@ -42,16 +42,14 @@ module cl_ram_1p #(
 `ifdef CL_ASAP7_MACROS
   if (UseMacros) begin : g_macro
 
-    localparam cl_ram_tiling_pkg::cl_ram_kind_e Kind = cl_ram_tiling_pkg::cl_ram_pick(
-        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+    localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
     );
-    localparam int unsigned TileDepth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].depth;
-    localparam int unsigned TileWidth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].width;
-    localparam int unsigned TileAddrBits = $clog2(TileDepth);
-    localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
-    localparam int unsigned PaddedWidth = Cols * TileWidth;
+    localparam int unsigned TileWidth = Tiling.tile_width;
+    localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
+    localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned RowBits = Tiling.row_bits;
+    localparam int unsigned PaddedWidth = Tiling.padded_width;
 
     logic [RowBits+TileAddrBits-1:0]                  addr_full;
     logic [        TileAddrBits-1:0]                  tile_addr;
@@ -77,8 +75,8 @@ module cl_ram_1p #(
 
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
+      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
           fakeram7_64x21 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -87,7 +85,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_64x25
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_64x25
           fakeram7_64x25 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -96,7 +94,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_64x28
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_64x28
           fakeram7_64x28 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -105,7 +103,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_64x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_64x256
           fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -114,7 +112,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_128x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_128x64
           fakeram7_128x64 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -123,7 +121,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_256x32
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_256x32
           fakeram7_256x32 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -132,7 +130,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_256x34
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_256x34
           fakeram7_256x34 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -141,7 +139,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_256x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_256x256
           fakeram7_256x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),

@@ -42,16 +42,14 @@ module cl_ram_1r1w #(
 `ifdef CL_ASAP7_MACROS
   if (UseMacros) begin : g_macro
 
-    localparam cl_ram_tiling_pkg::cl_ram_kind_e Kind = cl_ram_tiling_pkg::cl_ram_pick(
-        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+    localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
     );
-    localparam int unsigned TileDepth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].depth;
-    localparam int unsigned TileWidth = cl_ram_tiling_pkg::CL_RAM_MACROS[Kind].width;
-    localparam int unsigned TileAddrBits = $clog2(TileDepth);
-    localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
-    localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
-    localparam int unsigned RowBits = (Rows > 1) ? $clog2(Rows) : 1;
-    localparam int unsigned PaddedWidth = Cols * TileWidth;
+    localparam int unsigned TileWidth = Tiling.tile_width;
+    localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
+    localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned RowBits = Tiling.row_bits;
+    localparam int unsigned PaddedWidth = Tiling.padded_width;
     localparam logic [PaddedWidth-1:0] UsedBits = PaddedWidth'({WIDTH{1'b1}});
 
     logic [RowBits+TileAddrBits-1:0]                  raddr_full;
@@ -85,8 +83,8 @@ module cl_ram_1r1w #(
     // wrapper may. The liberty view states no collision rule, so this has to
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
+      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -98,7 +96,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else if (Kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_64x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),

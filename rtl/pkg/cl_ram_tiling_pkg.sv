@@ -104,4 +104,30 @@ package cl_ram_tiling_pkg;
     return best;
   endfunction
 
+  // Tiling of a depth x width array onto its macro kind
+  typedef struct packed {
+    cl_ram_kind_e kind;
+    int unsigned  tile_depth;
+    int unsigned  tile_width;
+    int unsigned  tile_addr_bits;
+    int unsigned  rows;
+    int unsigned  cols;
+    int unsigned  row_bits;
+    int unsigned  padded_width;
+  } cl_ram_tiling_t;
+
+  function automatic cl_ram_tiling_t cl_ram_tiling(int unsigned depth, int unsigned width,
+                                                   cl_ram_port_e port);
+    cl_ram_tiling_t tiling;
+    tiling.kind = cl_ram_pick(depth, width, port);
+    tiling.tile_depth = CL_RAM_MACROS[tiling.kind].depth;
+    tiling.tile_width = CL_RAM_MACROS[tiling.kind].width;
+    tiling.tile_addr_bits = $clog2(tiling.tile_depth);
+    tiling.rows = (depth + tiling.tile_depth - 1) / tiling.tile_depth;
+    tiling.cols = (width + tiling.tile_width - 1) / tiling.tile_width;
+    tiling.row_bits = (tiling.rows > 1) ? $clog2(tiling.rows) : 1;
+    tiling.padded_width = tiling.cols * tiling.tile_width;
+    return tiling;
+  endfunction
+
 endpackage
