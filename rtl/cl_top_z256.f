@@ -23,6 +23,7 @@ rtl/regs/cl_regs_log.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
 rtl/axi/cl_axi.sv
+rtl/axi/cl_axi_addr.sv
 rtl/axi/cl_axi_credit.sv
 rtl/axi/cl_axi_front.sv
 rtl/axi/cl_axi_rd.sv

@@ -645,6 +645,8 @@ module cl_top
       .wr_resp_error_i     (wr_resp_error[CL_WR_CLIENT_POST]),
       .abort_i             (abort),
       .abort_ack_o         (abort_ack[CL_ABORT_POST]),
+      .dmem_abort_ack_i    (abort_ack[CL_ABORT_DMEM]),
+      .xor_abort_ack_i     (abort_ack[CL_ABORT_XOR]),
       .inject_i            (inject),
       .inject_done_o       (post_inject_done),
       .mem_corrected_o     (post_mem_corrected),
