@@ -26,7 +26,7 @@ COV_STAMPS := $(foreach t,$(COV_TESTS),$(COV_OUT)/run/$(subst :,_,$(t)).pass)
 
 coverage: $(COV_OUT)/summary.txt
 	@cat $(COV_OUT)/summary.txt
-	python3 $(COV_DIR)/cov_report.py --check --min $(COV_MIN) --summary $(COV_OUT)/summary.txt
+	PYTHONDONTWRITEBYTECODE=1 python3 $(COV_DIR)/cov_report.py --check --min $(COV_MIN) --summary $(COV_OUT)/summary.txt
 
 coverage-build: $(COV_BIN)
 
@@ -59,6 +59,6 @@ $(COV_OUT)/summary.txt: $(COV_OUT)/merged.dat $(COV_DIR)/cov_report.py $(COV_DIR
 	rm -rf $(COV_OUT)/annotated
 	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all --annotate-min 1 \
 	  $(COV_OUT)/merged.dat > $(COV_OUT)/annotate.log
-	python3 $(COV_DIR)/cov_report.py --dat $(COV_OUT)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
+	PYTHONDONTWRITEBYTECODE=1 python3 $(COV_DIR)/cov_report.py --dat $(COV_OUT)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
 	  --cover-points $(COV_DIR)/cover_points.txt --rtl-f $(COV_RTL_F) \
 	  --uncovered $(COV_OUT)/uncovered.txt --out $@
