@@ -349,7 +349,9 @@ not match the context, or which the job's state does not expect, is dropped
 and logged as an internal error with bit 16 of the info set. A job waits for
 one thing at a time (the senses of one command, a valley search, a soft
 slot, a decode or room in the completion ring), so it has at most one
-decode in flight and one step active.
+decode in flight and one step active. The pick sits in ``cl_sched_in`` with
+the input buffers, and a sense result is applied to its job in
+``cl_sched_sense_done``.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and
@@ -651,12 +653,21 @@ readout before the next request or beat, and the codeword is dropped once
 the beats and responses of the requests already made are through. A result
 that is already on ``post_result_valid_o`` stays there until it is taken.
 ``abort_ack_o`` is raised for one cycle when no buffer holds the job any
-more. cl_post also keeps the generation of the last abort of each job (64
-entries), because a codeword whose output pass had begun in an engine is
-not stopped there and can reach cl_post after the acknowledge. Such a
-codeword is dropped when it arrives. The entry is cleared by that codeword,
-unless it is a stripe member (two engines can hold members of one job), and
-otherwise by the first codeword of a later generation of the job.
+more.
+
+A codeword whose output pass had begun in an engine is not stopped there,
+and neither is a rebuild that cl_xor is already streaming, so either can
+reach cl_post after its acknowledge. cl_post therefore keeps the job and
+generation of the current abort and drops every codeword of it that it takes
+until cl_dmem and cl_xor have acknowledged the abort as well
+(``dmem_abort_ack_i`` and ``xor_abort_ack_i``, the two bits of cl_top's
+acknowledge vector). No later codeword of that generation can exist then,
+because cl_dmem acknowledges only once every bank of the job is free, cl_post
+releases a bank only after the codeword's last beat, and cl_xor acknowledges
+only once its stream has been taken. cl_sched sends the next abort only after
+all four acknowledges, so one entry is enough, and the rule holds however
+often a context is reused. Assertions check that neither an engine nor the
+rebuild offers a codeword of the aborted generation when the window closes.
 
 Decode dispatch
 ---------------
