@@ -62,6 +62,18 @@ module cl_tb_axi_mem
     bit              one_beat;
   } error_rule_t;
 
+  // A write error placed by content: the burst that carries beat `beat` of a slot with exactly
+  // this data fails, in whichever slot of the window the block put it
+  typedef struct {
+    int              id;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned slot_bytes;
+    int              beat;
+    logic [255:0]    data;
+    bit              armed;
+  } data_rule_t;
+
   // Knobs, set by the test
   int                      aw_ready_pct = 70;
   int                      w_ready_pct = 80;
@@ -78,6 +90,7 @@ module cl_tb_axi_mem
   // State
   logic            [255:0] mem                     [longint unsigned];
   error_rule_t             rules                   [  $];
+  data_rule_t              data_rules              [  $];
   axi_burst_t              aw_q                    [  $];
   wbeat_t                  w_pending               [  $];
   axi_burst_t              b_q                     [Ids]              [$];
@@ -183,20 +196,50 @@ module cl_tb_axi_mem
     rules.push_back(rule);
   endfunction
 
+  function automatic void add_data_rule(int id, longint unsigned lo, longint unsigned hi,
+                                        longint unsigned slot_bytes, int beat, logic [255:0] data);
+    data_rule_t rule;
+    rule.id = id;
+    rule.lo = lo;
+    rule.hi = hi;
+    rule.slot_bytes = slot_bytes;
+    rule.beat = beat;
+    rule.data = data;
+    rule.armed = 1'b1;
+    data_rules.push_back(rule);
+  endfunction
+
   // Rules of a window that will not be used any more (a stopped job's staging slots)
   function automatic void drop_rules(longint unsigned lo, longint unsigned hi);
     foreach (rules[i]) if (rules[i].lo < hi && rules[i].hi > lo) rules[i].count = 0;
+    foreach (data_rules[i])
+    if (data_rules[i].lo < hi && data_rules[i].hi > lo) data_rules[i].armed = 1'b0;
   endfunction
 
   function automatic void clear_rules();
     rules.delete();
+    data_rules.delete();
   endfunction
 
   function automatic int rules_pending();
     int pending;
     pending = 0;
     foreach (rules[i]) if (rules[i].count != 0) pending++;
+    foreach (data_rules[i]) if (data_rules[i].armed) pending++;
     return pending;
+  endfunction
+
+  function automatic bit match_data_fail(int id, longint unsigned addr, logic [255:0] data);
+    foreach (data_rules[i]) begin
+      if (!data_rules[i].armed || data_rules[i].id != id) continue;
+      if (addr < data_rules[i].lo || addr >= data_rules[i].hi) continue;
+      if ((addr - data_rules[i].lo) % data_rules[i].slot_bytes / BeatBytes != longint'(data_rules[i].beat))
+        continue;
+      if (data != data_rules[i].data) continue;
+      data_rules[i].armed = 1'b0;
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit idle();
@@ -269,6 +312,10 @@ module cl_tb_axi_mem
                 aw_q[0].len,
                 beat.last
                 ));
+      end
+      if (!aw_q[0].fail && match_data_fail(aw_q[0].id, index * BeatBytes, beat.data)) begin
+        aw_q[0].fail   = 1'b1;
+        aw_q[0].decerr = rng.chance(decerr_pct);
       end
       if (!aw_q[0].fail) mem[index] = beat.data;
       aw_q[0].beat++;

@@ -246,12 +246,15 @@ package cl_tb_pkg;
   int unsigned checks_failed = 0;
   int unsigned fail_print_limit = 200;
   bit verbose = 1'b0;
+  // End the run at the first failed check (planted-fault runs)
+  bit fail_fast = 1'b0;
 
   // Bodies live in a class so they are compiled once
   class tb_report;
     static function void fail(string message);
       checks_failed++;
       if (checks_failed <= fail_print_limit) $display("%0t FAIL %s", $time, message);
+      if (fail_fast) $fatal(1, "first failed check: %s", message);
     endfunction
 
     static function bit check(bit condition, string message);
@@ -565,6 +568,9 @@ package cl_tb_pkg;
     // one may add up to total_slack iterations to its total
     bit                     aborted_check;
     int                     total_slack;
+    // Stopped while its result waited for the last data-out response, so the output
+    // address may hold the whole payload
+    bit                     whole_payload_ok;
 
     // An abort or expiry racing the job's end: the completion may show either the stop
     // (result) or the run without it (alt_result); race_any_stop accepts TIMEOUT and ABORTED
@@ -623,6 +629,7 @@ package cl_tb_pkg;
       abort_index = 0;
       abort_status = 0;
       aborted_check = 1'b0;
+      whole_payload_ok = 1'b0;
       total_slack = 0;
       race = 1'b0;
       race_any_stop = 1'b0;

@@ -76,7 +76,7 @@
   task automatic test_smoke();
     /* verilator no_inline_task */
     tb_job job;
-    cycle_budget = 400_000;
+    cycle_budget = scaled_budget(5_000);
     reset_dut();
     configure(20);
     start_reader();
@@ -98,7 +98,7 @@
     int group_c;
     int group_d;
     int group_e;
-    cycle_budget = 3_000_000;
+    cycle_budget = scaled_budget(135_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -172,7 +172,7 @@
     /* verilator no_inline_task */
     tb_job job;
     tb_job batch[$];
-    cycle_budget = 3_000_000;
+    cycle_budget = scaled_budget(60_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -271,7 +271,7 @@
   task automatic test_errors();
     /* verilator no_inline_task */
     tb_job job;
-    cycle_budget = 6_000_000;
+    cycle_budget = scaled_budget(50_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -367,7 +367,7 @@
     int waited;
     logic [31:0] value;
     total = (job_scale > 0) ? job_scale : 100;
-    cycle_budget = 400_000 + 40_000 * longint'(total);
+    cycle_budget = scaled_budget(10_000 + 1_100 * longint'(total));
     reset_dut();
     configure(8);
     reader_hold = 1'b1;
@@ -412,7 +412,7 @@
     tb_job job;
     int total;
     total = (job_scale > 0) ? job_scale : 48;
-    cycle_budget = 1_000_000 + 60_000 * longint'(total);
+    cycle_budget = scaled_budget(10_000 + 8_000 * longint'(total));
     reset_dut();
     configure(6);
     reader_irq = 1'b1;
@@ -496,7 +496,7 @@
     logic [31:0] value;
     total = (job_scale > 0) ? job_scale : (stops ? 200 : 300);
     max_live = 112;
-    cycle_budget = 1_000_000 + 20_000 * longint'(total);
+    cycle_budget = scaled_budget(20_000 + (stops ? 2_700 : 4_500) * longint'(total));
     reset_dut();
     configure(rng.chance(50) ? 8 : 12);
     reader_irq = 1'b1;
@@ -645,7 +645,7 @@
     int group;
     first_batch = (job_scale > 0) ? job_scale : 24;
     second_batch = first_batch * 2 / 3;
-    cycle_budget = 3_000_000 + 40_000 * longint'(first_batch);
+    cycle_budget = scaled_budget(20_000 + 3_500 * longint'(first_batch));
     reset_dut();
     configure(8);
     start_reader();
@@ -757,7 +757,7 @@
     /* verilator no_inline_task */
     logic [31:0] value;
     logic [31:0] build;
-    cycle_budget = 400_000;
+    cycle_budget = scaled_budget(7_000);
     reset_dut();
 
     // Reset values
@@ -1070,7 +1070,7 @@
     tb_job job;
     int full;
     full = MaskHard | MaskRetry | MaskSoft2 | MaskSoft3;
-    cycle_budget = 4_000_000;
+    cycle_budget = scaled_budget(140_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -1117,7 +1117,7 @@
     tb_job valley_jobs[$];
     byte vector[CL_LEVELS];
     int group;
-    cycle_budget = 5_000_000;
+    cycle_budget = scaled_budget(210_000);
     reset_dut();
     soft_setup(12);
     set_steps(4, 6);
@@ -1204,7 +1204,7 @@
 
   task automatic test_soft_errors();
     /* verilator no_inline_task */
-    cycle_budget = 8_000_000;
+    cycle_budget = scaled_budget(80_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -1252,7 +1252,7 @@
     tb_job first;
     int n;
     int requests_before;
-    cycle_budget = 6_000_000;
+    cycle_budget = scaled_budget(105_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -1295,7 +1295,7 @@
     /* verilator no_inline_task */
     tb_job job;
     int zeros[8];
-    cycle_budget = 4_000_000;
+    cycle_budget = scaled_budget(55_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -1361,7 +1361,7 @@
     realtime last_beat;
     realtime start;
     realtime launched;
-    cycle_budget = 4_000_000;
+    cycle_budget = scaled_budget(150_000);
     reset_dut();
     soft_setup(20);
     start_reader();
@@ -1450,7 +1450,7 @@
     int walk_start;
     int masks[4];
     byte vector[CL_LEVELS];
-    cycle_budget = 3_000_000;
+    cycle_budget = scaled_budget(150_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -1598,7 +1598,7 @@
     /* verilator no_inline_task */
     int counts[4];
     tb_job job;
-    cycle_budget = 4_000_000;
+    cycle_budget = scaled_budget(245_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -1714,8 +1714,9 @@
     int starts;
     int decodes_before;
     int waited;
+    bit shown;
     logic [31:0] value;
-    cycle_budget = 6_000_000;
+    cycle_budget = scaled_budget(180_000);
     reset_dut();
     configure(20);
     start_reader();
@@ -1734,8 +1735,13 @@
     wait_fetched();
     repeat (200) @(posedge clk);
     abort_tag(job);
-    follow_up(job, reused);
+    // A request already on the port stays valid until taken, so the port opens after the abort
+    repeat (256) @(posedge clk);
+    shown = sense_req_valid;
     u_sense.req_ready_pct = 60;
+    follow_up(job, reused);
+    if (!shown)
+      void'(tb_check_eq(job.senses_seen, 0, "sense requests of a job aborted while queued"));
 
     // Sense outstanding: the response is withheld until after the completion (R4)
     new_job(job, MaskRetry, CW_NORMAL, 1'b1);
@@ -1857,13 +1863,124 @@
     check_counters(1'b1);
   endtask
 
+  // Turn the watchdog on once the job has run more than two units, so it expires at the
+  // next unit boundary wherever it stands, and wait until that expiry is due
+  task automatic expire_now(tb_job job);
+    /* verilator no_inline_task */
+    while (cycle < job.submit_cycle + 2 * WatchdogUnit + 256) @(posedge clk);
+    reg_write(CL_REG_WATCHDOG, 32'd1);
+    repeat (WatchdogUnit + 64 + 256) @(posedge clk);
+  endtask
+
+  // After the stopped job's completion the watchdog is turned off, so the job that follows
+  // is checked in full
+  task automatic watchdog_follow_up(tb_job stopped, ref int reused);
+    /* verilator no_inline_task */
+    await_job(stopped, 16 * WatchdogUnit, "watchdog stage");
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    follow_up(stopped, reused);
+  endtask
+
+  // Expiry at each place a job can wait, each held there by the testbench until the expiry
+  // is due and followed by a new job
+  task automatic watchdog_stages();
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job busy[2];
+    int reused;
+    int waited;
+    logic [31:0] value;
+    int decodes_before;
+    reused = 0;
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+
+    // Staging: no write response returns until the expiry is due
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+    u_mem.b_valid_pct = 0;
+    launch(job);
+    while (job.stage_cycle == 0 && cycle < job.submit_cycle + 16 * WatchdogUnit) @(posedge clk);
+    void'(tb_check(job.stage_cycle != 0, "watchdog while staging: staging started"));
+    expire_now(job);
+    u_mem.b_valid_pct = 70;
+    watchdog_follow_up(job, reused);
+
+    // Loading: no read data returns until the expiry is due
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+    u_mem.r_valid_pct = 0;
+    launch(job);
+    expire_now(job);
+    u_mem.r_valid_pct = 80;
+    watchdog_follow_up(job, reused);
+
+    // Bank queued behind two 20-iteration decodes, which expire inside their engines or end
+    // first
+    /* verilator unroll_disable */
+    for (int e = 0; e < 2; e++) begin
+      long_hard_job(busy[e]);
+      busy[e].race = 1'b1;
+      expect_stop(busy[e], CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+      launch(busy[e]);
+    end
+    while ((busy[0].load_cycle == 0 || busy[1].load_cycle == 0) &&
+           cycle < busy[1].submit_cycle + 16 * WatchdogUnit)
+      @(posedge clk);
+    repeat (600) @(posedge clk);
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+    launch(job);
+    expire_now(job);
+    watchdog_follow_up(job, reused);
+    await_job(busy[0], 16 * WatchdogUnit, "watchdog stage, busy engine 0");
+    await_job(busy[1], 16 * WatchdogUnit, "watchdog stage, busy engine 1");
+
+    // Data out: write responses are held once the first burst is written, so the result
+    // waits for them while the expiry comes, and the whole payload may be written
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+    job.whole_payload_ok = 1'b1;
+    launch(job);
+    while (job.out_beats == 0 && cycle < job.submit_cycle + 16 * WatchdogUnit) @(posedge clk);
+    u_mem.b_valid_pct = 0;
+    void'(tb_check(job.out_beats != 0, "watchdog in data out: data out started"));
+    expire_now(job);
+    u_mem.b_valid_pct = 70;
+    watchdog_follow_up(job, reused);
+
+    // Waiting for ring room: the outcome is decided, so the expiry changes nothing (R2)
+    reader_hold = 1'b1;
+    reg_read(CL_REG_DECODES, value);
+    decodes_before = int'(value);
+    launch_fresh(RING_ENTRIES);
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_HARD, "expiry while waiting for ring room");
+    waited = 0;
+    do begin
+      repeat (2000) @(posedge clk);
+      waited += 2000;
+      reg_read(CL_REG_DECODES, value);
+    end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || !u_mem.idle()) && waited < 400_000);
+    void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
+                   "every decode done with the completion ring full"));
+    expire_now(job);
+    reader_hold = 1'b0;
+    wait_done("watchdog while waiting for ring room");
+    reg_write(CL_REG_WATCHDOG, 32'd0);
+    follow_up(job, reused);
+    wait_done("watchdog stages");
+    $display("watchdog: the job after an expiry took the expired context %0d of 5 times", reused);
+  endtask
+
   task automatic test_watchdog();
     /* verilator no_inline_task */
     tb_job job;
     tb_job stuck;
     int stopped_count;
+    bit shown;
     logic [31:0] value;
-    cycle_budget = 6_000_000;
+    cycle_budget = scaled_budget(400_000);
     reset_dut();
     configure(20);
     start_reader();
@@ -1874,13 +1991,23 @@
     log_internal_free = 1'b1;
     reg_write(CL_REG_WATCHDOG, 32'd1);
 
-    // Queued behind a sense port that takes nothing
+    // Queued behind a sense port that takes nothing. A request already shown on the port
+    // when the job expires must still be taken, so the port opens once the expiry is due.
     u_sense.req_ready_pct = 0;
     new_job(job, MaskRetry, CW_NORMAL, 1'b1);
     expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
     launch(job);
-    while (!job.completed) repeat (64) @(posedge clk);
+    wait_fetched();
+    repeat (2 * WatchdogUnit + 64 + 256) @(posedge clk);
+    shown = sense_req_valid;
+    progress(shown ? "watchdog with the job queued: expiry due, its sense request on the port" :
+                 "watchdog with the job queued: expiry due, no sense request on the port");
+    if (shown)
+      void'(tb_check(!job.completed, "no completion while the shown sense request waits"));
     u_sense.req_ready_pct = 60;
+    await_job(job, 8 * WatchdogUnit, "watchdog with the job queued");
+    if (!shown)
+      void'(tb_check_eq(job.senses_seen, 0, "sense requests of a job expired while queued"));
 
     // The sticky TIMEOUT bit drives irq_o through its mask and clears on W1C
     reg_read(CL_REG_IRQ_STATUS, value);
@@ -1898,7 +2025,7 @@
     add_sense_fault(stuck, 0, SENSE_WITHHOLD);
     expect_stop(stuck, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
     launch(stuck);
-    while (!stuck.completed) repeat (64) @(posedge clk);
+    await_job(stuck, 8 * WatchdogUnit, "watchdog with a sense withheld");
     // Rounds of 64 jobs queue for the engines far longer than one watchdog unit
     reg_write(CL_REG_WATCHDOG, 32'd0);
     /* verilator unroll_disable */
@@ -1910,6 +2037,7 @@
     end
     u_sense.release_withheld();
     while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    progress("watchdog: withheld sense returned");
     repeat (2000) @(posedge clk);
     reg_read(CL_REG_STATUS, value);
     void'(tb_check_eq(value[14:8], 0, "STATUS quarantined contexts once the sense returned"));
@@ -1919,7 +2047,9 @@
     long_hard_job(job);
     expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
     launch(job);
-    wait_done("watchdog in an engine");
+    await_job(job, 8 * WatchdogUnit, "watchdog in an engine");
+    watchdog_stages();
+    reg_write(CL_REG_WATCHDOG, 32'd1);
 
     // Expiry near a decode result, a sense result and an abort: either outcome of the race
     stopped_count = 0;
@@ -1943,7 +2073,7 @@
         repeat (WatchdogUnit + 90 * i) @(posedge clk);
         abort_tag(job);
       end
-      while (!job.completed) repeat (16) @(posedge clk);
+      await_job(job, 8 * WatchdogUnit + 90 * i, $sformatf("watchdog race %0d", i));
       if (job.race_stopped) stopped_count++;
       u_sense.release_withheld();
     end
@@ -1968,6 +2098,12 @@
     /* verilator no_inline_task */
     reg_write(REG_ERR_INJECT, (32'(iter) << 8) | (32'(at_iter) << 6) | (32'(double_bit) << 5) |
               (32'(engine) << 4) | (32'(mem) << 1) | 32'h1);
+  endtask
+
+  // A write with ARM clear withdraws a request that no write took
+  task automatic disarm_inject();
+    /* verilator no_inline_task */
+    reg_write(REG_ERR_INJECT, 32'h0);
   endtask
 
   // Run the job alone with ERR_INJECT armed; once its completion is written, ARM tells
@@ -2051,7 +2187,63 @@
       inject_job(job, mem, double_bit, kind, 0, started, 0, taken);
     end
     void'(tb_check(taken, $sformatf("%s taken by one of four jobs", what)));
-    if (!taken) arm_inject(0, 0, 1'b0, 1'b0, 0);
+    if (!taken) disarm_inject();
+  endtask
+
+  // A double-bit error in a later column of the output buffer. The request is armed once
+  // the engine's output pass of the job has handed over OutLateColumns columns (counted at
+  // cl_top's dec_out handshake), so the flip lands in a word that data out reaches after
+  // some bursts of the payload are written. The readout stops, the decode restarts and the
+  // whole payload is written again.
+  localparam int OutLateColumns = 20;
+
+  task automatic memory_out_late();
+    /* verilator no_inline_task */
+    tb_job job;
+    logic [31:0] value;
+    int tail_before;
+    int columns_before;
+    bit taken;
+    taken = 1'b0;
+    /* verilator unroll_disable */
+    for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
+      new_job(job, MaskHard, CW_NORMAL, 1'b0);
+      job.mem_kind = MEM_FAULT_OUT;
+      job.mem_target = int'(CL_MEM_OUT);
+      reader_hold = 1'b1;
+      repeat (64) @(posedge clk);
+      reg_read(CL_REG_CPL_TAIL, value);
+      tail_before = int'(value[6:0]);
+      columns_before = dec_out_columns;
+      launch(job);
+      while (dec_out_columns < columns_before + OutLateColumns) @(posedge clk);
+      arm_inject(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0);
+      progress($sformatf("memory: OUT armed %0d columns into the output pass",
+                         dec_out_columns - columns_before));
+      do begin
+        repeat (64) @(posedge clk);
+        reg_read(CL_REG_CPL_TAIL, value);
+      end while (int'(value[6:0]) == tail_before);
+      reg_read(REG_ERR_INJECT, value);
+      taken = !value[0];
+      if (taken) begin
+        job.mem_events = 1;
+        expect_job(job);
+        reg_write(CL_REG_IRQ_STATUS, 32'h30);
+      end else begin
+        disarm_inject();
+      end
+      reader_hold = 1'b0;
+      await_job(job, 200_000, "double-bit error in a later column of OUT");
+      if (taken) begin
+        void'(tb_check_eq(job.result[RES_RESTARTS], 1,
+                          "model restarts of a late double-bit error in OUT"));
+        void'(tb_check(job.out_beats > CL_PAYLOAD_BEATS, $sformatf(
+                       "%s: %0d data-out beats, so no burst was written before the restart",
+                       job.describe(), job.out_beats)));
+      end
+    end
+    void'(tb_check(taken, "double-bit error in a later column of OUT taken by one of four jobs"));
   endtask
 
   task automatic test_memory();
@@ -2059,7 +2251,7 @@
     tb_job job;
     bit taken;
     int engine;
-    cycle_budget = 4_000_000;
+    cycle_budget = scaled_budget(235_000);
     reset_dut();
     configure(12);
     start_reader();
@@ -2084,6 +2276,7 @@
     memory_case(int'(CL_MEM_SIGN), engine, 1'b1, 1'b1, 1, "double-bit error in SIGN");
     memory_case(int'(CL_MEM_ROW), 1 - engine, 1'b1, 1'b1, 1, "double-bit error in ROW");
     memory_case(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0, "double-bit error in OUT");
+    memory_out_late();
 
     // At the last iteration of a decode, found by the output pass
     taken = 1'b0;

@@ -580,11 +580,25 @@ module cl_tb_top;
       ctx_job[ctx] = member_owner[key];
       job = jobs[ctx_job[ctx]];
       member = member_index[key];
-      if (job.member_stage_error[member])
-        u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
-      if (job.member_load_error[member])
-        u_mem.add_rule(1'b0, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1,
-                       rng.chance(50));
+      // Members of one job are staged side by side and decoded in list order, so a member's
+      // staging error is tied to its own data and its load error to its own slot (armed
+      // once the slot is staged)
+      if (job.member_stage_error[member]) begin
+        int beat;
+        beat = rng.range(0, CL_CW_BEATS - 1);
+        foreach (scratch_offsets[l]) scratch_offsets[l] = 0;
+        void'(cl_tb_sense_read(
+            int'(request.address.die),
+            int'(request.address.block),
+            int'(request.address.page),
+            int'(request.address.page_type),
+            int'(request.address.codeword),
+            scratch_offsets,
+            scratch_cw
+        ));
+        u_mem.add_data_rule(int'(CL_WR_CLIENT_SENSE), lo, lo + JOB_STAGING_BYTES, CW_BYTES, beat,
+                            bytes_beat(scratch_cw, beat));
+      end
       return;
     end
     if (ctx_job[ctx] < 0) return;
@@ -604,15 +618,19 @@ module cl_tb_top;
     return 1'b1;
   endfunction
 
-  // Compare a fully staged slot with the sense data it came from
-  task automatic check_staged(int slot_index);
+  // Compare a fully staged slot with the sense data it came from; member is the stripe member
+  // whose read the slot holds, or -1
+  task automatic check_staged(input int slot_index, output int member);
     /* verilator no_inline_task */
     int ctx;
     longint unsigned addr;
+    longint unsigned key;
     sense_request_t request;
     byte offsets[CL_LEVELS];
     ctx = slot_index / CL_SLOTS_PER_JOB;
     request = slot_request[slot_index];
+    key = addr_key(request.address);
+    member = member_owner.exists(key) ? member_index[key] : -1;
     for (int l = 0; l < CL_LEVELS; l++) offsets[l] = request.req.offsets[l];
     void'(cl_tb_sense_read(
         int'(request.address.die),
@@ -640,7 +658,10 @@ module cl_tb_top;
             offsets,
             scratch_cw
         ));
-        if (staged_matches(addr)) break;
+        if (staged_matches(addr)) begin
+          member = m;
+          break;
+        end
       end
     end
     /* verilator unroll_disable */
@@ -678,6 +699,7 @@ module cl_tb_top;
       int slot_index;
       int beat0;
       int ctx;
+      int member;
       if (first < longint'(cfg_staging_base) || last > staging_end()) begin
         tb_fail($sformatf(
                 "staging write 0x%08h len %0d outside the staging region", burst.addr, burst.len));
@@ -742,7 +764,13 @@ module cl_tb_top;
         slot_state[slot_index]   = SLOT_STAGED;
         slot_request[slot_index] = ctx_request[ctx];
         staged_slots++;
-        check_staged(slot_index);
+        check_staged(slot_index, member);
+        if (member >= 0 && ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].member_load_error[member]) begin
+          longint unsigned slot_addr;
+          slot_addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
+          u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_LOAD), slot_addr, slot_addr + CW_BYTES, rng.range(
+                         0, CwBursts - 1), 1, rng.chance(50));
+        end
       end
       return;
     end
@@ -785,6 +813,7 @@ module cl_tb_top;
         longint unsigned offset;
         int slot_index;
         int beat0;
+        int member;
         offset = first - longint'(cfg_staging_base);
         slot_index = int'(offset / CW_BYTES);
         beat0 = int'((offset % CW_BYTES) / 32);
@@ -799,7 +828,7 @@ module cl_tb_top;
           reloaded_slots++;
           slot_state[slot_index] = SLOT_STAGED;
           slot_read[slot_index]  = '0;
-          check_staged(slot_index);
+          check_staged(slot_index, member);
         end
         if (slot_state[slot_index] != SLOT_STAGED) begin
           tb_fail($sformatf(
@@ -917,6 +946,14 @@ module cl_tb_top;
       eng_start_times.push_back($realtime);
       if (eng_start_times.size() > 64) void'(eng_start_times.pop_front());
     end
+  end
+
+  // Columns of the engines' output passes, at cl_top's dec_out handshake (a hierarchical
+  // reference, used to time an output buffer error)
+  int dec_out_columns;
+
+  always @(posedge clk) begin
+    if (rst_n) dec_out_columns += $countones(u_dut.dec_out_valid & u_dut.dec_out_ready);
   end
 
   // Register helpers
@@ -1537,8 +1574,11 @@ module cl_tb_top;
               job.senses_seen,
               job.result[RES_SENSES])
       ));
+      // A stop taken while the last data-out response or the DELIVERED result is on its
+      // way leaves the whole payload written
       void'(tb_check(
-          job.out_beats < CL_PAYLOAD_BEATS || job.result[RES_PAYLOAD_WRITTEN] != 0,
+          job.out_beats < CL_PAYLOAD_BEATS || job.result[RES_PAYLOAD_WRITTEN] != 0 ||
+              job.whole_payload_ok || job.race_stopped,
           {
             who, " aborted job wrote its whole payload"
           }
@@ -1729,11 +1769,51 @@ module cl_tb_top;
     while (reader_active) @(posedge clk);
   endtask
 
+  // Cycle budgets are about twice a passing run at Z = 256 and grow with Z, because loads,
+  // staging and data out move beats in proportion to Z
+  function automatic longint unsigned scaled_budget(longint unsigned cycles_z256);
+    return cycles_z256 * longint'(CL_Z) / 256;
+  endfunction
+
+  // Progress line, flushed at once so a long run shows where it waits
+  function automatic void progress(string what);
+    $display("cycle %0d: %s", cycle, what);
+    $fflush;
+  endfunction
+
+  function automatic void report_live();
+    /* verilator unroll_disable */
+    foreach (jobs[i]) begin
+      if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned) begin
+        $display("  still live: %s, model %s, senses seen %0d of %0d, context %0d",
+                 jobs[i].describe(), status_name(jobs[i].result[RES_STATUS]), jobs[i].senses_seen,
+                 jobs[i].result[RES_SENSES], jobs[i].ctx_index);
+      end
+    end
+  endfunction
+
   // Wait until every launched job has completed
   task automatic wait_done(string what);
     /* verilator no_inline_task */
     while (live_count != 0) repeat (256) @(posedge clk);
-    tb_note($sformatf("%s: all jobs done at cycle %0d", what, cycle));
+    progress($sformatf("%s: all jobs done", what));
+  endtask
+
+  // Wait for one job's completion; a completion that does not come within limit cycles ends
+  // the run, because every later step of the test would wait behind it
+  task automatic await_job(tb_job job, int limit, string what);
+    /* verilator no_inline_task */
+    longint unsigned deadline;
+    deadline = cycle + longint'(limit);
+    while (!job.completed && cycle < deadline) repeat (16) @(posedge clk);
+    if (job.completed) begin
+      progress($sformatf(
+               "%s: %s completed %s", what, job.describe(), status_name(job.result[RES_STATUS])));
+      return;
+    end
+    tb_fail($sformatf("%s: %s not completed within %0d cycles", what, job.describe(), limit));
+    report_live();
+    finish_run();
   endtask
 
   // Counters, error log and interrupt once the block is quiet
@@ -1938,14 +2018,7 @@ module cl_tb_top;
             cycle_budget,
             live_count
             ));
-    /* verilator unroll_disable */
-    foreach (jobs[i]) begin
-      if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned) begin
-        $display("  still live: %s, model %s, senses seen %0d of %0d, context %0d",
-                 jobs[i].describe(), status_name(jobs[i].result[RES_STATUS]), jobs[i].senses_seen,
-                 jobs[i].result[RES_SENSES], jobs[i].ctx_index);
-      end
-    end
+    report_live();
     finish_run();
   end
 
@@ -1990,6 +2063,7 @@ module cl_tb_top;
 
   function automatic void finish_run();
     print_summary();
+    $display("cycles: %0d used of a budget of %0d", cycle, cycle_budget);
     $display("%s seed %0d: %0d passed, %0d failed", test_name, seed, checks_passed, checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "test %s failed", test_name);
     $finish;
@@ -2002,6 +2076,7 @@ module cl_tb_top;
     if (!$value$plusargs("fresh_ber=%f", fresh_ber)) fresh_ber = 0.0004;
     if (!$value$plusargs("retention=%f", aged_retention_mv)) aged_retention_mv = 420.0;
     if ($test$plusargs("verbose")) verbose = 1'b1;
+    if ($test$plusargs("fail_fast")) fail_fast = 1'b1;
 
     // A falling edge on rst_ni after time zero resets the block asynchronously.
     // The synchronizer flops are held high until then, because from a random
@@ -2018,6 +2093,7 @@ module cl_tb_top;
     cycle = 0;
     rng = new(seed);
     eng_starts = 0;
+    dec_out_columns = 0;
     exact_jobs = 0;
     foreach (exact_payloads[t]) begin
       exact_payloads[t] = 0;
