@@ -21,6 +21,10 @@ SLANG_DEFINES_default :=
 SLANG_DEFINES_no_history := -DCL_NO_HISTORY
 SLANG_DEFINES_no_xor := -DCL_NO_XOR
 
+# Top-level testbench C++ level. At -O1 the Z = 512 build takes about 9
+# minutes of CPU time, against 31 for its CI list.
+TB_TOP_OPT_FAST ?= -O1
+
 include dv/model/model.mk
 include dv/tb/engine/tb_engine.mk
 include dv/tb/top/tb_top.mk
@@ -100,12 +104,15 @@ tb-top-reduced:
 
 # Mutant rows that run in CI, by unit, once the unit's own tests pass. The
 # rows of one testbench build share one planted copy, so CI builds the Z = 256
-# top-level and engine testbenches once each for all of them.
+# top-level and engine testbenches once each for all of them. The stage runs
+# after the others with as many jobs as make was given (two without -j).
 MUTANT_UNITS_CI := axi common descr dmem ldpc post regs sched sense soft top
-MUTANT_JOBS_CI := 2
+MUTANT_JOBS_CI = $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
 MUTANT_TIMEOUT_CI := 600
 
-ci: lint elab test formal
+# The Z = 512 top-level build and elab are the longest single jobs, so make -j
+# starts them first
+ci: tb-top-build elab lint test formal
 	$(MAKE) mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_JOBS=$(MUTANT_JOBS_CI) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT_CI)
 

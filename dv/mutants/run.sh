@@ -12,6 +12,10 @@ root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
 build=$(realpath -m "${BUILD:-build}")/mutants
 limit=${MUTANT_TIMEOUT:-1800}
+# A run stops at its first failed check; the top-level testbench of a copy is
+# compiled at a lower level, because its build costs more than the short runs
+fail_fast=${MUTANT_FAIL_FAST-+fail_fast}
+opt=${MUTANT_OPT:--O1}
 jobs=1
 record=0
 separate=0
@@ -85,7 +89,7 @@ build_test() {
   local key args
   key=$(build_key "$test")
   read -r -a args <<< "$key"
-  if make -C "$tree" "${args[@]}" BUILD="$out" > "$log" 2>&1; then
+  if make -C "$tree" "${args[@]}" TB_TOP_OPT_FAST="$opt" BUILD="$out" > "$log" 2>&1; then
     echo ok
   elif grep -E '^%(Error|Warning)' "$log" | grep -Evq "exited with|Command Failed"; then
     echo build
@@ -149,7 +153,8 @@ run_baseline() {
       result=pass
     else
       result=$(build_test "$base/tree" "$base/build" "$base/$name.build.log" "$test")
-      [ "$result" != ok ] || result=$(run_built "$base/tree" "$base/build" "$base/$name.log" "$test")
+      [ "$result" != ok ] ||
+        result=$(run_built "$base/tree" "$base/build" "$base/$name.log" "$test" "$fail_fast")
       [ "$result" != pass ] || echo "$hash" > "$base/$name.pass"
     fi
     printf '%s\t%s\n' "$test" "$result" >> "$base/results"
@@ -176,7 +181,8 @@ run_one() {
   else
     moved=$(sed -n 's/.* is now line \([0-9]*\)$/\1/p' "$dir/apply.log")
     outcome=$(build_test "$dir/tree" "$dir/build" "$dir/build.log" "$test")
-    [ "$outcome" != ok ] || outcome=$(run_built "$dir/tree" "$dir/build" "$dir/run.log" "$test")
+    [ "$outcome" != ok ] ||
+      outcome=$(run_built "$dir/tree" "$dir/build" "$dir/run.log" "$test" "$fail_fast")
     IFS=$'\t' read -r result detail <<< "$(classify "$outcome")"
     detail="${moved:+line moved to $moved, }${detail:-}$((SECONDS - start)) s"
     rm -rf "$dir/build"
@@ -186,22 +192,28 @@ run_one() {
     "${detail:+, $detail}"
 }
 
+# Output folder of one run that borrows the group's Verilator builds
+link_build() {
+  local obj
+  mkdir -p "$1"
+  while IFS= read -r obj; do
+    mkdir -p "$1/$(dirname "$obj")"
+    ln -s "$group/build/$obj" "$1/$obj"
+  done < <(cd "$group/build" && find . -type d -name obj -prune -printf '%P\n')
+}
+
 # One mutant of a planted group: its own output folder borrows the group's
 # Verilator build and runs the row's test with +mutant=<number>
 run_grouped() {
   local id=$1 unit file line class operator old new test status
   IFS=$'\t' read -r id unit file line class operator old new test status \
     < <(rows | awk -F'\t' -v id="$1" '$1 == id')
-  local dir=$build/$id obj start=$SECONDS result detail planted
+  local dir=$build/$id start=$SECONDS result detail planted
   rm -rf "$dir"
-  mkdir -p "$dir/build"
-  while IFS= read -r obj; do
-    mkdir -p "$dir/build/$(dirname "$obj")"
-    ln -s "$group/build/$obj" "$dir/build/$obj"
-  done < <(cd "$group/build" && find . -type d -name obj -prune -printf '%P\n')
+  link_build "$dir/build"
   IFS=$'\t' read -r result detail <<< \
     "$(classify "$(run_built "$group/tree" "$dir/build" "$dir/run.log" "$test" \
-                  "+mutant=$((10#${id#M}))")")"
+                  "+mutant=$((10#${id#M})) $fail_fast")")"
   planted=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' "$group/plant")
   [ "$planted" = "$line" ] || detail="line moved to $planted, ${detail:-}"
   detail="${detail:-}$((SECONDS - start)) s"
@@ -214,7 +226,7 @@ run_grouped() {
 # pass each of the group's tests for a kill to count. A group that does not
 # build falls back to one copy per row, where a build error is the row's own.
 run_group() {
-  local dir=$1 key id test name result
+  local dir=$1 key id test result number
   shift
   copy_tree "$dir/tree"
   python3 "$here/mutate.py" plant "$dir/tree" "$table" "$@" > "$dir/plant"
@@ -253,21 +265,31 @@ run_group() {
       return 0 ;;
   esac
 
-  : > "$dir/base.results"
-  for id in "${planted[@]}"; do field "$id" 9; done | sort -u | while IFS= read -r test; do
-    name=$(echo "$test" | tr -c 'A-Za-z0-9_=\n' '_')
-    result=$(run_built "$dir/tree" "$dir/build" "$dir/base_$name.log" "$test" "+mutant=0")
-    printf '%s\t%s\n' "$test" "$result" >> "$dir/base.results"
-    echo "baseline: $test: $result"
-  done
+  # The unselected runs go first into the same pool as the rows, because they
+  # run their tests to the end and are the longest
+  for id in "${planted[@]}"; do field "$id" 9; done | sort -u > "$dir/base.tests"
+  rm -f "$dir"/base_*.result
+  { seq -f 'base:%g' "$(wc -l < "$dir/base.tests")"; printf '%s\n' "${planted[@]}"; } | \
+    xargs -P "$jobs" -I{} env BUILD="$(dirname "$build")" MUTANT_TIMEOUT="$limit" \
+      "$here/run.sh" --table "$table" --jobs "$jobs" --group-run "$dir" {} || true
   for id in "${planted[@]}"; do
     mkdir -p "$build/$id"
     test=$(field "$id" 9)
-    awk -F'\t' -v test="$test" '$1 == test {print $2}' "$dir/base.results" > "$build/$id.base"
+    number=$(grep -nxF -- "$test" "$dir/base.tests" | cut -d: -f1)
+    cat "$dir/base_$number.result" 2> /dev/null > "$build/$id.base" || true
   done
-  printf '%s\n' "${planted[@]}" | \
-    xargs -P "$jobs" -I{} env BUILD="$(dirname "$build")" MUTANT_TIMEOUT="$limit" \
-      "$here/run.sh" --table "$table" --jobs "$jobs" --group-run "$dir" {} || true
+}
+
+# Unselected run of a group's test number N (+mutant=0)
+run_group_base() {
+  local number=$1 test result
+  test=$(sed -n "${number}p" "$group/base.tests")
+  rm -rf "$group/base_$number"
+  link_build "$group/base_$number"
+  result=$(run_built "$group/tree" "$group/base_$number" "$group/base_$number.log" "$test" \
+           "+mutant=0 $fail_fast")
+  echo "$result" > "$group/base_$number.result"
+  echo "baseline: $test: $result"
 }
 
 case $mode in
@@ -275,7 +297,10 @@ case $mode in
     if [ "${ids[0]}" = base ]; then run_baseline; else run_one "${ids[0]}"; fi
     exit 0 ;;
   group_run)
-    run_grouped "${ids[0]}"
+    case ${ids[0]} in
+      base:*) run_group_base "${ids[0]#base:}" ;;
+      *) run_grouped "${ids[0]}" ;;
+    esac
     exit 0 ;;
 esac
 
