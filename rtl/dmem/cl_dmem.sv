@@ -124,6 +124,7 @@ module cl_dmem
     .log_o               (log_o),
     .bank_loading_o      (bank_loading),
     .bank_decoding_o     (bank_decoding),
+    .inject_i            (inject_i),
     .abort_i             (abort_i),
     .abort_ack_o         (abort_ack_o),
     .eng_abort_valid_o   (eng_abort_valid),

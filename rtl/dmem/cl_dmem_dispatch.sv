@@ -42,6 +42,7 @@ module cl_dmem_dispatch
   output cl_log_t                                            log_o,
   output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_loading_o,
   output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_decoding_o,
+  input  cl_inject_t                                         inject_i,
   input  cl_abort_t                                          abort_i,
   output logic                                               abort_ack_o,
   output logic          [                    CL_ENGINES-1:0] eng_abort_valid_o,
@@ -174,6 +175,20 @@ module cl_dmem_dispatch
     assign engine_score[e] = score_t'(2 * ($countones(pending))) + score_t'($countones(decoding));
   end
 
+  // An armed injection into an engine's memories steers the next decode to
+  // that engine whenever it has a free bank. Software cannot pick the engine
+  // of a job, and without this a job run alone after the write would follow
+  // the round robin and could miss the request every time.
+  logic    inject_steer;
+  engine_t inject_engine;
+
+  assign inject_steer  = inject_i.armed && (inject_i.mem <= CL_MEM_ROW);
+  assign inject_engine = engine_t'(inject_i.engine);
+
+  // The flip itself is placed by the memories
+  wire unused_inject;
+  assign unused_inject = ^{inject_i.double_bit, inject_i.at_iter, inject_i.iter};
+
   always_comb begin
     engine_t engine;
     score_t  best_score;
@@ -188,6 +203,7 @@ module cl_dmem_dispatch
         best_score = engine_score[engine];
       end
     end
+    if (inject_steer && engine_has_free[inject_engine]) alloc_engine = inject_engine;
   end
 
   assign alloc_index = !free_q[alloc_engine*PerEngine];
@@ -489,8 +505,8 @@ module cl_dmem_dispatch
   `CL_ASSERT(cl_dmem_dispatch_abort_no_allocate,
              allocate |-> !(aborting && (head.ctx.owner == abort_owner)))
   `CL_ASSERT(
-    cl_dmem_dispatch_abort_no_event,
-    dmem_evt_valid_o |-> !(abort_active_q && (evt_left_q == '0) && (dmem_evt_o.owner == abort_owner_q)))
+      cl_dmem_dispatch_abort_no_event,
+      dmem_evt_valid_o |-> !(abort_active_q && (evt_left_q == '0) && (dmem_evt_o.owner == abort_owner_q)))
   `CL_ASSERT(cl_dmem_dispatch_drop_shown, (drop_set & shown_set) == '0)
 
 `ifndef CL_NO_ASSERT
