@@ -5,7 +5,9 @@
 // bank sees either a write or a read in a cycle. Read data is checked and
 // corrected after the RAM and reaches the engine CL_LLR_READ_LATENCY cycles
 // after the read, with the double-bit flag beside it. An armed injection
-// for this engine's LLR banks takes the next load write.
+// for this engine's LLR banks takes the next load write. Initialization, the
+// check sweep and the output pass each read every word, so an error is
+// counted only at the first read that finds it after the word was written.
 `include "cl_assert.svh"
 
 module cl_dmem_bank
@@ -95,8 +97,52 @@ module cl_dmem_bank
 
   assign rd_data_o = bank_rdata[read_bank_2q];
   assign rd_uncorrected_o = |bank_uncorrected;
-  assign corrected_o = |bank_corrected;
-  assign uncorrected_o = |bank_uncorrected;
+
+  // Words already counted, cleared three cycles after a write so that the
+  // clear meets the first check of a read that sees the new word
+  localparam int unsigned ClearDelay = 3;
+
+  typedef logic [ColumnAddrBits-1:0] column_addr_t;
+
+  logic         [     Banks-1:0][CL_COLUMNS-1:0] seen_q;
+  column_addr_t [           1:0]                 read_column_q;
+  logic         [ClearDelay-1:0]                 clear_q;
+  logic         [ClearDelay-1:0]                 clear_bank_q;
+  column_addr_t [ClearDelay-1:0]                 clear_column_q;
+  logic                                          flagged;
+  logic                                          first;
+
+  assign flagged = |(bank_corrected | bank_uncorrected);
+  assign first   = !seen_q[read_bank_2q][read_column_q[1]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q  <= '0;
+      clear_q <= '0;
+    end else begin
+      clear_q <= {clear_q[ClearDelay-2:0], wr_valid_i};
+      for (int unsigned b = 0; b < Banks; b++) begin
+        for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
+          if (clear_q[ClearDelay-1] && (clear_bank_q[ClearDelay-1] == b[0]) &&
+              (clear_column_q[ClearDelay-1] == column_addr_t'(c))) begin
+            seen_q[b][c] <= 1'b0;
+          end else if (flagged && (read_bank_2q == b[0]) &&
+                       (read_column_q[1] == column_addr_t'(c))) begin
+            seen_q[b][c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_column_q  <= {read_column_q[0], column_addr_t'(rd_column_i)};
+    clear_bank_q   <= {clear_bank_q[ClearDelay-2:0], wr_bank_i};
+    clear_column_q <= {clear_column_q[ClearDelay-2:0], column_addr_t'(wr_column_i)};
+  end
+
+  assign corrected_o   = (|bank_corrected) && first;
+  assign uncorrected_o = (|bank_uncorrected) && first;
 
   `CL_ASSERT_INIT(cl_dmem_bank_two_banks, Banks == 2)
   `CL_ASSERT_INIT(cl_dmem_bank_latency, CL_LLR_READ_LATENCY == 2)
