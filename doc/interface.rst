@@ -203,9 +203,9 @@ and writes alternate when both wait.
      - ``ERR_INJECT``
      - RW
      - 0
-     - [0] ARM: write 1 to arm, reads 1 until applied, [3:1] memory
-       (``cl_mem_e``), [4] engine, [5] DOUBLE: flip two bits, [6] AT_ITER,
-       [12:8] iteration, 0 to 19
+     - [0] ARM: write 1 to arm, reads 1 until applied or missed, [3:1]
+       memory (``cl_mem_e``), [4] engine, [5] DOUBLE: flip two bits, [6]
+       AT_ITER, [7] MISSED (read only), [12:8] iteration, 0 to 19
    * - 0x080
      - ``JOBS_DONE``
      - RO
@@ -328,10 +328,41 @@ Every counter is 32 bits wide, starts from 0 at reset and wraps from
 ``TIMEOUTS``, ``ABORTS``, ``CORRECTED_BITS``, ``RESTARTS`` and
 ``DELIVERED_STEP``) take their fields from the completion record as it is
 written into the ring, so for example ``CORRECTED_BITS`` is the sum of word
-2 [15:0] over the DELIVERED records. The memory counters count the reads
-that found an error, not the faulty words: a word with one flipped bit is
-counted again at every read until it is overwritten, and a read by each
-engine in the same cycle counts two. ``MEM_CORRECTED`` and
+2 [15:0] over the DELIVERED records. The memory counters count faulty
+words, not reads. A word is counted at the first read that finds the error
+and not again until it is written, so a word with one flipped bit adds
+exactly 1 to ``MEM_CORRECTED`` however often it is read. What one count
+means differs per memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - reads of a word between writes
+     - one count is
+   * - LLR
+     - initialization, check sweep and output pass of the decode
+     - a faulty LLR word of one decode (a restart loads the bank again, so
+       it can count again)
+   * - APP
+     - the next phase-1 read, and in the last iteration the check sweep and
+       the output pass
+     - a faulty APP word as one iteration wrote it
+   * - Q, SIGN, ROW
+     - one read
+     - a faulty word as one iteration wrote it
+   * - SOFT
+     - one read by each load from the slot
+     - a faulty slot word read by one decode
+   * - OUT
+     - one read by data out
+     - a faulty output word of one decode
+   * - XOR
+     - one read by the next accumulation or by the rebuild, which writes it
+       again
+     - a faulty accumulator word
+
+A read by each engine in the same cycle counts two. ``MEM_CORRECTED`` and
 ``MEM_UNCORRECTED`` of CL_MEM_XOR stay 0 in a build without XOR.
 
 A completion or memory event is counted at most two cycles after it
@@ -378,13 +409,13 @@ The write that takes the flip depends on the memory:
      - write that takes the flip
    * - 0 LLR
      - cl_dmem
-     - the next LLR bank write on engine ENGINE
+     - the next load write into an LLR bank of engine ENGINE
    * - 1 APP, 2 Q, 3 SIGN, 4 ROW
      - cl_dmem
      - with AT_ITER clear the next write on engine ENGINE; with AT_ITER
-       set the first write in iteration ITER (0 is the first iteration) of
-       a decode on engine ENGINE, where the writes that initialize APP
-       belong to no iteration
+       set the first write of iteration ITER (0 is the first iteration) in
+       the next codeword that engine ENGINE takes, counted only once the
+       engine has decided to run that iteration
    * - 5 SOFT
      - cl_soft
      - the next soft slot write
@@ -395,19 +426,44 @@ The write that takes the flip depends on the memory:
      - cl_xor
      - the next accumulator write
 
+Every LLR bank belongs to one engine, and cl_dmem picks the bank, and with
+it the engine, when it takes the decode request, before the load starts.
+So ENGINE of an LLR request names the engine that will decode the
+codeword, whether the load comes from the input address, the staging
+buffer or a soft slot. Software cannot choose the engine of a job, so while
+a request for LLR, APP, Q, SIGN or ROW is armed, cl_dmem gives the next
+decode request a bank of engine ENGINE whenever that engine has a free
+bank. A job run alone after the ``ERR_INJECT`` write therefore decodes on
+engine ENGINE.
+
 ENGINE is ignored for SOFT, OUT and XOR, and ITER and AT_ITER are ignored
-outside the engine memories. The flip lands in whatever job writes next,
+outside APP, Q, SIGN and ROW. The flip lands in whatever job writes next,
 which need not be the job under test, and a flipped word that is
-overwritten before it is read is never reported. A request whose write
-never comes (AT_ITER with an iteration the decodes do not reach, for
-example) stays armed.
+overwritten before it is read is never reported.
+
+With AT_ITER set, the request belongs to the first codeword that engine
+ENGINE takes after the write, not to a codeword it is decoding at the time
+of the write. The writes that initialize APP belong to no iteration and
+never take the flip. The engine writes Q, SIGN and ROW words of the next
+iteration before it decides whether to run it, so such a write takes the
+flip only once that iteration is known to run, and a write of an iteration
+the decode does not run never takes it. When the codeword's decode ends
+(the engine takes its next codeword or the codeword's bank is released)
+without a write of iteration ITER, the request is retired without a flip:
+ARM clears and MISSED is set, and ``IRQ_STATUS[5]`` is not set. For
+example, a request for iteration 11 with ``ITER_LIMIT`` at 12 is taken by
+the first APP write of the twelfth iteration of a decode that runs to the
+limit, and it is missed if that decode converges after 8 iterations.
+MISSED reads 1 until the next accepted write of ``ERR_INJECT``.
 
 A write replaces the request whole. With ARM set it arms the new fields,
 even when an earlier request is still armed, and with ARM clear it
 withdraws the armed request. A write with an iteration above 19, or with
 memory XOR in a build without XOR, is refused, sets ``REG_ERROR[4]`` and
-leaves the request as it was. The fields read back as last written, and
-ARM reads 1 only while a request is armed.
+leaves the request as it was. The fields read back as last written, ARM
+reads 1 only while a request is armed, and writes to MISSED are ignored.
+A new request reaches the memories two cycles after the register write,
+and no write into a memory takes it before then.
 
 Interrupt
 ^^^^^^^^^

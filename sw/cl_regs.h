@@ -134,6 +134,7 @@
 #define CL_INJECT_ENGINE                (1u << 4)
 #define CL_INJECT_DOUBLE                (1u << 5)
 #define CL_INJECT_AT_ITER               (1u << 6)
+#define CL_INJECT_MISSED                (1u << 7)   /* read only */
 #define CL_INJECT_ITER_SHIFT            8
 #define CL_INJECT_ITER_MASK             0x00001F00u
 #define CL_INJECT_ITER_MAX              19u

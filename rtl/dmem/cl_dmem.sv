@@ -46,6 +46,7 @@ module cl_dmem
   output cl_log_t                                                          log_o,
   input  cl_inject_t                                                       inject_i,
   output logic                                                             inject_done_o,
+  output logic                                                             inject_missed_o,
   output cl_mem_events_t                                                   mem_corrected_o,
   output cl_mem_events_t                                                   mem_uncorrected_o,
   input  cl_abort_t                                                        abort_i,
@@ -143,6 +144,7 @@ module cl_dmem
   logic [CL_ENGINES-1:0]              bank_corrected;
   logic [CL_ENGINES-1:0]              bank_uncorrected;
   logic [CL_ENGINES-1:0]              emem_inject_done;
+  logic [CL_ENGINES-1:0]              emem_inject_missed;
   logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_corrected;
   logic [CL_ENGINES-1:0][CL_MEMS-1:0] emem_uncorrected;
 
@@ -172,14 +174,19 @@ module cl_dmem
     cl_dmem_emem #(
       .ENGINE(1'(e))
     ) u_emem (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (emem_req_i[e]),
-      .rsp_o        (emem_rsp),
-      .inject_i     (inject_i),
-      .inject_done_o(emem_inject_done[e]),
-      .corrected_o  (emem_corrected[e]),
-      .uncorrected_o(emem_uncorrected[e])
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (emem_req_i[e]),
+      .rsp_o          (emem_rsp),
+      .take_i         (eng_start_valid_o[e] && eng_start_ready_i[e]),
+      .take_bank_i    (eng_start_o[e].bank),
+      .release_i      (release_valid && (release_bank[CL_BANK_BITS-1:1] == e)),
+      .release_bank_i (release_bank[0]),
+      .inject_i       (inject_i),
+      .inject_done_o  (emem_inject_done[e]),
+      .inject_missed_o(emem_inject_missed[e]),
+      .corrected_o    (emem_corrected[e]),
+      .uncorrected_o  (emem_uncorrected[e])
     );
 
     // The engine abort comes from the dispatcher, not the memories
@@ -207,9 +214,12 @@ module cl_dmem
     end
   end
 
-  assign inject_done_o = (|bank_inject_done) || (|emem_inject_done);
+  assign inject_done_o   = (|bank_inject_done) || (|emem_inject_done);
+  assign inject_missed_o = |emem_inject_missed;
 
-  `CL_ASSERT(cl_dmem_one_injection, $onehot0({bank_inject_done, emem_inject_done}))
+  `CL_ASSERT(cl_dmem_one_injection, $onehot0(
+                                        {bank_inject_done, emem_inject_done, emem_inject_missed}))
+  `CL_ASSERT(cl_dmem_missed_armed, inject_missed_o |-> inject_i.armed)
   `CL_ASSERT(cl_dmem_inject_armed, inject_done_o |-> inject_i.armed)
   `CL_ASSERT(cl_dmem_write_loading, bank_wr_valid_i |-> bank_loading[bank_wr_i.bank])
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_abort_check

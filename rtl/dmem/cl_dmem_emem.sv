@@ -2,10 +2,11 @@
 //
 // The APP, Q FIFO, edge sign and compressed row memories sit behind SECDED
 // wrappers, so read data comes two cycles after the read and a write lands
-// one cycle after it is requested. An armed injection for one of these
-// memories of this engine flips bits of the first matching write: the next
-// write, or with at_iter the first write of that decode iteration, where
-// APP initialization writes belong to no iteration.
+// one cycle after it is requested. An armed injection without at_iter flips
+// bits of the next write into its memory. With at_iter it belongs to the
+// next codeword this engine takes, and only a write of the requested
+// iteration that the engine has decided to run takes it. When that decode
+// ends short of the iteration the request is retired as missed.
 `include "cl_assert.svh"
 
 module cl_dmem_emem
@@ -18,8 +19,13 @@ module cl_dmem_emem
     input  logic                       rst_ni,
     input  cl_emem_req_t               req_i,
     output cl_emem_rsp_t               rsp_o,
+    input  logic                       take_i,
+    input  logic                       take_bank_i,
+    input  logic                       release_i,
+    input  logic                       release_bank_i,
     input  cl_inject_t                 inject_i,
     output logic                       inject_done_o,
+    output logic                       inject_missed_o,
     output logic         [CL_MEMS-1:0] corrected_o,
     output logic         [CL_MEMS-1:0] uncorrected_o
 );
@@ -35,6 +41,7 @@ module cl_dmem_emem
 
   // Injection
   logic                           inject_ready;
+  logic                           iter_request;
   logic                           app_take;
   logic                           q_take;
   logic                           sign_take;
@@ -42,6 +49,7 @@ module cl_dmem_emem
   logic      [               1:0] flip;
 
   logic                           app_corrected;
+  logic                           app_uncorrected;
   logic      [CL_LANE_GROUPS-1:0] q_group_corrected;
   logic      [CL_LANE_GROUPS-1:0] q_group_uncorrected;
   logic                           q_corrected;
@@ -53,17 +61,61 @@ module cl_dmem_emem
   assign unused_abort_ack = ^req_i.abort_ack;
 
   assign inject_ready = inject_i.armed && (inject_i.engine == ENGINE);
+  assign iter_request = inject_ready && inject_i.at_iter && (inject_i.mem != CL_MEM_LLR) &&
+                        (inject_i.mem <= CL_MEM_ROW);
   assign flip = {inject_i.double_bit, 1'b1};
 
-  // With at_iter, only a write of that iteration takes the flip
+  // Decode bound to an at_iter request. cl_regs drops armed for a cycle
+  // after every ERR_INJECT write, so a new request always starts unbound.
+  // APP writes of an iteration wait for the stop decision of the one before,
+  // so the latest APP write iteration is one the engine has decided to run.
+  // Q, sign and row writes run ahead of that decision and are held back
+  // until it is known.
+  logic     bound_q;
+  logic     bound_bank_q;
+  logic     retired_q;
+  cl_iter_t confirmed_q;
+  logic     app_iter_write;
+  logic     decode_end;
+  logic     iter_confirmed;
+
+  assign app_iter_write = req_i.app.we && !req_i.app.init;
+  assign decode_end = take_i || (release_i && (release_bank_i == bound_bank_q));
+  assign iter_confirmed = bound_q && (inject_i.iter <= confirmed_q);
+  assign inject_missed_o = iter_request && bound_q && decode_end && !inject_done_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bound_q <= 1'b0;
+      bound_bank_q <= 1'b0;
+      retired_q <= 1'b0;
+      confirmed_q <= '0;
+    end else if (!iter_request) begin
+      bound_q   <= 1'b0;
+      retired_q <= 1'b0;
+    end else if (bound_q) begin
+      if (decode_end) begin
+        bound_q   <= 1'b0;
+        retired_q <= 1'b1;
+      end else if (app_iter_write && (req_i.app.iter > confirmed_q)) begin
+        confirmed_q <= req_i.app.iter;
+      end
+    end else if (take_i && !retired_q) begin
+      bound_q <= 1'b1;
+      bound_bank_q <= take_bank_i;
+      confirmed_q <= '0;
+    end
+  end
+
   assign app_take = inject_ready && (inject_i.mem == CL_MEM_APP) && req_i.app.we &&
-                    (!inject_i.at_iter || (!req_i.app.init && (req_i.app.iter == inject_i.iter)));
+                    (!inject_i.at_iter ||
+                     (bound_q && app_iter_write && (req_i.app.iter == inject_i.iter)));
   assign q_take = inject_ready && (inject_i.mem == CL_MEM_Q) && req_i.q.we &&
-                  (!inject_i.at_iter || (req_i.q.iter == inject_i.iter));
+                  (!inject_i.at_iter || (iter_confirmed && (req_i.q.iter == inject_i.iter)));
   assign sign_take = inject_ready && (inject_i.mem == CL_MEM_SIGN) && req_i.sign.we &&
-                     (!inject_i.at_iter || (req_i.sign.iter == inject_i.iter));
+                     (!inject_i.at_iter || (iter_confirmed && (req_i.sign.iter == inject_i.iter)));
   assign row_take = inject_ready && (inject_i.mem == CL_MEM_ROW) && req_i.row.we &&
-                    (!inject_i.at_iter || (req_i.row.iter == inject_i.iter));
+                    (!inject_i.at_iter || (iter_confirmed && (req_i.row.iter == inject_i.iter)));
   assign inject_done_o = app_take || q_take || sign_take || row_take;
 
   // APP values
@@ -81,8 +133,47 @@ module cl_dmem_emem
       .wdata_i      (app_bits_t'(req_i.app.wdata)),
       .inject_i     (app_take ? flip : 2'b00),
       .corrected_o  (app_corrected),
-      .uncorrected_o(rsp_o.uncorrected.app)
+      .uncorrected_o(app_uncorrected)
   );
+
+  assign rsp_o.uncorrected.app = app_uncorrected;
+
+  // An APP word written in the last iteration is read by the check sweep
+  // and again by the output pass, so each faulty word is counted once until
+  // it is written again. The clear follows the write by three cycles, to the
+  // first check of a read that sees the new word.
+  localparam int unsigned ClearDelay = 3;
+
+  logic         [CL_APP_DEPTH-1:0] app_seen_q;
+  cl_app_addr_t [             1:0] app_raddr_q;
+  logic         [  ClearDelay-1:0] app_clear_q;
+  cl_app_addr_t [  ClearDelay-1:0] app_clear_addr_q;
+  logic                            app_flagged;
+  logic                            app_first;
+
+  assign app_flagged = app_corrected || app_uncorrected;
+  assign app_first   = !app_seen_q[app_raddr_q[1]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      app_seen_q  <= '0;
+      app_clear_q <= '0;
+    end else begin
+      app_clear_q <= {app_clear_q[ClearDelay-2:0], req_i.app.we};
+      for (int unsigned a = 0; a < CL_APP_DEPTH; a++) begin
+        if (app_clear_q[ClearDelay-1] && (app_clear_addr_q[ClearDelay-1] == cl_app_addr_t'(a))) begin
+          app_seen_q[a] <= 1'b0;
+        end else if (app_flagged && (app_raddr_q[1] == cl_app_addr_t'(a))) begin
+          app_seen_q[a] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    app_raddr_q <= {app_raddr_q[0], req_i.app.raddr};
+    app_clear_addr_q <= {app_clear_addr_q[ClearDelay-2:0], req_i.app.waddr};
+  end
 
   // Q FIFO storage, one RAM per lane group with its own read request
   assign q_wdata = q_bits_t'(req_i.q.wdata);
@@ -155,11 +246,11 @@ module cl_dmem_emem
   always_comb begin
     corrected_o = '0;
     uncorrected_o = '0;
-    corrected_o[CL_MEM_APP] = app_corrected;
+    corrected_o[CL_MEM_APP] = app_corrected && app_first;
     corrected_o[CL_MEM_Q] = q_corrected;
     corrected_o[CL_MEM_SIGN] = sign_corrected;
     corrected_o[CL_MEM_ROW] = row_corrected;
-    uncorrected_o[CL_MEM_APP] = rsp_o.uncorrected.app;
+    uncorrected_o[CL_MEM_APP] = app_uncorrected && app_first;
     uncorrected_o[CL_MEM_Q] = rsp_o.uncorrected.q;
     uncorrected_o[CL_MEM_SIGN] = rsp_o.uncorrected.sign;
     uncorrected_o[CL_MEM_ROW] = rsp_o.uncorrected.row;
@@ -181,6 +272,9 @@ module cl_dmem_emem
                                                 req_i.sign.re, req_i.sign.we, req_i.row.re,
                                                 req_i.row.we})
   `CL_ASSERT(cl_dmem_emem_one_injection, $onehot0({app_take, q_take, sign_take, row_take}))
+  `CL_ASSERT(cl_dmem_emem_missed_alone, inject_missed_o |-> !inject_done_o)
+  `CL_ASSERT(cl_dmem_emem_iter_take_bound, (inject_done_o && inject_i.at_iter) |-> bound_q)
+  `CL_ASSERT_KNOWN(cl_dmem_emem_bind_known, {take_i, release_i, bound_q, inject_missed_o})
   `CL_ASSERT(cl_dmem_emem_q_copies, (req_i.q.re == '0) || (req_i.q.re == '1))
   `CL_ASSERT_INIT(cl_dmem_emem_q_groups, QGroupWidth * CL_LANE_GROUPS == CL_Q_WIDTH)
   `CL_ASSERT_KNOWN(cl_dmem_emem_flags_known, {rsp_o.uncorrected, corrected_o})

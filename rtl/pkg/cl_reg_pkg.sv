@@ -122,6 +122,7 @@ package cl_reg_pkg;
   localparam int unsigned CL_INJECT_ENGINE_BIT = 4;
   localparam int unsigned CL_INJECT_DOUBLE_BIT = 5;
   localparam int unsigned CL_INJECT_AT_ITER_BIT = 6;
+  localparam int unsigned CL_INJECT_MISSED_BIT = 7;
   localparam int unsigned CL_INJECT_ITER_LSB = 8;
   localparam int unsigned CL_INJECT_ITER_MAX = CL_ITER_MAX - 1;
 

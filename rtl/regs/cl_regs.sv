@@ -86,6 +86,7 @@ module cl_regs
 
   output cl_inject_t inject_o,
   input  logic       inject_done_i,
+  input  logic       inject_missed_i,
 
   input cl_mem_events_t mem_corrected_i,
   input cl_mem_events_t mem_uncorrected_i,
@@ -166,6 +167,8 @@ module cl_regs
   logic                                                                    inject_ok;
   cl_inject_t                                                              inject_q;
   logic                                                                    inject_applied;
+  logic                                                                    inject_missed_q;
+  logic                                                                    inject_fresh_q;
 
   // Interrupt causes from the counters
   logic                                                                    timeout_seen;
@@ -461,19 +464,32 @@ module cl_regs
                      && (CL_XOR_EN || (inject_new.mem != CL_MEM_XOR));
   assign inject_applied = inject_done_i && inject_q.armed;
 
+  // A request an iteration-bound decode did not reach is retired as missed
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_q <= '0;
+      inject_missed_q <= 1'b0;
+      inject_fresh_q <= 1'b0;
     end else begin
+      inject_fresh_q <= inject_write && inject_ok;
       if (inject_write && inject_ok) begin
         inject_q <= inject_new;
+        inject_missed_q <= 1'b0;
       end else if (inject_done_i) begin
         inject_q.armed <= 1'b0;
+      end else if (inject_missed_i && inject_q.armed) begin
+        inject_q.armed  <= 1'b0;
+        inject_missed_q <= 1'b1;
       end
     end
   end
 
-  assign inject_o = inject_q;
+  // The units see armed low for a cycle after every accepted write, so one
+  // that binds a request to a decode knows a new request from an old one
+  always_comb begin
+    inject_o = inject_q;
+    inject_o.armed = inject_q.armed && !inject_fresh_q;
+  end
 
   // Interrupt status. The first three bits are levels, so a
   // write-one-to-clear finds them set again while their cause remains; the
@@ -611,6 +627,7 @@ module cl_regs
         local_rdata[CL_INJECT_ENGINE_BIT] = inject_q.engine;
         local_rdata[CL_INJECT_DOUBLE_BIT] = inject_q.double_bit;
         local_rdata[CL_INJECT_AT_ITER_BIT] = inject_q.at_iter;
+        local_rdata[CL_INJECT_MISSED_BIT] = inject_missed_q;
         local_rdata[CL_INJECT_ITER_LSB+:CL_ITER_BITS] = inject_q.iter;
       end
       default: local_rdata = '0;
@@ -687,7 +704,9 @@ module cl_regs
   `CL_ASSERT(cl_regs_abort_refused_waiting, abort_refused |-> abort_waiting_q)
   `CL_ASSERT(cl_regs_inject_done_armed, inject_done_i |-> inject_q.armed)
   `CL_ASSERT(cl_regs_inject_arm_held,
-             (inject_q.armed && !inject_done_i && !inject_write) |=> $stable(inject_q))
+             (inject_q.armed && !inject_done_i && !inject_missed_i && !inject_write) |=> $stable
+             (inject_q))
+  `CL_ASSERT(cl_regs_inject_missed_armed, inject_missed_i |-> (inject_o.armed && !inject_done_i))
   `CL_ASSERT(cl_regs_inject_arm_cleared,
              (inject_q.armed && inject_done_i && !inject_write) |=> !inject_q.armed)
   `CL_ASSERT(cl_regs_inject_in_range, 32'(inject_q.iter) <= CL_INJECT_ITER_MAX)
