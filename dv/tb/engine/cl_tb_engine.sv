@@ -83,9 +83,11 @@ module cl_tb_engine;
   logic    log_ready;
   cl_log_t log_entry;
 
-  // Error injection as cl_regs drives it: armed until the write that takes it
+  // Error injection as cl_regs drives it: armed until the write that takes
+  // it, or until the decode it was bound to ends short of its iteration
   cl_inject_t     inject;
   logic           inject_done;
+  logic           inject_missed;
   cl_mem_events_t mem_corrected;
   cl_mem_events_t mem_uncorrected;
 
@@ -132,6 +134,7 @@ module cl_tb_engine;
     .log_o               (log_entry),
     .inject_i            (inject),
     .inject_done_o       (inject_done),
+    .inject_missed_o     (inject_missed),
     .mem_corrected_o     (mem_corrected),
     .mem_uncorrected_o   (mem_uncorrected),
     .abort_i             ('0),
@@ -402,6 +405,7 @@ module cl_tb_engine;
         env.injections_taken++;
         env.inject_cycle = env.cycle;
       end
+      if (inject_missed) inject.armed <= 1'b0;
       if (inject_load) begin
         inject <= inject_next;
         inject_load = 1'b0;
