@@ -573,7 +573,10 @@ endfunction
 // the result bit-exact, doubles must stop the codeword with the memory and
 // iteration count that the C model's schedule gives, and the engine must
 // take the next codeword cleanly. Each case runs alone, so the event counts
-// at cl_dmem's ports can be compared exactly.
+// at cl_dmem's ports can be compared exactly: a faulty word counts once
+// however often it is read. Every request is armed before its codeword is
+// submitted, and the codeword must go to the armed engine. Requests for an
+// iteration the decode does not run must be retired as missed.
 task automatic test_ecc();
   cl_mem_e mems[5] = '{CL_MEM_LLR, CL_MEM_APP, CL_MEM_Q, CL_MEM_SIGN, CL_MEM_ROW};
   int unsigned rounds = (count_arg != 0) ? count_arg : 1;
@@ -601,12 +604,37 @@ task automatic test_ecc();
     cases++;
     doubles++;
     env.require(env.sweep_errors == sweep_before + 1, "APP error found by the check sweep");
+
+    // A request armed during a decode waits for the next one
+    ecc_next_decode_case(followed_on_engine);
+    cases++;
+    doubles++;
+
+    // Requests the decode never reaches, among them the iteration that
+    // phase 1 starts ahead of the stop decision
+    for (int unsigned m = 1; m < $size(mems); m++) begin
+      ecc_missed_case(mems[m], 1'b0);
+      ecc_missed_case(mems[m], 1'b1);
+      cases += 2;
+    end
   end
   env.note($sformatf("%0d memory error cases, %0d doubles, %0d followed by a decode on the same engine",
                      cases, doubles, followed_on_engine));
-  env.require(cases == rounds * 21, "every memory error case ran");
+  env.require(cases == rounds * 30, "every memory error case ran");
   env.require(followed_on_engine != 0, "a clean decode on the engine right after a double-bit error");
 endtask
+
+// Retired requests, as cl_regs sees them
+int unsigned injections_missed;
+
+initial injections_missed = 0;
+
+always @(posedge clk) begin
+  if (inject_missed) begin
+    if (!inject.armed || inject_done) env.fail("inject_missed while not armed or with a flip");
+    injections_missed++;
+  end
+end
 
 // A codeword that runs at least five iterations
 function automatic cl_tb_job ecc_job();
@@ -637,11 +665,10 @@ function automatic string ecc_label(cl_mem_e mem, bit double_bit, bit at_iter, i
                    at_iter ? $sformatf(" at iteration %0d", iter) : " on the next write");
 endfunction
 
-// Waits for the job's engine (start for engine memories, load for the LLR
-// bank), arms the injection and waits until the job and two more decodes end
+// Arms the injection, submits the job and waits until it and two more
+// decodes end
 task automatic ecc_case(cl_mem_e mem, bit double_bit, bit late, inout int unsigned followed);
   cl_tb_job job = ecc_job();
-  cl_tb_job next[2];
   int unsigned model_iterations = job.iterations;
   bit at_iter = engine_memory(mem);
   int unsigned iter = 0;
@@ -679,7 +706,7 @@ task automatic ecc_case(cl_mem_e mem, bit double_bit, bit late, inout int unsign
       default: job.expect_iterations = iter + 2;
     endcase
   end
-  want_corrected = double_bit ? 0 : ((mem == CL_MEM_LLR) ? 3 : 1);
+  want_corrected = double_bit ? 0 : 1;
   want_uncorrected = double_bit ? 1 : 0;
 
   foreach (corrected_before[e]) begin
@@ -687,16 +714,15 @@ task automatic ecc_case(cl_mem_e mem, bit double_bit, bit late, inout int unsign
     uncorrected_before[e] = env.uncorrected_events[mem][e];
   end
 
-  submit(job);
-  if (mem == CL_MEM_LLR) begin
-    while (!job.loading) @(posedge clk);
-    engine = int'(job.bank[CL_BANK_BITS-1]);
-  end else begin
-    while (!job.started) @(posedge clk);
-    engine = job.engine;
-  end
+  // Armed ahead of the codeword, which the armed engine then takes
+  engine = env.rng.below(CL_ENGINES);
   arm_inject(mem, engine, double_bit, at_iter, iter);
+  submit(job);
   while (!job.done) @(posedge clk);
+  if (int'(job.bank[CL_BANK_BITS-1]) != engine) begin
+    env.fail($sformatf("%s (job #%0d): loaded into bank %0d, not on armed engine %0d", job.label,
+                       job.number, job.bank, engine));
+  end
 
   ecc_follow(job, engine, double_bit, followed);
   ecc_check_taken(job, engine, taken);
@@ -769,9 +795,109 @@ task automatic ecc_sweep_case(inout int unsigned followed);
   ecc_follow(job, engine, 1'b1, followed);
   ecc_check_taken(job, engine, taken);
   if (env.corrected_events[CL_MEM_APP][engine] != corrected_before ||
-      env.uncorrected_events[CL_MEM_APP][engine] == uncorrected_before) begin
+      env.uncorrected_events[CL_MEM_APP][engine] != uncorrected_before + 1) begin
     env.fail($sformatf("%s (job #%0d): %0d corrected and %0d uncorrected APP events", job.label,
                        job.number, env.corrected_events[CL_MEM_APP][engine] - corrected_before,
                        env.uncorrected_events[CL_MEM_APP][engine] - uncorrected_before));
   end
+endtask
+
+// Armed while a codeword decodes on the engine, for an iteration that
+// codeword still runs: the request belongs to the next codeword the engine
+// takes, so the running one decodes cleanly and the next one stops
+task automatic ecc_next_decode_case(inout int unsigned followed);
+  cl_tb_job running = ecc_job();
+  cl_tb_job job = ecc_job();
+  int unsigned engine;
+  int unsigned iter = running.iterations - 1;
+  int unsigned taken = env.injections_taken;
+  if (iter >= job.iterations) iter = job.iterations - 1;
+  running.label = {running.label, "; decoding while a request for the next codeword is armed"};
+  job.label = {job.label, "; ", ecc_label(CL_MEM_APP, 1'b1, 1'b1, iter),
+               " armed during the codeword before"};
+  job.expect_kind = TB_EXPECT_MEM_ERROR;
+  job.expect_mem = CL_MEM_APP;
+  job.expect_iterations = iter + 1 + app_reread_delay();
+  if (job.expect_iterations > job.iterations) job.expect_iterations = job.iterations;
+  submit(running);
+  while (!running.started) @(posedge clk);
+  engine = running.engine;
+  arm_inject(CL_MEM_APP, engine, 1'b1, 1'b1, iter);
+  while (!running.done) @(posedge clk);
+  env.require(env.injections_taken == taken, "no flip in the codeword that was decoding when armed");
+  submit(job);
+  while (!job.done) @(posedge clk);
+  if (!job.started || job.engine != engine) begin
+    env.fail($sformatf("%s (job #%0d): not decoded on armed engine %0d", job.label, job.number,
+                       engine));
+  end
+  ecc_follow(job, engine, 1'b1, followed);
+  ecc_check_taken(job, engine, taken);
+endtask
+
+// A converged codeword with an at_iter request for the iteration after its
+// last (late) or one well past it. Phase 1 writes Q, signs and rows of the
+// next iteration before the stop decision, and none of those writes may
+// take the flip. The request must be retired as missed once, without a
+// flip or an event, and must not move on to the following codewords, even
+// those that run the iteration.
+task automatic ecc_missed_case(cl_mem_e mem, bit late);
+  cl_tb_job job;
+  cl_tb_job next[2];
+  int unsigned iter;
+  int unsigned engine = env.rng.below(CL_ENGINES);
+  int unsigned taken = env.injections_taken;
+  int unsigned missed = injections_missed;
+  int unsigned corrected_before[CL_ENGINES];
+  int unsigned uncorrected_before[CL_ENGINES];
+
+  for (int unsigned attempt = 0; attempt < 200; attempt++) begin
+    job = env.channel_job(3_000 + env.rng.below(6_000), CL_MODE_HARD, 1'b0);
+    if (job.converged && job.iterations >= 3 && job.iterations + 3 < env.iter_limit) break;
+  end
+  env.require(job.converged && job.iterations + 3 < env.iter_limit,
+              "a converged codeword for a missed request");
+  iter = late ? job.iterations : job.iterations + 2;
+  job.label = {job.label, "; ", ecc_label(mem, 1'b1, 1'b1, iter), " beyond the decode"};
+  foreach (corrected_before[e]) begin
+    corrected_before[e] = env.corrected_events[mem][e];
+    uncorrected_before[e] = env.uncorrected_events[mem][e];
+  end
+
+  arm_inject(mem, engine, 1'b1, 1'b1, iter);
+  submit(job);
+  while (!job.done) @(posedge clk);
+  if (!job.started || job.engine != engine) begin
+    env.fail($sformatf("%s (job #%0d): not decoded on armed engine %0d", job.label, job.number,
+                       engine));
+  end
+
+  // Codewords that run the iteration must not take it
+  foreach (next[i]) begin
+    for (int unsigned attempt = 0; attempt < 40; attempt++) begin
+      next[i] = env.channel_job(10_000 + env.rng.below(10_000), CL_MODE_HARD, 1'b0);
+      if (next[i].iterations > iter + 2) break;
+    end
+    next[i].label = {next[i].label, "; after ", job.label};
+    submit(next[i]);
+    while (!next[i].done) @(posedge clk);
+  end
+  wait_idle();
+
+  if (env.injections_taken != taken || injections_missed != missed + 1) begin
+    env.fail($sformatf("%s (job #%0d) on engine %0d: %0d flips and %0d misses, expected 0 and 1",
+                       job.label, job.number, engine, env.injections_taken - taken,
+                       injections_missed - missed));
+  end
+  for (int unsigned e = 0; e < CL_ENGINES; e++) begin
+    if (env.corrected_events[mem][e] != corrected_before[e] ||
+        env.uncorrected_events[mem][e] != uncorrected_before[e]) begin
+      env.fail($sformatf("%s (job #%0d): %s events on engine %0d", job.label, job.number,
+                         mem.name(), e));
+    end
+  end
+
+  env.require(!inject.armed, "request disarmed after the miss");
+  env.note($sformatf("%s on engine %0d: model %0d iterations, missed", job.label, engine,
+                     job.iterations));
 endtask
