@@ -269,6 +269,7 @@ module cl_top
   // Error injection and memory events
   cl_inject_t inject;
   logic dmem_inject_done;
+  logic dmem_inject_missed;
   logic soft_inject_done;
   logic post_inject_done;
   logic xor_inject_done;
@@ -369,6 +370,7 @@ module cl_top
       .abort_req_tag_o(abort_req_tag),
       .inject_o(inject),
       .inject_done_i(dmem_inject_done || soft_inject_done || post_inject_done || xor_inject_done),
+      .inject_missed_i(dmem_inject_missed),
       .mem_corrected_i     (dmem_mem_corrected | soft_mem_corrected | post_mem_corrected
                           | xor_mem_corrected),
       .mem_uncorrected_i   (dmem_mem_uncorrected | soft_mem_uncorrected
@@ -586,6 +588,7 @@ module cl_top
       .log_o                   (log_entry[CL_LOG_DMEM]),
       .inject_i                (inject),
       .inject_done_o           (dmem_inject_done),
+      .inject_missed_o         (dmem_inject_missed),
       .mem_corrected_o         (dmem_mem_corrected),
       .mem_uncorrected_o       (dmem_mem_uncorrected),
       .abort_i                 (abort),
