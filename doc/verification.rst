@@ -36,7 +36,14 @@ Testbenches
 
 Both start from a random initial state (``+verilator+rand+reset+2``), run
 with assertions on and stop on a cycle watchdog. Each run ends with a line
-``N passed, N failed``.
+``N passed, N failed``. In the top-level testbench each test sets a cycle
+budget of about twice what a passing run at Z = 256 uses, multiplied by
+Z / 256, so a run that waits for something that never comes fails within a
+few minutes of wall time and names the jobs still live. A wait for one
+job's completion has its own, shorter limit, and the long waits print a
+progress line with the cycle count (``cycle N: ...``). The run also prints
+the cycles it used beside its budget. ``+fail_fast`` ends a run at its
+first failed check, which the planted-fault runs use.
 
 Tests
 -----
@@ -129,7 +136,10 @@ Tests
        that does not decode (STRIPE), fails to sense (SENSE), hits a staging
        write error or a load error (AXI), SLVERR on the stripe list (STRIPE),
        and three stripes started at once so that one waits for an
-       accumulator
+       accumulator. A member's staging error fails the write burst that
+       carries a chosen beat of that member's own data, and its load error
+       is placed on the staging slot that member was staged into, because
+       members are sensed ahead in any order and share their job's slots
    * - top ``abort``
      - an ABORT by tag with the job queued behind a sense port that takes
        nothing, with its sense outstanding, while it is staged, while it is
@@ -139,10 +149,18 @@ Tests
        by a new job. A delivered job waiting for ring room is aborted and
        its watchdog expires, and it still completes DELIVERED (R2)
    * - top ``watchdog``
-     - ``WATCHDOG`` = 1 with the job queued, with a sense withheld while
-       three rounds of 64 jobs take and free the other contexts (R4), in a
-       20-iteration decode, and twelve times near a decode result, a sense
-       result or an ABORT write
+     - ``WATCHDOG`` = 1 with the job queued (its request shown on the port
+       is taken once the port opens after the expiry), with a sense withheld
+       while three rounds of 64 jobs take and free the other contexts (R4),
+       and in a 20-iteration decode. Expiry with the job's bank queued
+       behind two 20-iteration decodes, while staging (write responses
+       held), loading (read data held), in data out (write responses held
+       after the first burst) and while waiting for ring room, each followed
+       by a new job. For staging, loading and data out the other 63
+       contexts are held in quarantine by aborted jobs with a withheld
+       sense, so the new job must take the expired job's context. Then
+       twelve expiries near a decode result, a sense result or an ABORT
+       write
    * - top ``memory``
      - a single-bit error in LLR, APP, Q, SIGN, ROW, OUT, a soft slot and an
        XOR accumulator (clean result, ``MEM_CORRECTED``), a double-bit error
@@ -151,11 +169,20 @@ Tests
        retry read loading its staging slot again, an LLR error in a member
        decode of a four-member stripe, and a double-bit error in the output
        buffer at ``RESTART_LIMIT`` = 0, where HARD fails with MEMORY and
-       RETRY delivers
+       RETRY delivers. A double-bit error in a later column of the output
+       buffer, armed 20 columns into the engine's output pass, stops data
+       out after some bursts were written; the job must still deliver the
+       clean payload with one restart and more than one payload's worth of
+       data-out beats
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and
-       single-bit flips armed in random memories throughout
+       flips armed in random memories throughout, three in ten of them
+       double-bit (engine memories and the output buffer). A completed job
+       with one restart more than the model is matched to an open
+       double-bit flip by running the model with that flip in each of the
+       job's decodes in turn; the run that gives the completion's status,
+       step, reason, iterations and corrected bits is then checked in full
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
@@ -298,7 +325,13 @@ only.
 
 The error log must hold one code 9 entry per double-bit error, one code 10
 entry per TIMEOUT and no code 8 entry, since corrected errors are counted
-and not logged. Code 12 entries are not counted in the tests with stops,
+and not logged. In ``random_stops`` a double-bit flip that no completed job shows was
+overwritten before it was read or hit a stopped job, so it widens the
+``MEM_UNCORRECTED``, code 9 and ``DECODES`` ranges instead. Soft slots get
+only single-bit flips there, because a soft slot restart repeats senses
+that the sequencer compares with the model as they are issued, and the
+mix has no stripe to take an accumulator flip.
+Code 12 entries are not counted in the tests with stops,
 because late results of a stopped job are dropped and logged as they come.
 A sense request of a stopped job that reaches the port after its
 completion fails the test, because its queued senses must have been
@@ -306,7 +339,17 @@ withdrawn.
 
 The engine start used to time an abort inside an engine is taken from
 cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the
-soft read latency.
+soft read latency. The late output buffer error is armed after 20 columns
+of the engines' output pass have crossed cl_top's ``dec_out_valid`` and
+``dec_out_ready``, because the ports show nothing of that pass. These
+nets, with the reset synchronizer that is forced at time zero, are the
+only places where the testbench looks inside the block.
+
+A watchdog expiry is placed by holding the job where it stands from the
+ports (no write response, no read data, a sense port that takes nothing)
+and turning ``WATCHDOG`` on once the job has run more than two units, so
+it expires at the next unit boundary. The hold is lifted once the expiry
+is due, because the completion waits for the bursts already issued.
 
 First runs at Z = 256
 ---------------------
@@ -353,14 +396,14 @@ is not diagnosed yet.
 Known gaps
 ----------
 
-The abort tests do not force the new job into the aborted job's context.
-They count how often it lands there and print the count. The block's free
-list decides the order, so filling the other 63 contexts would be the only
-way to force it. An expiry on exactly the cycle of a decode result, a sense
-result or an abort cannot be placed from the ports; the ``watchdog`` test
-sweeps the expiry across those events and accepts either outcome of the
-race. A double-bit error in the output buffer is injected into its first
-write, so no burst of the payload has been written when the readout stops.
+The ``abort`` test does not force the new job into the aborted job's
+context. It counts how often it lands there and prints the count, because
+the block's free list decides. The ``watchdog`` test forces it for three
+of its five stages by quarantining the other 63 contexts. An expiry on
+exactly the cycle of a decode result, a sense result or an abort cannot be
+placed from the ports. The ``watchdog`` test sweeps the expiry across those
+events, accepts either outcome the interface allows, and prints how many
+expiries stopped the job.
 
 Proofs
 ------

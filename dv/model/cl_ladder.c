@@ -257,8 +257,11 @@ static unsigned decode(job_t *job, const uint8_t *h, const uint8_t *w1, const ui
       job->mem_left--;
       res->decodes_stopped++;
       res->iterations_total = saturate255(res->iterations_total + started);
-      if (memory_event(job))
+      /* A stopped attempt that ends the step is the last decode that ran */
+      if (memory_event(job)) {
+        res->iterations = started;
         return CL_POST_MEMORY;
+      }
     }
   }
 

@@ -690,8 +690,10 @@ static void memory_errors(void)
   faults.mem_decode = 2;
   run(&job, &cfg, &faults, &res);
   CHECK(res.status == CL_STATUS_UNCORRECTABLE && res.reason == CL_REASON_MEMORY &&
-            res.last_step == CL_STEP_RETRY && res.restarts == 0 && res.retry_reads == 2,
-        "limit 0 ends the walk with MEMORY: reason %u reads %u", res.reason, res.retry_reads);
+            res.last_step == CL_STEP_RETRY && res.restarts == 0 && res.retry_reads == 2 &&
+            res.iterations == faults.mem_stop_iterations,
+        "limit 0 ends the walk with MEMORY: reason %u reads %u iterations %u", res.reason,
+        res.retry_reads, res.iterations);
 
   /* Soft slot: the step's senses are repeated into a fresh slot */
   make_job(&job, 71, 0, 0.0, CL_STEP_BIT(CL_STEP_SOFT2));

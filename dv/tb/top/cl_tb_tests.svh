@@ -471,21 +471,56 @@
     join_none
   endtask
 
-  // Single-bit flips, armed again each time the last one was taken
+  // Single and double-bit flips, armed again each time the last one was taken. Double-bit
+  // flips go only into the engine memories and the output buffer: a soft slot error
+  // repeats senses that the sequencer checks as they are issued, and the mix has no stripe.
+  // A request that no write has taken after three looks is withdrawn, and IRQ_STATUS[5]
+  // then tells whether a write took it in the meantime.
   int flips_armed;
+  int doubles_armed;
+  int flips_withdrawn;
   int flip_memory;
+  int flip_looks;
+  bit flip_double;
+
+  function automatic void withdraw_flip();
+    flips_withdrawn++;
+    if (!flip_double) return;
+    for (int i = doubles_open.size() - 1; i >= 0; i--) begin
+      if (doubles_open[i] == flip_memory) begin
+        doubles_open.delete(i);
+        return;
+      end
+    end
+  endfunction
 
   task automatic random_flip();
     /* verilator no_inline_task */
     logic [31:0] value;
+    bit taken;
     if (flips_armed > 0) begin
       reg_read(REG_ERR_INJECT, value);
-      if (value[0]) return;
-      expect_mem_corrected[flip_memory]++;
+      if (value[0] && ++flip_looks < 3) return;
+      taken = !value[0] && !value[InjectMissedBit];
+      if (value[0]) begin
+        disarm_inject();
+        reg_read(CL_REG_IRQ_STATUS, value);
+        taken = value[5];
+      end
+      if (!taken) withdraw_flip();
+      else if (flip_double) doubles_taken++;
+      else expect_mem_corrected[flip_memory]++;
+      reg_write(CL_REG_IRQ_STATUS, 32'h20);
     end
+    flip_looks = 0;
     flip_memory = rng.range(0, int'(CL_MEM_OUT));
-    arm_inject(flip_memory, rng.range(0, 1), 1'b0, rng.chance(50), rng.range(0, 3));
+    flip_double = flip_memory != int'(CL_MEM_SOFT) && rng.chance(30);
+    arm_inject(flip_memory, rng.range(0, 1), flip_double, rng.chance(30), rng.range(0, 1));
     flips_armed++;
+    if (flip_double) begin
+      doubles_armed++;
+      doubles_open.push_back(flip_memory);
+    end
   endtask
 
   task automatic test_random(bit stops = 1'b0);
@@ -493,6 +528,7 @@
     int total;
     int max_live;
     int prefill;
+    bit taken;
     logic [31:0] value;
     total = (job_scale > 0) ? job_scale : (stops ? 200 : 300);
     max_live = 112;
@@ -533,6 +569,10 @@
     u_sense.spurious_pct = 1;
     u_sense.inject_spurious(rng.range(2, 6));
     flips_armed = 0;
+    doubles_armed = 0;
+    flips_withdrawn = 0;
+    flip_looks = 0;
+    flip_double = 1'b0;
     log_internal_free = stops;
     // A flip in a decode that is stopped or not delivered may never be read
     mem_corrected_loose = stops;
@@ -619,11 +659,23 @@
     end
     if (prefill == total) reg_write(CL_REG_CTRL, 32'h1);
     wait_done("random");
+    // Flips taken by no completed job were overwritten before a read, or read by a stopped job
+    foreach (doubles_open[i]) double_slack(doubles_open[i]);
+    doubles_open.delete();
     if (stops) begin
       reg_read(REG_ERR_INJECT, value);
-      if (!value[0]) expect_mem_corrected[flip_memory]++;
-      else arm_inject(0, 0, 1'b0, 1'b0, 0);
-      $display("random: %0d single-bit flips armed", flips_armed);
+      taken = !value[0] && !value[InjectMissedBit];
+      if (value[0]) begin
+        disarm_inject();
+        reg_read(CL_REG_IRQ_STATUS, value);
+        taken = value[5];
+      end
+      if (!taken) withdraw_flip();
+      else if (flip_double) doubles_taken++;
+      else expect_mem_corrected[flip_memory]++;
+      $display("random: %0d flips armed, %0d of them double-bit, %0d withdrawn untaken; %0d double-bit flips taken, %0d matched to a restarted job, %0d to a stopped one",
+               flips_armed, doubles_armed, flips_withdrawn, doubles_taken, doubles_found,
+               doubles_stopped);
     end
     u_sense.release_stale();
     while (!u_sense.stream_idle()) @(posedge clk);
@@ -1873,12 +1925,56 @@
   endtask
 
   // After the stopped job's completion the watchdog is turned off, so the job that follows
-  // is checked in full
-  task automatic watchdog_follow_up(tb_job stopped, ref int reused);
+  // is checked in full. With every other context quarantined the next job has only the
+  // stopped job's context to take.
+  task automatic watchdog_follow_up(tb_job stopped, bit forced, ref int reused);
     /* verilator no_inline_task */
+    int reused_before;
     await_job(stopped, 16 * WatchdogUnit, "watchdog stage");
     reg_write(CL_REG_WATCHDOG, 32'd0);
+    reused_before = reused;
     follow_up(stopped, reused);
+    if (forced)
+      void'(tb_check(reused == reused_before + 1, $sformatf(
+                     "%s: the next job took another context than the only free one",
+                     stopped.describe())));
+  endtask
+
+  // Jobs whose first sense is withheld are aborted one at a time and keep their contexts
+  // quarantined until the senses return. Aborts are used rather than expiries, because 63
+  // expiries would overflow the error log.
+  task automatic quarantine_contexts(int count);
+    /* verilator no_inline_task */
+    tb_job held[$];
+    logic [31:0] value;
+    /* verilator unroll_disable */
+    for (int i = 0; i < count; i++) begin
+      tb_job job;
+      new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+      add_sense_fault(job, 0, SENSE_WITHHOLD);
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+      launch(job);
+      held.push_back(job);
+    end
+    foreach (held[i]) begin
+      while (held[i].senses_seen == 0 && cycle < held[i].submit_cycle + 16 * WatchdogUnit)
+        @(posedge clk);
+      abort_tag(held[i]);
+      await_job(held[i], 16 * WatchdogUnit, "context quarantined", 1'b1);
+    end
+    progress($sformatf("%0d contexts quarantined", count));
+    reg_read(CL_REG_STATUS, value);
+    void'(tb_check_eq(value[14:8], count, "STATUS quarantined contexts"));
+  endtask
+
+  task automatic release_quarantine();
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    u_sense.release_withheld();
+    while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    reg_read(CL_REG_STATUS, value);
+    void'(tb_check_eq(value[14:8], 0, "STATUS quarantined contexts once the senses returned"));
   endtask
 
   // Expiry at each place a job can wait, each held there by the testbench until the expiry
@@ -1893,26 +1989,6 @@
     int decodes_before;
     reused = 0;
     reg_write(CL_REG_WATCHDOG, 32'd0);
-
-    // Staging: no write response returns until the expiry is due
-    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
-    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
-    u_mem.b_valid_pct = 0;
-    launch(job);
-    while (job.stage_cycle == 0 && cycle < job.submit_cycle + 16 * WatchdogUnit) @(posedge clk);
-    void'(tb_check(job.stage_cycle != 0, "watchdog while staging: staging started"));
-    expire_now(job);
-    u_mem.b_valid_pct = 70;
-    watchdog_follow_up(job, reused);
-
-    // Loading: no read data returns until the expiry is due
-    new_job(job, MaskHard, CW_NORMAL, 1'b0);
-    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
-    u_mem.r_valid_pct = 0;
-    launch(job);
-    expire_now(job);
-    u_mem.r_valid_pct = 80;
-    watchdog_follow_up(job, reused);
 
     // Bank queued behind two 20-iteration decodes, which expire inside their engines or end
     // first
@@ -1931,9 +2007,32 @@
     expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
     launch(job);
     expire_now(job);
-    watchdog_follow_up(job, reused);
+    watchdog_follow_up(job, 1'b0, reused);
     await_job(busy[0], 16 * WatchdogUnit, "watchdog stage, busy engine 0");
     await_job(busy[1], 16 * WatchdogUnit, "watchdog stage, busy engine 1");
+
+    // The next three stages run with one free context
+    quarantine_contexts(CL_JOBS - 1);
+
+    // Staging: no write response returns until the expiry is due
+    new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
+    u_mem.b_valid_pct = 0;
+    launch(job);
+    while (job.stage_cycle == 0 && cycle < job.submit_cycle + 16 * WatchdogUnit) @(posedge clk);
+    void'(tb_check(job.stage_cycle != 0, "watchdog while staging: staging started"));
+    expire_now(job);
+    u_mem.b_valid_pct = 70;
+    watchdog_follow_up(job, 1'b1, reused);
+
+    // Loading: no read data returns until the expiry is due
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
+    u_mem.r_valid_pct = 0;
+    launch(job);
+    expire_now(job);
+    u_mem.r_valid_pct = 80;
+    watchdog_follow_up(job, 1'b1, reused);
 
     // Data out: write responses are held once the first burst is written, so the result
     // waits for them while the expiry comes, and the whole payload may be written
@@ -1946,7 +2045,8 @@
     void'(tb_check(job.out_beats != 0, "watchdog in data out: data out started"));
     expire_now(job);
     u_mem.b_valid_pct = 70;
-    watchdog_follow_up(job, reused);
+    watchdog_follow_up(job, 1'b1, reused);
+    release_quarantine();
 
     // Waiting for ring room: the outcome is decided, so the expiry changes nothing (R2)
     reader_hold = 1'b1;
@@ -1970,7 +2070,8 @@
     reg_write(CL_REG_WATCHDOG, 32'd0);
     follow_up(job, reused);
     wait_done("watchdog stages");
-    $display("watchdog: the job after an expiry took the expired context %0d of 5 times", reused);
+    $display("watchdog: the job after an expiry took the expired context %0d of 5 times, 3 of them forced",
+             reused);
   endtask
 
   task automatic test_watchdog();
@@ -2100,6 +2201,10 @@
               (32'(engine) << 4) | (32'(mem) << 1) | 32'h1);
   endtask
 
+  // ERR_INJECT.MISSED: an iteration request retired because the decode never ran that
+  // iteration (ARM clears without a flip)
+  localparam int InjectMissedBit = 7;
+
   // A write with ARM clear withdraws a request that no write took
   task automatic disarm_inject();
     /* verilator no_inline_task */
@@ -2135,7 +2240,7 @@
       reg_read(CL_REG_CPL_TAIL, value);
     end while (int'(value[6:0]) == tail_before);
     reg_read(REG_ERR_INJECT, value);
-    taken = !value[0];
+    taken = !value[0] && !value[InjectMissedBit];
     if (taken && !double_bit) expect_mem_corrected[mem]++;
     if (taken) begin
       reg_read(CL_REG_IRQ_STATUS, value);
@@ -2175,7 +2280,6 @@
       int'(CL_MEM_SIGN), int'(CL_MEM_ROW): started = iter + 2;
       default: started = 0;
     endcase
-    arm_inject(mem, engine, double_bit, at_iter, iter);
     /* verilator unroll_disable */
     for (int attempt = 0; attempt < 4 && !taken; attempt++) begin
       /* verilator unroll_disable */
@@ -2184,6 +2288,8 @@
         expect_job(job);
         if (!at_iter || job.result[RES_ITERATIONS] > iter + 1) break;
       end
+      // Armed again for each job, because a missed iteration request is retired
+      arm_inject(mem, engine, double_bit, at_iter, iter);
       inject_job(job, mem, double_bit, kind, 0, started, 0, taken);
     end
     void'(tb_check(taken, $sformatf("%s taken by one of four jobs", what)));
@@ -2225,7 +2331,7 @@
         reg_read(CL_REG_CPL_TAIL, value);
       end while (int'(value[6:0]) == tail_before);
       reg_read(REG_ERR_INJECT, value);
-      taken = !value[0];
+      taken = !value[0] && !value[InjectMissedBit];
       if (taken) begin
         job.mem_events = 1;
         expect_job(job);
@@ -2287,6 +2393,7 @@
       inject_job(job, int'(CL_MEM_APP), 1'b1, MEM_FAULT_DECODE, 0, cfg_iter_limit, 0, taken);
     end
     void'(tb_check(taken, "double-bit error in APP at the last iteration taken"));
+    if (!taken) disarm_inject();
 
     // A restart of a staged retry read loads its staging slot again, so the slot must
     // still hold the read (S3)
@@ -2302,6 +2409,7 @@
         inject_job(job, int'(CL_MEM_LLR), 1'b1, MEM_FAULT_DECODE, 0, 0, 0, taken);
       end
       void'(tb_check(taken, "double-bit error in a staged retry read taken"));
+      if (!taken) disarm_inject();
       void'(tb_check(reloaded_slots > 0, "a restart loaded its staging slot again"));
       load_retry_table(page_type, 4, 1);
     end

@@ -339,6 +339,7 @@ module cl_tb_top;
   int                               expect_delivered_step           [     CL_STEPS];
   int                               expect_mem_corrected            [      CL_MEMS];
   int                               expect_mem_uncorrected          [      CL_MEMS];
+  int                               expect_mem_uncorrected_slack    [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
   bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
@@ -348,6 +349,13 @@ module cl_tb_top;
   int                               mem_write_fail_base;
   int                               mem_read_fail_base;
   int                               mem_read_beat_fail_base;
+
+  // Double-bit flips of the random mix: memories of the flips armed and not yet matched to
+  // a completion, flips seen taken, and flips matched to a completed or a stopped job
+  int                               doubles_open                    [            $];
+  int                               doubles_taken;
+  int                               doubles_found;
+  int                               doubles_stopped;
 
   // Scratch buffers for DPI calls
   byte unsigned                     scratch_cw                      [     CW_BYTES];
@@ -754,7 +762,10 @@ module cl_tb_top;
       end
       if (ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].stage_cycle == 0)
         jobs[ctx_job[ctx]].stage_cycle = cycle;
-      if (slot_state[slot_index] != SLOT_FILLING) begin
+      // A fill writes its slot in order from beat 0, so a burst at beat 0 starts a new fill
+      // and drops what is left of an unfinished one (a member given back on a failure, or
+      // the response of a stopped job)
+      if (slot_state[slot_index] != SLOT_FILLING || beat0 == 0) begin
         slot_state[slot_index] = SLOT_FILLING;
         slot_written[slot_index] = '0;
         slot_read[slot_index] = '0;
@@ -1096,9 +1107,14 @@ module cl_tb_top;
     expect_corrected_bits = 0;
     foreach (expect_delivered_step[i]) expect_delivered_step[i] = 0;
     foreach (expect_mem_corrected[i]) begin
-      expect_mem_corrected[i]   = 0;
+      expect_mem_corrected[i] = 0;
       expect_mem_uncorrected[i] = 0;
+      expect_mem_uncorrected_slack[i] = 0;
     end
+    doubles_open.delete();
+    doubles_taken = 0;
+    doubles_found = 0;
+    doubles_stopped = 0;
     log_internal_free = 1'b0;
     mem_corrected_loose = 1'b0;
     refused_writes = 0;
@@ -1497,6 +1513,57 @@ module cl_tb_top;
     else void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
   endtask
 
+  // A double-bit flip whose job is not known: it may be counted twice and logged twice, and
+  // its stopped decode may be counted
+  function automatic void double_slack(int memory);
+    expect_mem_uncorrected_slack[memory] += 2;
+    log_slack[CL_LOG_MEM_UNCORRECTED] += 2;
+    expect_decodes_slack++;
+  endfunction
+
+  // A completion with one restart more than the model: find the open double-bit flip and the
+  // decode of the job it hit, trying each in turn, and take that run of the model. The
+  // stopped attempt ran an unknown number of iterations, up to the limit.
+  task automatic match_double(tb_job job, cl_cpl_t cpl);
+    /* verilator no_inline_task */
+    int saved[RES_FIELDS];
+    int decodes;
+    saved   = job.result;
+    decodes = saved[RES_DECODES];
+    /* verilator unroll_disable */
+    foreach (doubles_open[k]) begin
+      int memory;
+      memory = doubles_open[k];
+      /* verilator unroll_disable */
+      for (int d = 0; d < decodes; d++) begin
+        job.mem_events = 1;
+        job.mem_kind = (memory == int'(CL_MEM_OUT)) ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+        job.mem_decode = d;
+        job.mem_stop_iterations = 0;
+        job.mem_target = memory;
+        job.abort_at = ABORT_NONE;
+        expect_job(job);
+        if (int'(cpl.status) == job.result[RES_STATUS] &&
+            int'(cpl.last_step) == job.result[RES_LAST_STEP] &&
+            int'(cpl.reason) == job.result[RES_REASON] &&
+            int'(cpl.restarts) == job.result[RES_RESTARTS] &&
+            int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
+            int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
+          job.total_slack = (memory == int'(CL_MEM_OUT)) ? 0 : cfg_iter_limit;
+          doubles_open.delete(k);
+          doubles_found++;
+          tb_note(
+              $sformatf(
+              "%s took the double-bit flip in memory %0d at decode %0d", job.describe(), memory, d
+              ));
+          return;
+        end
+      end
+    end
+    job.mem_events = 0;
+    job.result = saved;
+  endtask
+
   // Completion checks
   task automatic check_completion(logic [31:0] words[8]);
     /* verilator no_inline_task */
@@ -1534,6 +1601,16 @@ module cl_tb_top;
         job.result = job.alt_result;
         job.aborted_check = 1'b0;
       end
+    end
+    // A restart the model does not have may come from an open double-bit flip of the mix
+    if (doubles_open.size() != 0 && !job.aborted_check &&
+        int'(cpl.restarts) == job.result[RES_RESTARTS] + 1)
+      match_double(job, cpl);
+    if (doubles_open.size() != 0 && job.race_loose && job.race_stopped &&
+        int'(cpl.restarts) > job.result[RES_RESTARTS]) begin
+      job.result[RES_RESTARTS]++;
+      double_slack(doubles_open.pop_front());
+      doubles_stopped++;
     end
     job.completed = 1'b1;
     job.completed_ctx = int'(cpl.job);
@@ -1801,14 +1878,15 @@ module cl_tb_top;
 
   // Wait for one job's completion; a completion that does not come within limit cycles ends
   // the run, because every later step of the test would wait behind it
-  task automatic await_job(tb_job job, int limit, string what);
+  task automatic await_job(tb_job job, int limit, string what, bit quiet = 1'b0);
     /* verilator no_inline_task */
     longint unsigned deadline;
     deadline = cycle + longint'(limit);
     while (!job.completed && cycle < deadline) repeat (16) @(posedge clk);
     if (job.completed) begin
-      progress($sformatf(
-               "%s: %s completed %s", what, job.describe(), status_name(job.result[RES_STATUS])));
+      if (!quiet)
+        progress($sformatf(
+                 "%s: %s completed %s", what, job.describe(), status_name(job.result[RES_STATUS])));
       return;
     end
     tb_fail($sformatf("%s: %s not completed within %0d cycles", what, job.describe(), limit));
@@ -1994,13 +2072,14 @@ module cl_tb_top;
       // A double-bit APP error found by the check sweep may be read twice
       reg_read(REG_MEM_UNCORRECTED + 16'(4 * m), value);
       void'(tb_check(
-          int'(value) >= expect_mem_uncorrected[m] && int'(value) <= 2 * expect_mem_uncorrected[m],
+          int'(value) >= expect_mem_uncorrected[m] &&
+              int'(value) <= 2 * expect_mem_uncorrected[m] + expect_mem_uncorrected_slack[m],
           $sformatf(
               "MEM_UNCORRECTED %0d: %0d, expected %0d to %0d",
               m,
               value,
               expect_mem_uncorrected[m],
-              2 * expect_mem_uncorrected[m])
+              2 * expect_mem_uncorrected[m] + expect_mem_uncorrected_slack[m])
       ));
     end
   endtask
