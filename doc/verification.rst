@@ -304,7 +304,9 @@ A memory error is armed through ``ERR_INJECT`` before a job that runs alone.
 Once the job's completion is in the ring, and before it is read, ``ARM``
 tells whether the flip went into that job, and only then is the model told
 of the double-bit error. If the decode ran on the other engine, another job
-is tried, four at most. A double-bit error restarts the decode, so the
+is tried, four at most. A request for an iteration that the decode does not
+reach is retired by the block with ``MISSED`` set, so the request is armed
+again for every job tried. A double-bit error restarts the decode, so the
 completion has restarts 1 and the clean result, with the iterations the
 stopped attempt had started added to the total. An APP or Q word written in
 iteration i is read again in the same iteration, so that attempt had
@@ -351,47 +353,139 @@ and turning ``WATCHDOG`` on once the job has run more than two units, so
 it expires at the next unit boundary. The hold is lifted once the expiry
 is due, because the completion waits for the bursts already issued.
 
-First runs at Z = 256
----------------------
+Runs at Z = 256
+---------------
 
-The new tests were run at Z = 256 on the RTL of integ ead6e8d, built with the
-command of ``tb_top.mk`` at ``-O1`` (about 12 minutes on the shared
-machine). With assertions on, every test that runs a job stops at the first
-job on the scheduler assertion ``cl_sched_step_restart_limit``, whose fix was
-not yet merged, so the runs below used ``+verilator+noassert`` and count
-only as a diagnosis, never as a pass.
+The CI list was run at Z = 256 with the testbench built by the command of
+``tb_top.mk`` at ``-O1``, on the RTL of integ 84b2517 with branch ``ecc``
+(bff4c0b, which adds ``ERR_INJECT.MISSED``) merged and the two wires that
+connect ``MISSED`` in cl_top. Every run passed with no failed check, and
+1,407 completions were equal to the model in every field. Two runs went
+side by side on the shared machine, so the wall times are only a guide.
+The budgets are those set in the tests from these cycle counts.
 
 .. list-table::
    :header-rows: 1
 
    * - test, seed
-     - checks passed, failed
-     - run time
-   * - ``abort``, 1
-     - 5,185, 0
-     - 20 s
-   * - ``reset_mid``, 1
-     - 3,641, 0
-     - 17 s
+     - cycles used
+     - budget
+     - checks passed
+     - wall time (s)
+   * - ``random``, 2
+     - 674,718
+     - 1,370,000
+     - 19,605
+     - 317
+   * - ``random``, 1
+     - 512,650
+     - 1,370,000
+     - 20,424
+     - 213
    * - ``random_stops``, 3
-     - 10,435, 0
-     - 74 s
-   * - ``regs``, 1 (no job, assertions on)
-     - 623, 0
-     - 1 s
+     - 304,227
+     - 560,000
+     - 11,604
+     - 184
+   * - ``retry_long_sense``, 1
+     - 195,032
+     - 394,000
+     - 5,367
+     - 156
+   * - ``watchdog``, 1
+     - 223,218
+     - 400,000
+     - 18,871
+     - 116
+   * - ``valley``, 1
+     - 104,636
+     - 210,000
+     - 5,809
+     - 62
+   * - ``abort``, 1
+     - 88,510
+     - 180,000
+     - 5,203
+     - 41
+   * - ``soft``, 1
+     - 70,118
+     - 140,000
+     - 3,546
+     - 41
    * - ``xor``, 1
-     - 5,538, 5
-     - 31 s
+     - 120,769
+     - 245,000
+     - 5,544
+     - 40
+   * - ``latency``, 1
+     - 73,056
+     - 150,000
+     - 2,943
+     - 36
+   * - ``hard_retry``, 1
+     - 66,627
+     - 135,000
+     - 2,360
+     - 30
+   * - ``ring_full``, 1
+     - 58,678
+     - 120,000
+     - 4,214
+     - 26
+   * - ``reset_mid``, 1
+     - 50,345
+     - 104,000
+     - 3,641
+     - 25
    * - ``memory``, 1
-     - 3,559, 6
-     - 30 s
+     - 74,972
+     - 235,000
+     - 2,592
+     - 22
+   * - ``soft_slots``, 1
+     - 52,035
+     - 105,000
+     - 2,753
+     - 22
+   * - ``soft_errors``, 1
+     - 38,665
+     - 80,000
+     - 4,210
+     - 16
+   * - ``soft_wrong``, 1
+     - 25,292
+     - 55,000
+     - 1,492
+     - 14
+   * - ``erased``, 1
+     - 28,348
+     - 60,000
+     - 1,224
+     - 13
+   * - ``errors``, 1
+     - 23,107
+     - 50,000
+     - 1,915
+     - 11
+   * - ``regs``, 1
+     - 3,291
+     - 7,000
+     - 623
+     - 2
+   * - ``smoke``, 1
+     - 2,217
+     - 5,000
+     - 187
+     - 1
 
-In ``xor`` the fields of member 0 are lost when member 1's decode input read
-fails, and in ``memory`` an APP error armed for the last iteration and an
-LLR error armed before a staged retry read were never taken. Both are with
-their owners. ``watchdog`` used a full core for over five minutes without
-reaching its 6,000,000-cycle budget or printing a line, and was stopped; it
-is not diagnosed yet.
+On main's RTL (e810e19) ``memory`` fails three checks: the APP error
+armed for the last iteration and the LLR error armed before a staged retry
+read are never taken, so the staging-slot reload (design review S3) is not
+seen. With ``ecc`` merged the reload happens and the reloaded slot matches
+the read it was staged with. ``watchdog``, ``xor``, ``abort`` and
+``random_stops`` (seeds 3 and 4) also passed on main's RTL while this
+testbench was written, and the other runs of the list passed there with its
+first state.
 
 Known gaps
 ----------
