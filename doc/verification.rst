@@ -36,7 +36,14 @@ Testbenches
 
 Both start from a random initial state (``+verilator+rand+reset+2``), run
 with assertions on and stop on a cycle watchdog. Each run ends with a line
-``N passed, N failed``.
+``N passed, N failed``. In the top-level testbench each test sets a cycle
+budget of about twice what a passing run at Z = 256 uses, multiplied by
+Z / 256, so a run that waits for something that never comes fails within a
+few minutes of wall time and names the jobs still live. A wait for one
+job's completion has its own, shorter limit, and the long waits print a
+progress line with the cycle count (``cycle N: ...``). The run also prints
+the cycles it used beside its budget. ``+fail_fast`` ends a run at its
+first failed check, which the planted-fault runs use.
 
 Tests
 -----
@@ -129,7 +136,10 @@ Tests
        that does not decode (STRIPE), fails to sense (SENSE), hits a staging
        write error or a load error (AXI), SLVERR on the stripe list (STRIPE),
        and three stripes started at once so that one waits for an
-       accumulator
+       accumulator. A member's staging error fails the write burst that
+       carries a chosen beat of that member's own data, and its load error
+       is placed on the staging slot that member was staged into, because
+       members are sensed ahead in any order and share their job's slots
    * - top ``abort``
      - an ABORT by tag with the job queued behind a sense port that takes
        nothing, with its sense outstanding, while it is staged, while it is
@@ -139,10 +149,18 @@ Tests
        by a new job. A delivered job waiting for ring room is aborted and
        its watchdog expires, and it still completes DELIVERED (R2)
    * - top ``watchdog``
-     - ``WATCHDOG`` = 1 with the job queued, with a sense withheld while
-       three rounds of 64 jobs take and free the other contexts (R4), in a
-       20-iteration decode, and twelve times near a decode result, a sense
-       result or an ABORT write
+     - ``WATCHDOG`` = 1 with the job queued (its request shown on the port
+       is taken once the port opens after the expiry), with a sense withheld
+       while three rounds of 64 jobs take and free the other contexts (R4),
+       and in a 20-iteration decode. Expiry with the job's bank queued
+       behind two 20-iteration decodes, while staging (write responses
+       held), loading (read data held), in data out (write responses held
+       after the first burst) and while waiting for ring room, each followed
+       by a new job. For staging, loading and data out the other 63
+       contexts are held in quarantine by aborted jobs with a withheld
+       sense, so the new job must take the expired job's context. Then
+       twelve expiries near a decode result, a sense result or an ABORT
+       write
    * - top ``memory``
      - a single-bit error in LLR, APP, Q, SIGN, ROW, OUT, a soft slot and an
        XOR accumulator (clean result, ``MEM_CORRECTED``), a double-bit error
@@ -151,11 +169,20 @@ Tests
        retry read loading its staging slot again, an LLR error in a member
        decode of a four-member stripe, and a double-bit error in the output
        buffer at ``RESTART_LIMIT`` = 0, where HARD fails with MEMORY and
-       RETRY delivers
+       RETRY delivers. A double-bit error in a later column of the output
+       buffer, armed 20 columns into the engine's output pass, stops data
+       out after some bursts were written; the job must still deliver the
+       clean payload with one restart and more than one payload's worth of
+       data-out beats
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and
-       single-bit flips armed in random memories throughout
+       flips armed in random memories throughout, three in ten of them
+       double-bit (engine memories and the output buffer). A completed job
+       with one restart more than the model is matched to an open
+       double-bit flip by running the model with that flip in each of the
+       job's decodes in turn; the run that gives the completion's status,
+       step, reason, iterations and corrected bits is then checked in full
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
@@ -277,7 +304,9 @@ A memory error is armed through ``ERR_INJECT`` before a job that runs alone.
 Once the job's completion is in the ring, and before it is read, ``ARM``
 tells whether the flip went into that job, and only then is the model told
 of the double-bit error. If the decode ran on the other engine, another job
-is tried, four at most. A double-bit error restarts the decode, so the
+is tried, four at most. A request for an iteration that the decode does not
+reach is retired by the block with ``MISSED`` set, so the request is armed
+again for every job tried. A double-bit error restarts the decode, so the
 completion has restarts 1 and the clean result, with the iterations the
 stopped attempt had started added to the total. An APP or Q word written in
 iteration i is read again in the same iteration, so that attempt had
@@ -298,7 +327,13 @@ only.
 
 The error log must hold one code 9 entry per double-bit error, one code 10
 entry per TIMEOUT and no code 8 entry, since corrected errors are counted
-and not logged. Code 12 entries are not counted in the tests with stops,
+and not logged. In ``random_stops`` a double-bit flip that no completed job shows was
+overwritten before it was read or hit a stopped job, so it widens the
+``MEM_UNCORRECTED``, code 9 and ``DECODES`` ranges instead. Soft slots get
+only single-bit flips there, because a soft slot restart repeats senses
+that the sequencer compares with the model as they are issued, and the
+mix has no stripe to take an accumulator flip.
+Code 12 entries are not counted in the tests with stops,
 because late results of a stopped job are dropped and logged as they come.
 A sense request of a stopped job that reaches the port after its
 completion fails the test, because its queued senses must have been
@@ -306,61 +341,163 @@ withdrawn.
 
 The engine start used to time an abort inside an engine is taken from
 cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the
-soft read latency.
+soft read latency. The late output buffer error is armed after 20 columns
+of the engines' output pass have crossed cl_top's ``dec_out_valid`` and
+``dec_out_ready``, because the ports show nothing of that pass. These
+nets, with the reset synchronizer that is forced at time zero, are the
+only places where the testbench looks inside the block.
 
-First runs at Z = 256
----------------------
+A watchdog expiry is placed by holding the job where it stands from the
+ports (no write response, no read data, a sense port that takes nothing)
+and turning ``WATCHDOG`` on once the job has run more than two units, so
+it expires at the next unit boundary. The hold is lifted once the expiry
+is due, because the completion waits for the bursts already issued.
 
-The new tests were run at Z = 256 on the RTL of integ ead6e8d, built with the
-command of ``tb_top.mk`` at ``-O1`` (about 12 minutes on the shared
-machine). With assertions on, every test that runs a job stops at the first
-job on the scheduler assertion ``cl_sched_step_restart_limit``, whose fix was
-not yet merged, so the runs below used ``+verilator+noassert`` and count
-only as a diagnosis, never as a pass.
+Runs at Z = 256
+---------------
+
+The CI list was run at Z = 256 with the testbench built by the command of
+``tb_top.mk`` at ``-O1``, on the RTL of integ 84b2517 with branch ``ecc``
+(bff4c0b, which adds ``ERR_INJECT.MISSED``) merged and the two wires that
+connect ``MISSED`` in cl_top. Every run passed with no failed check, and
+1,407 completions were equal to the model in every field. Two runs went
+side by side on the shared machine, so the wall times are only a guide.
+The budgets are those set in the tests from these cycle counts.
 
 .. list-table::
    :header-rows: 1
 
    * - test, seed
-     - checks passed, failed
-     - run time
-   * - ``abort``, 1
-     - 5,185, 0
-     - 20 s
-   * - ``reset_mid``, 1
-     - 3,641, 0
-     - 17 s
+     - cycles used
+     - budget
+     - checks passed
+     - wall time (s)
+   * - ``random``, 2
+     - 674,718
+     - 1,370,000
+     - 19,605
+     - 317
+   * - ``random``, 1
+     - 512,650
+     - 1,370,000
+     - 20,424
+     - 213
    * - ``random_stops``, 3
-     - 10,435, 0
-     - 74 s
-   * - ``regs``, 1 (no job, assertions on)
-     - 623, 0
-     - 1 s
+     - 304,227
+     - 560,000
+     - 11,604
+     - 184
+   * - ``retry_long_sense``, 1
+     - 195,032
+     - 394,000
+     - 5,367
+     - 156
+   * - ``watchdog``, 1
+     - 223,218
+     - 400,000
+     - 18,871
+     - 116
+   * - ``valley``, 1
+     - 104,636
+     - 210,000
+     - 5,809
+     - 62
+   * - ``abort``, 1
+     - 88,510
+     - 180,000
+     - 5,203
+     - 41
+   * - ``soft``, 1
+     - 70,118
+     - 140,000
+     - 3,546
+     - 41
    * - ``xor``, 1
-     - 5,538, 5
-     - 31 s
+     - 120,769
+     - 245,000
+     - 5,544
+     - 40
+   * - ``latency``, 1
+     - 73,056
+     - 150,000
+     - 2,943
+     - 36
+   * - ``hard_retry``, 1
+     - 66,627
+     - 135,000
+     - 2,360
+     - 30
+   * - ``ring_full``, 1
+     - 58,678
+     - 120,000
+     - 4,214
+     - 26
+   * - ``reset_mid``, 1
+     - 50,345
+     - 104,000
+     - 3,641
+     - 25
    * - ``memory``, 1
-     - 3,559, 6
-     - 30 s
+     - 74,972
+     - 235,000
+     - 2,592
+     - 22
+   * - ``soft_slots``, 1
+     - 52,035
+     - 105,000
+     - 2,753
+     - 22
+   * - ``soft_errors``, 1
+     - 38,665
+     - 80,000
+     - 4,210
+     - 16
+   * - ``soft_wrong``, 1
+     - 25,292
+     - 55,000
+     - 1,492
+     - 14
+   * - ``erased``, 1
+     - 28,348
+     - 60,000
+     - 1,224
+     - 13
+   * - ``errors``, 1
+     - 23,107
+     - 50,000
+     - 1,915
+     - 11
+   * - ``regs``, 1
+     - 3,291
+     - 7,000
+     - 623
+     - 2
+   * - ``smoke``, 1
+     - 2,217
+     - 5,000
+     - 187
+     - 1
 
-In ``xor`` the fields of member 0 are lost when member 1's decode input read
-fails, and in ``memory`` an APP error armed for the last iteration and an
-LLR error armed before a staged retry read were never taken. Both are with
-their owners. ``watchdog`` used a full core for over five minutes without
-reaching its 6,000,000-cycle budget or printing a line, and was stopped; it
-is not diagnosed yet.
+On main's RTL (e810e19) ``memory`` fails three checks: the APP error
+armed for the last iteration and the LLR error armed before a staged retry
+read are never taken, so the staging-slot reload (design review S3) is not
+seen. With ``ecc`` merged the reload happens and the reloaded slot matches
+the read it was staged with. ``watchdog``, ``xor``, ``abort`` and
+``random_stops`` (seeds 3 and 4) also passed on main's RTL while this
+testbench was written, and the other runs of the list passed there with its
+first state.
 
 Known gaps
 ----------
 
-The abort tests do not force the new job into the aborted job's context.
-They count how often it lands there and print the count. The block's free
-list decides the order, so filling the other 63 contexts would be the only
-way to force it. An expiry on exactly the cycle of a decode result, a sense
-result or an abort cannot be placed from the ports; the ``watchdog`` test
-sweeps the expiry across those events and accepts either outcome of the
-race. A double-bit error in the output buffer is injected into its first
-write, so no burst of the payload has been written when the readout stops.
+The ``abort`` test does not force the new job into the aborted job's
+context. It counts how often it lands there and prints the count, because
+the block's free list decides. The ``watchdog`` test forces it for three
+of its five stages by quarantining the other 63 contexts. An expiry on
+exactly the cycle of a decode result, a sense result or an abort cannot be
+placed from the ports. The ``watchdog`` test sweeps the expiry across those
+events, accepts either outcome the interface allows, and prints how many
+expiries stopped the job.
 
 Proofs
 ------
