@@ -52,6 +52,7 @@ module cl_sense_plan
   localparam int unsigned SumBits = 7;
   localparam int unsigned LengthBits = 6;
   localparam int SplitBit = 3;
+  localparam int unsigned LowBits = SumBits + 2;
   localparam int unsigned LevelBits = 2;
   localparam int unsigned PositionBits = 3;
   localparam int unsigned MultipleBits = 4;
@@ -71,10 +72,13 @@ module cl_sense_plan
   typedef logic [PositionBits-1:0] position_t;
   typedef logic signed [MultipleBits-1:0] multiple_t;
   typedef logic signed [DeltaBits-1:0] delta_t;
+  typedef logic [2:0][LowBits-1:0] multiples_t;
 
   // Remainder by restoring long division, one compare and subtract per
-  // dividend bit. The seven steps are split over stages B and C to meet the
-  // clock. The length is 1 to 32, and 0 is taken as 1.
+  // dividend bit, for the four high bits in stage B. Stage C finishes the low
+  // three bits at once, by picking the largest multiple of the divisor that
+  // fits, because three chained steps there missed the clock on the way to
+  // the retry table port. The length is 1 to 32, and 0 is taken as 1.
   function automatic logic [SumBits-1:0] divisor_of(logic [LengthBits-1:0] length);
     return (length == '0) ? SumBits'(1) : SumBits'(length);
   endfunction
@@ -89,6 +93,37 @@ module cl_sense_plan
       if (remainder >= divisor) remainder = remainder - divisor;
     end
     return remainder;
+  endfunction
+
+  // Remainder of a dividend below eight times the divisor, from the odd
+  // multiples 3d, 5d and 7d (the even ones are shifts)
+  function automatic logic [SumBits-1:0] remainder_of(
+      logic [LowBits-1:0] dividend, logic [SumBits-1:0] divisor, multiples_t odd_multiples);
+    logic [        7:0][LowBits-1:0] multiple;
+    logic [        7:0]              fits;
+    logic [        7:0]              largest;
+    logic [LowBits-1:0]              remainder;
+    multiple[0] = '0;
+    multiple[1] = LowBits'(divisor);
+    multiple[2] = LowBits'({divisor, 1'b0});
+    multiple[3] = odd_multiples[0];
+    multiple[4] = {divisor, 2'b00};
+    multiple[5] = odd_multiples[1];
+    multiple[6] = LowBits'({odd_multiples[0], 1'b0});
+    multiple[7] = odd_multiples[2];
+    for (int k = 0; k < 8; k++) fits[k] = (dividend >= multiple[k]);
+    largest   = fits & ~(fits >> 1);
+    remainder = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (largest[k]) remainder |= dividend - multiple[k];
+    end
+    return SumBits'(remainder);
+  endfunction
+
+  function automatic multiples_t odd_multiples_of(logic [SumBits-1:0] divisor);
+    logic [LowBits-1:0] single;
+    single = LowBits'(divisor);
+    return '{(single << 3) - single, (single << 2) + single, (single << 1) + single};
   endfunction
 
   function automatic logic walk_start(cl_step_e step, logic [5:0] walk);
@@ -179,52 +214,53 @@ module cl_sense_plan
   endfunction
 
   // Stage registers
-  logic                        b_valid_q;
-  cl_sense_cmd_t               b_cmd_q;
-  logic                        b_fresh_q;
-  entry_t                      b_hist_q;
-  logic                        c_valid_q;
-  cl_sense_cmd_t               c_cmd_q;
-  logic          [SumBits-1:0] c_partial_q;
-  logic          [SumBits-1:0] c_sum_q;
-  logic          [SumBits-1:0] c_divisor_q;
-  entry_t                      c_entry;
-  logic                        d_valid_q;
-  cl_sense_cmd_t               d_cmd_q;
-  entry_t                      d_entry_q;
-  logic                        d_fresh_q;
-  cl_offsets_t                 d_offsets_q;
-  logic                        d_sweep_q;
-  logic                        d_soft_q;
-  cl_role_t                    d_role_q;
-  cl_role_t                    d_last_role_q;
-  level_t                      d_level_q;
-  position_t                   d_position_q;
-  entry_t        [CL_JOBS-1:0] start_q;
+  logic                         b_valid_q;
+  cl_sense_cmd_t                b_cmd_q;
+  logic                         b_fresh_q;
+  entry_t                       b_hist_q;
+  logic                         c_valid_q;
+  cl_sense_cmd_t                c_cmd_q;
+  logic          [ SumBits-1:0] c_partial_q;
+  logic          [SplitBit-1:0] c_low_q;
+  logic          [ SumBits-1:0] c_divisor_q;
+  multiples_t                   c_multiples_q;
+  entry_t                       c_entry;
+  logic                         d_valid_q;
+  cl_sense_cmd_t                d_cmd_q;
+  entry_t                       d_entry_q;
+  logic                         d_fresh_q;
+  cl_offsets_t                  d_offsets_q;
+  logic                         d_sweep_q;
+  logic                         d_soft_q;
+  cl_role_t                     d_role_q;
+  cl_role_t                     d_last_role_q;
+  level_t                       d_level_q;
+  position_t                    d_position_q;
+  entry_t        [ CL_JOBS-1:0] start_q;
 
-  logic                        d_staged;
-  logic                        d_withdraw;
-  logic                        d_final;
-  logic                        d_take;
-  logic                        d_free;
-  logic                        c_move;
-  logic                        c_free;
-  logic                        c_sweep;
-  logic                        c_soft;
-  cl_role_t                    c_last_role;
-  logic                        b_move;
-  logic                        b_free;
-  logic                        a_lookup;
-  logic                        a_move;
-  entry_t                      b_hist;
-  entry_t                      b_start;
-  logic          [SumBits-1:0] b_sum;
-  logic          [SumBits-1:0] b_divisor;
-  logic          [SumBits-1:0] b_partial;
-  cl_offsets_t                 d_center;
-  level_mask_t                 d_moved;
-  delta_t                      d_delta;
-  cl_offsets_t                 d_offsets;
+  logic                         d_staged;
+  logic                         d_withdraw;
+  logic                         d_final;
+  logic                         d_take;
+  logic                         d_free;
+  logic                         c_move;
+  logic                         c_free;
+  logic                         c_sweep;
+  logic                         c_soft;
+  cl_role_t                     c_last_role;
+  logic                         b_move;
+  logic                         b_free;
+  logic                         a_lookup;
+  logic                         a_move;
+  entry_t                       b_hist;
+  entry_t                       b_start;
+  logic          [ SumBits-1:0] b_sum;
+  logic          [ SumBits-1:0] b_divisor;
+  logic          [ SumBits-1:0] b_partial;
+  cl_offsets_t                  d_center;
+  level_mask_t                  d_moved;
+  delta_t                       d_delta;
+  cl_offsets_t                  d_offsets;
 
   // Stage flow
   assign d_staged = !d_sweep_q && !d_soft_q && ((d_cmd_q.role == CL_ROLE_READ) || is_member(
@@ -262,7 +298,9 @@ module cl_sense_plan
   assign b_partial = divide_steps('0, b_sum, b_divisor, SumBits - 1, SplitBit);
 
   // Stage C: the last division steps
-  assign c_entry = entry_t'(divide_steps(c_partial_q, c_sum_q, c_divisor_q, SplitBit - 1, 0));
+  assign c_entry = entry_t'(remainder_of(
+      LowBits'({c_partial_q, c_low_q}), c_divisor_q, c_multiples_q
+  ));
 
   // Stage C to D: retry table lookup and the request count
   assign retry_rd_en_o = c_move && table_center(c_cmd_q.step, c_cmd_q.walk);
@@ -387,8 +425,9 @@ module cl_sense_plan
     if (b_move) begin
       c_cmd_q <= b_cmd_q;
       c_partial_q <= b_partial;
-      c_sum_q <= b_sum;
+      c_low_q <= b_sum[SplitBit-1:0];
       c_divisor_q <= b_divisor;
+      c_multiples_q <= odd_multiples_of(b_divisor);
     end
     if (c_move) begin
       d_cmd_q   <= c_cmd_q;
