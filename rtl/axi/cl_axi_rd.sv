@@ -56,7 +56,6 @@ module cl_axi_rd
   free_t [CL_RD_CLIENTS-1:0]                       free;
   logic  [CL_RD_CLIENTS-1:0]                       record_space;
   logic  [CL_RD_CLIENTS-1:0]                       eligible;
-
   logic  [CL_RD_CLIENTS-1:0]                       grant;
 
   // R routing
