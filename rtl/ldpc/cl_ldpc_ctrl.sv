@@ -37,27 +37,27 @@ module cl_ldpc_ctrl
     input cl_column_t init_write_column_i,
 
     // Memory control
-    output logic                        app_re_o,
-    output cl_app_addr_t                app_raddr_o,
-    output logic                        app_we_o,
-    output cl_app_addr_t                app_waddr_o,
-    output cl_iter_t                    app_witer_o,
-    output logic           [GROUPS-1:0] q_re_o,
-    output cl_q_addr_t     [GROUPS-1:0] q_raddr_o,
-    output logic                        q_we_o,
-    output cl_q_addr_t                  q_waddr_o,
-    output cl_iter_t                    q_witer_o,
-    output logic                        sign_re_o,
-    output cl_sign_addr_t               sign_raddr_o,
-    output logic                        sign_we_o,
-    output cl_sign_addr_t               sign_waddr_o,
-    output cl_iter_t                    sign_witer_o,
-    output logic                        min_re_o,
-    output cl_min_addr_t                min_raddr_o,
-    output logic                        min_we_o,
-    output cl_min_addr_t                min_waddr_o,
-    output cl_iter_t                    min_witer_o,
-    input  cl_emem_flags_t              uncorrected_i,
+    output logic           app_read_o,
+    output cl_app_addr_t   app_read_column_o,
+    output logic           app_we_o,
+    output cl_app_addr_t   app_waddr_o,
+    output cl_iter_t       app_witer_o,
+    output logic           q_pop_o,
+    output cl_q_addr_t     q_head_o,
+    output logic           q_we_o,
+    output cl_q_addr_t     q_waddr_o,
+    output cl_iter_t       q_witer_o,
+    output logic           sign_re_o,
+    output cl_sign_addr_t  sign_raddr_o,
+    output logic           sign_we_o,
+    output cl_sign_addr_t  sign_waddr_o,
+    output cl_iter_t       sign_witer_o,
+    output logic           min_re_o,
+    output cl_min_addr_t   min_raddr_o,
+    output logic           min_we_o,
+    output cl_min_addr_t   min_waddr_o,
+    output cl_iter_t       min_witer_o,
+    input  cl_emem_flags_t uncorrected_i,
 
     // Shifter and lanes
     output logic                            shift_valid_o,
@@ -105,78 +105,76 @@ module cl_ldpc_ctrl
     return (index == LastEdge) ? '0 : index + 1'b1;
   endfunction
 
-  state_e                       state_q;
-  state_e                       state_d;
-  cl_iter_t                     limit_q;
+  state_e                state_q;
+  state_e                state_d;
+  cl_iter_t              limit_q;
 
   // Phase 1
-  logic                         issue;
-  logic                         p1_busy;
-  logic                         open;
-  cl_layer_t                    open_layer;
-  cl_iter_t                     open_iter;
-  logic                         open_iter0;
-  logic                         close;
-  cl_layer_t                    close_layer;
-  cl_iter_t                     close_iter;
-  logic                         parity;
-  logic                         parity_odd;
-  logic                         app_check;
-  cl_iter_t                     app_check_iter;
-  logic                         sign_check;
-  cl_iter_t                     sign_check_iter;
-  logic                         stage_check;
-  cl_iter_t                     stage_iter;
+  logic                  issue;
+  logic                  p1_busy;
+  logic                  open;
+  cl_layer_t             open_layer;
+  cl_iter_t              open_iter;
+  logic                  open_iter0;
+  logic                  close;
+  cl_layer_t             close_layer;
+  cl_iter_t              close_iter;
+  logic                  parity;
+  logic                  parity_odd;
+  logic                  app_check;
+  cl_iter_t              app_check_iter;
+  logic                  sign_check;
+  cl_iter_t              sign_check_iter;
+  logic                  stage_check;
+  cl_iter_t              stage_iter;
 
   // Rows closed and waiting for phase 2
-  logic            [       1:0] row_valid_q;
+  logic            [1:0] row_valid_q;
 
   // Phase-2 stream state
-  cl_q_addr_t                   q_head_q;
-  logic                         p2_active_q;
-  cl_edge_index_t               p2_edge_q;
-  cl_ldpc_edge_t                p2_info_q;
-  cl_iter_t                     p2_iter_q;
-  cl_ldpc_p2_ctl_t              p2_ctl_q;
-  cl_ldpc_p2_ctl_t              p2_ctl_2q;
-  logic            [GROUPS-1:0] q_re_q;
-  cl_q_addr_t      [GROUPS-1:0] q_raddr_q;
-  p2_stage_t                    d1_q;
-  p2_stage_t                    d2_q;
-  p2_stage_t                    d3_q;
-  p2_stage_t                    d4_q;
-  p2_stage_t                    d5_q;
+  cl_q_addr_t            q_head_q;
+  logic                  p2_active_q;
+  cl_edge_index_t        p2_edge_q;
+  cl_ldpc_edge_t         p2_info_q;
+  cl_iter_t              p2_iter_q;
+  cl_ldpc_p2_ctl_t       p2_ctl_q;
+  cl_ldpc_p2_ctl_t       p2_ctl_2q;
+  p2_stage_t             d1_q;
+  p2_stage_t             d2_q;
+  p2_stage_t             d3_q;
+  p2_stage_t             d4_q;
+  p2_stage_t             d5_q;
 
   // Early termination
-  logic            [       1:0] parity_fail_q;
-  logic                         changed_q;
-  logic                         continue_q;
-  logic                         done_q;
-  cl_iter_t                     iterations_q;
-  logic                         converged_q;
+  logic            [1:0] parity_fail_q;
+  logic                  changed_q;
+  logic                  continue_q;
+  logic                  done_q;
+  cl_iter_t              iterations_q;
+  logic                  converged_q;
 
   // Memory errors. Reads of an iteration that is not yet known to run are
   // speculative, and an error found in one is held until the stop decision.
-  cl_iter_t                     confirmed_q;
-  mem_error_t                   held_q;
-  logic                         mem_error_q;
-  cl_mem_e                      mem_q;
-  mem_error_t                   found;
-  logic                         fire_found;
-  logic                         fire_held;
-  logic                         fire;
+  cl_iter_t              confirmed_q;
+  mem_error_t            held_q;
+  logic                  mem_error_q;
+  cl_mem_e               mem_q;
+  mem_error_t            found;
+  logic                  fire_found;
+  logic                  fire_held;
+  logic                  fire;
 
-  logic                         running;
-  logic                         start_stream;
-  logic                         pop;
-  logic                         gate_ok;
-  logic                         decide;
-  logic                         pass;
-  logic                         finish;
-  logic                         drained;
+  logic                  running;
+  logic                  start_stream;
+  logic                  pop;
+  logic                  gate_ok;
+  logic                  decide;
+  logic                  pass;
+  logic                  finish;
+  logic                  drained;
 
   // Fields that travel with every stage but are not needed at the end
-  wire                          unused_stage_fields;
+  wire                   unused_stage_fields;
   assign unused_stage_fields = ^d5_q.iter;
 
   assign running = (state_q == StRun);
@@ -196,8 +194,8 @@ module cl_ldpc_ctrl
       .init_write_i       (init_write_i),
       .init_write_column_i(init_write_column_i),
       .issue_o            (issue),
-      .app_re_o           (app_re_o),
-      .app_raddr_o        (app_raddr_o),
+      .app_read_o         (app_read_o),
+      .app_read_column_o  (app_read_column_o),
       .q_we_o             (q_we_o),
       .q_waddr_o          (q_waddr_o),
       .q_witer_o          (q_witer_o),
@@ -405,8 +403,6 @@ module cl_ldpc_ctrl
     if (!rst_ni) begin
       p2_ctl_q <= '0;
       p2_ctl_2q <= '0;
-      q_re_q <= '0;
-      q_raddr_q <= '0;
       d1_q <= '0;
       d2_q <= '0;
       d3_q <= '0;
@@ -415,8 +411,6 @@ module cl_ldpc_ctrl
     end else begin
       p2_ctl_q <= '{valid: pop, odd: p2_info_q.layer[0], position: p2_info_q.position};
       p2_ctl_2q <= p2_ctl_q;
-      q_re_q <= {GROUPS{pop}};
-      q_raddr_q <= {GROUPS{q_head_q}};
       d1_q <= '{
           valid: pop,
           column: p2_info_q.column,
@@ -436,8 +430,8 @@ module cl_ldpc_ctrl
   assign app_we_o = d4_q.valid || init_write_i;
   assign app_waddr_o = init_write_i ? init_write_column_i : d4_q.column;
   assign app_witer_o = d4_q.iter;
-  assign q_re_o = q_re_q;
-  assign q_raddr_o = q_raddr_q;
+  assign q_pop_o = pop;
+  assign q_head_o = q_head_q;
 
   assign p2_ctl_o = p2_ctl_2q;
 
@@ -494,7 +488,7 @@ module cl_ldpc_ctrl
       if (q_we_o) shadow_edge_q[q_waddr_o] <= sign_waddr_o;
       for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
         shadow_pending_q[c] <= shadow_pending_q[c]
-                               + ((issue && (app_raddr_o == cl_column_t'(c))) ? 1 : 0)
+                               + ((issue && (app_read_column_o == cl_column_t'(c))) ? 1 : 0)
                                - ((d5_q.valid && (d5_q.column == cl_column_t'(c))) ? 1 : 0);
       end
     end
@@ -504,7 +498,7 @@ module cl_ldpc_ctrl
              q_we_o |-> ((shadow_count_q != CreditBits'(CL_Q_DEPTH)) || pop))
   `CL_ASSERT(cl_ldpc_ctrl_qfifo_underflow, pop |-> (shadow_count_q != '0))
   `CL_ASSERT(cl_ldpc_ctrl_qfifo_order, pop |-> (shadow_edge_q[q_head_q] == p2_edge_q))
-  `CL_ASSERT(cl_ldpc_ctrl_no_pending_read, issue |-> (shadow_pending_q[app_raddr_o] == 0))
+  `CL_ASSERT(cl_ldpc_ctrl_no_pending_read, issue |-> (shadow_pending_q[app_read_column_o] == 0))
   // The first write of an iteration waits for the previous iteration's decision
   `CL_ASSERT(cl_ldpc_ctrl_write_after_decision,
              d4_q.valid |-> (shadow_writes_q < (shadow_continues_q + 1) * CL_EDGES))

@@ -66,6 +66,12 @@ module cl_ldpc_engine
   cl_ldpc_store_ctl_t              store_ctl;
   logic               [Groups-1:0] parity_fail;
   logic               [Groups-1:0] change;
+  logic                            app_read;
+  cl_app_addr_t                    app_read_column;
+  logic               [Groups-1:0] app_re;
+  cl_app_addr_t       [Groups-1:0] app_raddr;
+  logic                            q_pop;
+  cl_q_addr_t                      q_head;
 
   // Datapath words
   cl_app_word_t                    rotated;
@@ -93,13 +99,13 @@ module cl_ldpc_engine
       .pass_read_column_i (pass_read_column),
       .init_write_i       (init_write),
       .init_write_column_i(init_write_column),
-      .app_re_o           (emem_req_o.app.re),
-      .app_raddr_o        (emem_req_o.app.raddr),
+      .app_read_o         (app_read),
+      .app_read_column_o  (app_read_column),
       .app_we_o           (emem_req_o.app.we),
       .app_waddr_o        (emem_req_o.app.waddr),
       .app_witer_o        (emem_req_o.app.iter),
-      .q_re_o             (emem_req_o.q.re),
-      .q_raddr_o          (emem_req_o.q.raddr),
+      .q_pop_o            (q_pop),
+      .q_head_o           (q_head),
       .q_we_o             (emem_req_o.q.we),
       .q_waddr_o          (emem_req_o.q.waddr),
       .q_witer_o          (emem_req_o.q.iter),
@@ -143,26 +149,41 @@ module cl_ldpc_engine
     cl_ldpc_lanes #(
         .LANES(GroupLanes)
     ) u_lanes (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .p1_ctl_i     (p1_ctl),
-        .p2_ctl_i     (p2_ctl),
-        .stage_ctl_i  (stage_ctl),
-        .store_ctl_i  (store_ctl),
-        .init_read_i  (init_read),
-        .app_i        (rotated[g*GroupLanes+:GroupLanes]),
-        .sign_i       (emem_rsp_i.sign[g*GroupLanes+:GroupLanes]),
-        .min_i        (emem_rsp_i.row[g*GroupLanes+:GroupLanes]),
-        .q_i          (emem_rsp_i.q[g*GroupLanes+:GroupLanes]),
-        .llr_i        (llr_rd_data_i[g*GroupLanes*CL_LLR_BITS+:GroupLanes*CL_LLR_BITS]),
-        .q_o          (q_wdata[g*GroupLanes+:GroupLanes]),
-        .sign_o       (sign_wdata[g*GroupLanes+:GroupLanes]),
-        .min_o        (min_wdata[g*GroupLanes+:GroupLanes]),
-        .app_o        (app_wdata[g*GroupLanes+:GroupLanes]),
-        .parity_fail_o(parity_fail[g]),
-        .change_o     (change[g])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .p1_ctl_i         (p1_ctl),
+        .p2_ctl_i         (p2_ctl),
+        .stage_ctl_i      (stage_ctl),
+        .store_ctl_i      (store_ctl),
+        .init_read_i      (init_read),
+        .app_read_i       (app_read),
+        .app_read_column_i(app_read_column),
+        .app_re_o         (app_re[g]),
+        .app_raddr_o      (app_raddr[g]),
+        .q_pop_i          (q_pop),
+        .q_head_i         (q_head),
+        .q_re_o           (emem_req_o.q.re[g]),
+        .q_raddr_o        (emem_req_o.q.raddr[g]),
+        .app_i            (rotated[g*GroupLanes+:GroupLanes]),
+        .sign_i           (emem_rsp_i.sign[g*GroupLanes+:GroupLanes]),
+        .min_i            (emem_rsp_i.row[g*GroupLanes+:GroupLanes]),
+        .q_i              (emem_rsp_i.q[g*GroupLanes+:GroupLanes]),
+        .llr_i            (llr_rd_data_i[g*GroupLanes*CL_LLR_BITS+:GroupLanes*CL_LLR_BITS]),
+        .q_o              (q_wdata[g*GroupLanes+:GroupLanes]),
+        .sign_o           (sign_wdata[g*GroupLanes+:GroupLanes]),
+        .min_o            (min_wdata[g*GroupLanes+:GroupLanes]),
+        .app_o            (app_wdata[g*GroupLanes+:GroupLanes]),
+        .parity_fail_o    (parity_fail[g]),
+        .change_o         (change[g])
     );
   end
+
+  // The APP memory takes one read request for now, so the copies of the
+  // other lane groups are left unused until it takes one per group
+  assign emem_req_o.app.re = app_re[0];
+  assign emem_req_o.app.raddr = app_raddr[0];
+  wire unused_app_copies;
+  assign unused_app_copies = ^{app_re[Groups-1:1], app_raddr[Groups-1:1]};
 
   assign emem_req_o.app.wdata = app_wdata;
   assign emem_req_o.app.init = init_write;

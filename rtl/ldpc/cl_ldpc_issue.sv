@@ -5,6 +5,8 @@
 // scoreboard until its write back has landed in the APP memory, and an edge
 // on a pending column waits, as does every edge while the Q FIFO is full.
 // The rotation table tracks the rotation each column was last written in.
+// The read request leaves here one cycle before the APP read, because every
+// lane group registers its own copy next to its RAMs.
 `include "cl_assert.svh"
 
 module cl_ldpc_issue
@@ -30,10 +32,12 @@ module cl_ldpc_issue
     input logic       init_write_i,
     input cl_column_t init_write_column_i,
 
+    // APP read request, registered in each lane group before the RAM
+    output logic         issue_o,
+    output logic         app_read_o,
+    output cl_app_addr_t app_read_column_o,
+
     // Memory control
-    output logic          issue_o,
-    output logic          app_re_o,
-    output cl_app_addr_t  app_raddr_o,
     output logic          q_we_o,
     output cl_q_addr_t    q_waddr_o,
     output cl_iter_t      q_witer_o,
@@ -125,6 +129,7 @@ module cl_ldpc_issue
   cl_shift_t                       rot_q               [CL_COLUMNS];
   logic           [CreditBits-1:0] credit_q;
   cl_q_addr_t                      q_tail_q;
+  p1_stage_t                       c0_q;
   p1_stage_t                       c1_q;
   p1_stage_t                       c2_q;
   p1_memory_t                      c3_q;
@@ -134,6 +139,9 @@ module cl_ldpc_issue
   p1_tail_t                        c7_q;
   logic                            shift_valid_q;
   cl_shift_t                       shift_amount_q;
+  logic                            shift_valid_2q;
+  cl_shift_t                       shift_amount_2q;
+  logic                            sign_re_q;
   logic                            stall_q;
 
   logic                            rd_done;
@@ -208,9 +216,12 @@ module cl_ldpc_issue
     end
   end
 
-  // Pipeline
+  // Pipeline. Each lane group registers the APP read request for its own
+  // RAMs, so the read is made one cycle after the issue (stage 0) and the
+  // shift amount is delayed to match.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      c0_q <= '0;
       c1_q <= '0;
       c2_q <= '0;
       c3_q <= '0;
@@ -220,8 +231,11 @@ module cl_ldpc_issue
       c7_q <= '0;
       shift_valid_q <= 1'b0;
       shift_amount_q <= '0;
+      shift_valid_2q <= 1'b0;
+      shift_amount_2q <= '0;
+      sign_re_q <= 1'b0;
     end else begin
-      c1_q <= '{
+      c0_q <= '{
           valid: issue,
           edge_index: rd_edge_q,
           layer: rd_info_q.layer,
@@ -232,6 +246,7 @@ module cl_ldpc_issue
           iter: rd_iter_q,
           position: rd_info_q.position
       };
+      c1_q <= c0_q;
       c2_q <= c1_q;
       c3_q <= '{
           valid: c2_q.valid,
@@ -255,25 +270,28 @@ module cl_ldpc_issue
       shift_valid_q <= issue || pass_read_i;
       shift_amount_q <= issue ? (rd_info_q.shift - rot_q[rd_info_q.column])
                               : (cl_shift_t'(0) - rot_q[pass_read_column_i]);
+      shift_valid_2q <= shift_valid_q;
+      shift_amount_2q <= shift_amount_q;
+      sign_re_q <= c1_q.valid && !c1_q.iter0;
     end
   end
 
   // Memory ports
   assign issue_o = issue;
-  assign app_re_o = issue || pass_read_i;
-  assign app_raddr_o = issue ? rd_info_q.column : pass_read_column_i;
+  assign app_read_o = issue || pass_read_i;
+  assign app_read_column_o = issue ? rd_info_q.column : pass_read_column_i;
   assign q_we_o = c5_q.valid;
   assign q_waddr_o = q_tail_q;
   assign q_witer_o = c5_q.iter;
-  assign sign_re_o = c2_q.valid && !c2_q.iter0;
+  assign sign_re_o = sign_re_q;
   assign sign_raddr_o = c2_q.edge_index;
   assign sign_we_o = c5_q.valid;
   assign sign_waddr_o = c5_q.edge_index;
   assign sign_witer_o = c5_q.iter;
 
   // Rotation by the edge shift minus the stored rotation
-  assign shift_valid_o = shift_valid_q;
-  assign shift_amount_o = shift_amount_q;
+  assign shift_valid_o = shift_valid_2q;
+  assign shift_amount_o = shift_amount_2q;
 
   assign p1_ctl_o = '{
           valid: c2_q.valid,
@@ -298,12 +316,13 @@ module cl_ldpc_issue
   assign sign_check_o = c4_q.valid && !c4_q.iter0;
   assign sign_check_iter_o = c4_q.iter;
 
-  assign busy_o = c1_q.valid || c2_q.valid || c3_q.valid || c4_q.valid || c5_q.valid ||
+  assign busy_o = c0_q.valid || c1_q.valid || c2_q.valid || c3_q.valid || c4_q.valid || c5_q.valid ||
                   c6_q.valid || c7_q.valid;
   assign stall_o = stall_q;
 
   `CL_ASSERT_KNOWN(cl_ldpc_issue_command_known, {start_i, run_i, pop_i, write_valid_i})
   `CL_ASSERT(cl_ldpc_issue_credit_range, credit_q <= CreditBits'(CL_Q_DEPTH))
   `CL_ASSERT(cl_ldpc_issue_one_app_read, !(issue && pass_read_i))
+  `CL_ASSERT(cl_ldpc_issue_sign_read, sign_re_q == (c2_q.valid && !c2_q.iter0))
 
 endmodule

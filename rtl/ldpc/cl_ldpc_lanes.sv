@@ -25,6 +25,16 @@ module cl_ldpc_lanes
     input cl_ldpc_store_ctl_t store_ctl_i,
     input logic               init_read_i,
 
+    // APP and Q FIFO read requests, registered here for this group's RAMs
+    input  logic         app_read_i,
+    input  cl_app_addr_t app_read_column_i,
+    output logic         app_re_o,
+    output cl_app_addr_t app_raddr_o,
+    input  logic         q_pop_i,
+    input  cl_q_addr_t   q_head_i,
+    output logic         q_re_o,
+    output cl_q_addr_t   q_raddr_o,
+
     // Read data
     input cl_app_t    [            LANES-1:0] app_i,
     input logic       [            LANES-1:0] sign_i,
@@ -94,6 +104,10 @@ module cl_ldpc_lanes
   logic               init_2_q;
   cl_ldpc_stage_ctl_t stage_q;
   cl_ldpc_store_ctl_t store_q;
+  logic               app_re_q;
+  cl_app_addr_t       app_raddr_q;
+  logic               q_re_q;
+  cl_q_addr_t         q_raddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,6 +121,10 @@ module cl_ldpc_lanes
       init_2_q <= 1'b0;
       stage_q <= '0;
       store_q <= '0;
+      app_re_q <= 1'b0;
+      app_raddr_q <= '0;
+      q_re_q <= 1'b0;
+      q_raddr_q <= '0;
     end else begin
       c2_q <= p1_ctl_i;
       c3_q <= c2_q;
@@ -124,6 +142,10 @@ module cl_ldpc_lanes
       init_2_q <= init_1_q;
       stage_q <= stage_ctl_i;
       store_q <= store_ctl_i;
+      app_re_q <= app_read_i;
+      app_raddr_q <= app_read_column_i;
+      q_re_q <= q_pop_i;
+      q_raddr_q <= q_head_i;
     end
   end
 
@@ -278,6 +300,10 @@ module cl_ldpc_lanes
   end
 
   assign min_o = store_bit_q;
+  assign app_re_o = app_re_q;
+  assign app_raddr_o = app_raddr_q;
+  assign q_re_o = q_re_q;
+  assign q_raddr_o = q_raddr_q;
 
   assign app_o = app_q;
   assign parity_fail_o = parity_fail_q;
@@ -295,6 +321,7 @@ module cl_ldpc_lanes
   `CL_ASSERT_INIT(cl_ldpc_lanes_llr_latency, CL_LLR_READ_LATENCY == 2)
   `CL_ASSERT_KNOWN(cl_ldpc_lanes_p1_known, p1_ctl_i.valid)
   `CL_ASSERT_KNOWN(cl_ldpc_lanes_p2_known, p2_ctl_i.valid)
+  `CL_ASSERT_KNOWN(cl_ldpc_lanes_q_pop_known, {app_read_i, q_pop_i})
   `CL_ASSERT(cl_ldpc_lanes_q_range, c4_q.valid |-> in_range(q_q))
   `CL_ASSERT(cl_ldpc_lanes_app_range, d2_valid_q |-> in_range(app_q))
   `CL_ASSERT(cl_ldpc_lanes_one_writer, !(d1_q.valid && init_2_q))

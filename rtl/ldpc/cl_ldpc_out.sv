@@ -73,10 +73,13 @@ module cl_ldpc_out
   localparam int unsigned BeatCountBits = $clog2(BeatDepth + 1);
   localparam cl_column_t LastColumn = cl_column_t'(CL_COLUMNS - 1);
   localparam cl_column_t Columns = cl_column_t'(CL_COLUMNS);
-  // LLR read to APP write, APP read to rotated data, and read to flags
+  // LLR read to APP write, APP read to rotated data, and read to flags. An
+  // APP read request is registered in the lane groups first.
   localparam int unsigned InitLatency = CL_LLR_READ_LATENCY + 1;
-  localparam int unsigned PassLatency = CL_EMEM_READ_LATENCY + 2;
-  localparam int unsigned CheckLatency = CL_EMEM_READ_LATENCY;
+  localparam int unsigned AppLatency = CL_EMEM_READ_LATENCY + 1;
+  localparam int unsigned PassLatency = AppLatency + 2;
+  localparam int unsigned CheckLatency = AppLatency;
+  localparam int unsigned ChannelDelay = PassLatency - CL_LLR_READ_LATENCY;
 
   typedef struct packed {
     logic       valid;
@@ -107,8 +110,7 @@ module cl_ldpc_out
   cl_column_t                             out_column_q;
   logic               [BeatCountBits-1:0] out_credit_q;
   column_stage_t      [  PassLatency-1:0] out_stage_q;
-  cl_lanes_t                              channel_q;
-  cl_lanes_t                              channel_2q;
+  cl_lanes_t          [ ChannelDelay-1:0] channel_q;
   logic                                   prefer_init_q;
 
   // Check sweep and the single beat of a codeword with an error
@@ -116,6 +118,7 @@ module cl_ldpc_out
   cl_column_t                             check_column_q;
   logic               [ CheckLatency-1:0] check_stage_q;
   logic                                   check_error_q;
+  logic                                   check_llr_error_q;
   cl_mem_e                                check_mem_q;
   logic                                   check_end;
   logic                                   grant_check;
@@ -293,6 +296,7 @@ module cl_ldpc_out
       check_column_q <= '0;
       check_stage_q <= '0;
       check_error_q <= 1'b0;
+      check_llr_error_q <= 1'b0;
       check_mem_q <= CL_MEM_APP;
       error_beat_q <= 1'b0;
     end else begin
@@ -303,12 +307,13 @@ module cl_ldpc_out
 
       // Check sweep
       check_stage_q <= {check_stage_q[CheckLatency-2:0], grant_check};
+      check_llr_error_q <= llr_rd_uncorrected_i;
       if (grant_check) check_column_q <= check_column_q + 1'b1;
       if (check_stage_q[CheckLatency-1] && !check_error_q) begin
         if (app_uncorrected_i) begin
           check_error_q <= 1'b1;
           check_mem_q   <= CL_MEM_APP;
-        end else if (llr_rd_uncorrected_i) begin
+        end else if (check_llr_error_q) begin
           check_error_q <= 1'b1;
           check_mem_q   <= CL_MEM_LLR;
         end
@@ -363,8 +368,10 @@ module cl_ldpc_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_stage_q[CL_LLR_READ_LATENCY-1].valid) channel_q <= channel_d;
-    if (out_stage_q[CL_LLR_READ_LATENCY].valid) channel_2q <= channel_q;
+    if (out_stage_q[CL_LLR_READ_LATENCY-1].valid) channel_q[0] <= channel_d;
+    for (int unsigned i = 1; i < ChannelDelay; i++) begin
+      if (out_stage_q[CL_LLR_READ_LATENCY-1+i].valid) channel_q[i] <= channel_q[i-1];
+    end
   end
 
   // Beat queue. The single beat of a codeword with an error is the last
@@ -379,7 +386,7 @@ module cl_ldpc_out
           column: out_stage_q[PassLatency-1].column,
           last: (out_stage_q[PassLatency-1].column == LastColumn),
           hard: hard_i,
-          channel: channel_2q
+          channel: channel_q[ChannelDelay-1]
       };
     end
   end
@@ -409,7 +416,7 @@ module cl_ldpc_out
 
   // Assertions
   `CL_ASSERT_INIT(cl_ldpc_out_latency,
-                  (CL_LLR_READ_LATENCY == CL_EMEM_READ_LATENCY) && (PassLatency == InitLatency + 1))
+                  (CL_LLR_READ_LATENCY == CL_EMEM_READ_LATENCY) && (PassLatency == InitLatency + 2))
   `CL_ASSERT_STABLE(cl_ldpc_out_start_stable, eng_start_valid_i, eng_start_ready_o, eng_start_i)
   `CL_ASSERT_STABLE(cl_ldpc_out_beat_stable, out_valid_o, out_ready_i, out_beat_o)
   `CL_ASSERT(cl_ldpc_out_head_stable, out_valid_o |=> (!out_valid_o || $stable(out_head_o) || $past

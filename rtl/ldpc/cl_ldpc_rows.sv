@@ -56,6 +56,7 @@ module cl_ldpc_rows
   cl_layer_t                stage_layer_q;
   cl_row_plane_t            stage_plane_q;
   cl_iter_t                 stage_iter_q;
+  cl_min_addr_t             stage_addr_q;
   logic               [1:0] stage_read_q;
   cl_ldpc_stage_ctl_t       stage_ctl_q;
 
@@ -70,9 +71,11 @@ module cl_ldpc_rows
   cl_iter_t           [1:0] store_witer_q;
 
   logic                     stage_start;
+  cl_layer_t                stage_next;
 
   // Old rows are needed from the second iteration on
   assign stage_start = open_i && (!open_iter0_i || (open_layer_i == LastLayer));
+  assign stage_next  = (open_layer_i == LastLayer) ? '0 : open_layer_i + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -81,6 +84,7 @@ module cl_ldpc_rows
       stage_layer_q <= '0;
       stage_plane_q <= '0;
       stage_iter_q <= '0;
+      stage_addr_q <= '0;
       stage_read_q <= '0;
       stage_ctl_q <= '0;
       store_busy_q <= 1'b0;
@@ -107,11 +111,13 @@ module cl_ldpc_rows
       if (stage_start) begin
         stage_busy_q  <= 1'b1;
         stage_full_q  <= 1'b0;
-        stage_layer_q <= (open_layer_i == LastLayer) ? '0 : open_layer_i + 1'b1;
+        stage_layer_q <= stage_next;
         stage_plane_q <= '0;
+        stage_addr_q  <= row_address(stage_next, '0);
         stage_iter_q  <= (open_layer_i == LastLayer) ? open_iter_i + 1'b1 : open_iter_i;
       end else if (stage_busy_q) begin
         stage_plane_q <= stage_plane_q + 1'b1;
+        stage_addr_q  <= stage_addr_q + 1'b1;
         if (stage_plane_q == LastPlane) begin
           stage_busy_q <= 1'b0;
           stage_full_q <= 1'b1;
@@ -139,7 +145,7 @@ module cl_ldpc_rows
   end
 
   assign min_re_o = stage_busy_q;
-  assign min_raddr_o = row_address(stage_layer_q, stage_plane_q);
+  assign min_raddr_o = stage_addr_q;
   assign min_we_o = store_we_q[1];
   assign min_waddr_o = store_addr_q[1];
   assign min_witer_o = store_witer_q[1];
@@ -158,6 +164,8 @@ module cl_ldpc_rows
   `CL_ASSERT(cl_ldpc_rows_store_single, close_i |-> !store_busy_q)
   `CL_ASSERT(cl_ldpc_rows_rw_apart,
              (stage_busy_q && (store_busy_q || (|store_we_q))) |-> (stage_layer_q != store_layer_q))
+  `CL_ASSERT(cl_ldpc_rows_stage_address, stage_busy_q |-> (stage_addr_q == row_address(
+                                         stage_layer_q, stage_plane_q)))
   `CL_ASSERT_KNOWN(cl_ldpc_rows_command_known, {start_i, open_i, close_i})
 
 endmodule

@@ -135,9 +135,11 @@ class cl_tb_env;
 
   // Reporting
 
+  // With +fail_fast the run ends at its first failed check
   function void fail(string message);
     failed++;
     $display("FAIL test=%s seed=%0d cycle=%0d: %s", test_name, seed, cycle, message);
+    if ($test$plusargs("fail_fast")) $fatal(1, "stopped at the first failure (+fail_fast)");
   endfunction
 
   function void note(string message);
