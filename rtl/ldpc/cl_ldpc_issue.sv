@@ -142,6 +142,7 @@ module cl_ldpc_issue
   logic                            shift_valid_2q;
   cl_shift_t                       shift_amount_2q;
   logic                            sign_re_q;
+  cl_sign_addr_t                   sign_raddr_q;
   logic                            stall_q;
 
   logic                            rd_done;
@@ -276,6 +277,11 @@ module cl_ldpc_issue
     end
   end
 
+  // Sign read address, without reset so a strong flip-flop drives the RAM
+  always_ff @(posedge clk_i) begin
+    sign_raddr_q <= c1_q.edge_index;
+  end
+
   // Memory ports
   assign issue_o = issue;
   assign app_read_o = issue || pass_read_i;
@@ -284,7 +290,7 @@ module cl_ldpc_issue
   assign q_waddr_o = q_tail_q;
   assign q_witer_o = c5_q.iter;
   assign sign_re_o = sign_re_q;
-  assign sign_raddr_o = c2_q.edge_index;
+  assign sign_raddr_o = sign_raddr_q;
   assign sign_we_o = c5_q.valid;
   assign sign_waddr_o = c5_q.edge_index;
   assign sign_witer_o = c5_q.iter;

@@ -122,9 +122,7 @@ module cl_ldpc_lanes
       stage_q <= '0;
       store_q <= '0;
       app_re_q <= 1'b0;
-      app_raddr_q <= '0;
       q_re_q <= 1'b0;
-      q_raddr_q <= '0;
     end else begin
       c2_q <= p1_ctl_i;
       c3_q <= c2_q;
@@ -143,10 +141,15 @@ module cl_ldpc_lanes
       stage_q <= stage_ctl_i;
       store_q <= store_ctl_i;
       app_re_q <= app_read_i;
-      app_raddr_q <= app_read_column_i;
       q_re_q <= q_pop_i;
-      q_raddr_q <= q_head_i;
     end
+  end
+
+  // Read addresses, used only with their enables. They have no reset, so
+  // they map to the strong plain flip-flops that drive this group's macros.
+  always_ff @(posedge clk_i) begin
+    app_raddr_q <= app_read_column_i;
+    q_raddr_q   <= q_head_i;
   end
 
   // Lane state

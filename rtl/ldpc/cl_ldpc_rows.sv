@@ -84,7 +84,6 @@ module cl_ldpc_rows
       stage_layer_q <= '0;
       stage_plane_q <= '0;
       stage_iter_q <= '0;
-      stage_addr_q <= '0;
       stage_read_q <= '0;
       stage_ctl_q <= '0;
       store_busy_q <= 1'b0;
@@ -113,11 +112,9 @@ module cl_ldpc_rows
         stage_full_q  <= 1'b0;
         stage_layer_q <= stage_next;
         stage_plane_q <= '0;
-        stage_addr_q  <= row_address(stage_next, '0);
         stage_iter_q  <= (open_layer_i == LastLayer) ? open_iter_i + 1'b1 : open_iter_i;
       end else if (stage_busy_q) begin
         stage_plane_q <= stage_plane_q + 1'b1;
-        stage_addr_q  <= stage_addr_q + 1'b1;
         if (stage_plane_q == LastPlane) begin
           stage_busy_q <= 1'b0;
           stage_full_q <= 1'b1;
@@ -141,6 +138,18 @@ module cl_ldpc_rows
       store_addr_q[1] <= store_addr_q[0];
       store_witer_q[0] <= store_iter_q;
       store_witer_q[1] <= store_witer_q[0];
+    end
+  end
+
+  // Staging read address, used only with the read enable. It has no reset,
+  // so a strong flip-flop drives the row memory.
+  always_ff @(posedge clk_i) begin
+    if (!start_i) begin
+      if (stage_start) begin
+        stage_addr_q <= row_address(stage_next, '0);
+      end else if (stage_busy_q) begin
+        stage_addr_q <= stage_addr_q + 1'b1;
+      end
     end
   end
 
