@@ -65,6 +65,8 @@ rtl/dmem/cl_dmem_emem.sv
 rtl/dmem/cl_dmem_queue.sv
 rtl/ldpc/cl_ldpc.sv
 rtl/ldpc/cl_ldpc_ctrl.sv
+rtl/ldpc/cl_ldpc_issue.sv
+rtl/ldpc/cl_ldpc_rows.sv
 rtl/ldpc/cl_ldpc_engine.sv
 rtl/ldpc/cl_ldpc_lanes.sv
 rtl/ldpc/cl_ldpc_out.sv
