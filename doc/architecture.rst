@@ -778,8 +778,11 @@ the RAM one cycle after it is issued (the encode register).
 
    * - cycle
      - work
+   * - -1
+     - issue: scoreboard and Q FIFO credit checked, scoreboard bit set,
+       rotation amount computed, read request registered in every lane group
    * - 0
-     - APP read of the column, rotation amount computed, scoreboard bit set
+     - APP read from the lane groups' request registers
    * - 1
      - APP word in the RAM and the SECDED check, rotation amount registered,
        and for the first edge of a layer the start of the next layer's
@@ -818,19 +821,22 @@ the RAM one cycle after it is issued (the encode register).
        shift, scoreboard bit cleared, sign-change flag, and for the last edge
        of an iteration the stop decision
 
-The first write of a layer therefore lands 12 cycles after its last read (the
-D of the stall table on the Code design page), and a column at position p of
+The first write of a layer therefore lands 12 cycles after its last read and
+13 cycles after its issue, which is the D that the scoreboard sees (the D of
+the stall table on the Code design page), and a column at position p of
 a layer of L edges is written L + 11 cycles after it was read, 57 or 58
 cycles. The scoreboard bit is cleared in the cycle the write lands rather
 than when it is issued, because a read in the cycle after the write would
 otherwise get the old word from the RAM.
 
-The Q FIFO read request is registered before it reaches the RAM, in one copy
-per lane group, and the Q FIFO is one RAM per lane group (9 macros each at
-Z = 512). The read enable and address of a Q FIFO macro therefore come from
-a register with a fan-out of 9 macros rather than from the stream control,
-whose registers set the enables of all 64 macros in the synthesis run given
-under Budgets.
+The APP and Q FIFO read requests are registered inside each cl_ldpc_lanes
+instance, and the Q FIFO is one RAM per lane group (9 macros each at
+Z = 512). The read enable and address of a macro therefore come from a
+register of its own lane group rather than from the stream control, whose
+registers set the enables of all 64 macros in the synthesis run given under
+Budgets. The copies must sit inside the lane groups because Yosys merges
+identical flip-flops of one module, so copies kept in cl_ldpc_ctrl became one
+flip-flop and a buffer tree.
 
 Compressed rows
 ^^^^^^^^^^^^^^^
@@ -886,7 +892,7 @@ back, and phase 1 stalls on a marked column. Each stall cycle is counted in
 layer shares with the next layer come first and those it shares with the
 previous layer come last, the schedule has no hazard stalls up to D = 22.
 We ran the cycle model of the Code design page again for this edge order and
-got the same bound, so at D = 12 there are none, as the measured stall count
+got the same bound, so at D = 13 there are none, as the measured stall count
 confirms.
 
 Early termination
@@ -918,7 +924,7 @@ memory and the LLR bank column by column, undoes the rotation with the same
 shifter and queues one beat of 512 decoded bits and 512 channel hard
 decisions per column in a 4-beat queue with credits, so back-pressure from
 cl_post never loses a beat. Ahead of the output pass a check sweep reads all
-72 APP columns and LLR columns once, 74 cycles with the read latency, and
+72 APP columns and LLR columns once, 75 cycles with the read latency, and
 only looks at the double-bit flags, because once the first beat has left
 the head can no longer report an error (see Memory errors in the engine,
 under SECDED). The next codeword's initialization reads its own bank and
