@@ -488,10 +488,33 @@ module cl_sched
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
       && !soft_claim;
 
-  assign soft_claim_valid_o = soft_claim;
-  assign soft_claim_o = soft_claim_data;
-  assign soft_release_valid_o = soft_release;
-  assign soft_release_o = soft_release_data;
+  // Claims and releases reach cl_soft a cycle later, through registers, to
+  // keep the step stage off the output ports. The pool above sees them at
+  // once, and a released slot is claimed again at the earliest two cycles
+  // after its release, so cl_soft still sees them in order.
+  logic           soft_claim_valid_q;
+  cl_soft_claim_t soft_claim_q;
+  logic           soft_release_valid_q;
+  cl_soft_slot_t  soft_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_claim_valid_q <= 1'b0;
+      soft_claim_q <= '0;
+      soft_release_valid_q <= 1'b0;
+      soft_release_q <= '0;
+    end else begin
+      soft_claim_valid_q   <= soft_claim;
+      soft_release_valid_q <= soft_release;
+      if (soft_claim) soft_claim_q <= soft_claim_data;
+      if (soft_release) soft_release_q <= soft_release_data;
+    end
+  end
+
+  assign soft_claim_valid_o = soft_claim_valid_q;
+  assign soft_claim_o = soft_claim_q;
+  assign soft_release_valid_o = soft_release_valid_q;
+  assign soft_release_o = soft_release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -222,7 +222,6 @@ module cl_sched_step
     ctx_o = ctx_i;
     drop = 1'b0;
     stale = 1'b0;
-    alloc_o = 1'b0;
     free_o = 1'b0;
     active_dec_o = 1'b0;
     quarantine_inc_o = 1'b0;
@@ -233,7 +232,6 @@ module cl_sched_step
     soft_wait_push_o = 1'b0;
     cpl_push_o = 1'b0;
     xor_start_push_o = 1'b0;
-    open_o = 1'b0;
     close_o = 1'b0;
     abort_take_o = 1'b0;
     abort_drop_o = 1'b0;
@@ -264,7 +262,6 @@ module cl_sched_step
     unique case (evt_i.kind)
       // New job
       CL_EVT_DESC: begin
-        alloc_o = 1'b1;
         ctx_o = '0;
         ctx_o.desc_tag = desc_i.desc_tag;
         ctx_o.step_mask = runnable;
@@ -286,7 +283,6 @@ module cl_sched_step
           log_o.code = CL_LOG_BAD_DESCRIPTOR;
           log_o.info = 17'(check);
         end else if (runnable != '0) begin
-          open_o = 1'b1;
           start = 1'b1;
           start_step = first_step(runnable);
         end else begin
@@ -593,7 +589,6 @@ module cl_sched_step
 
     ctx_we_o = evt_valid_i && !drop;
     if (!evt_valid_i || drop) begin
-      alloc_o = 1'b0;
       free_o = 1'b0;
       active_dec_o = 1'b0;
       quarantine_inc_o = 1'b0;
@@ -604,7 +599,6 @@ module cl_sched_step
       soft_wait_push_o = 1'b0;
       cpl_push_o = 1'b0;
       xor_start_push_o = 1'b0;
-      open_o = 1'b0;
       close_o = 1'b0;
       abort_take_o = 1'b0;
       dec_load_o = 1'b0;
@@ -621,6 +615,11 @@ module cl_sched_step
       abort_drop_o = 1'b0;
     end
   end
+
+  // A descriptor event is never dropped, so the allocation and the watchdog
+  // start depend on the event register alone
+  assign alloc_o = evt_valid_i && (evt_i.kind == CL_EVT_DESC);
+  assign open_o  = alloc_o && !bad && (runnable != '0);
 
   cl_sched_cmd u_cmd (
       .cfg_i       (cfg_i),

@@ -265,22 +265,33 @@ module cl_sched_xor
   end
 
   // Lane of the event in the step stage
-  cl_xor_lane_t lane;
-  lane_s        cur;
-  logic         run;
-  logic         lane_evt;
-  action_e      action;
-  position_t    sense_pos;
-  logic         sense_found;
-  member_t      sense_member;
-  logic         owner_lane;
+  cl_xor_lane_t             lane;
+  lane_s                    cur;
+  logic                     run;
+  logic                     lane_evt;
+  action_e                  action;
+  position_t                sense_pos;
+  logic                     sense_found;
+  member_t                  sense_member;
+  logic                     owner_lane;
+
+  // The lane of any other event is found by its owner in the lane registers
+  // rather than from the context, because the lane select fans out widely and
+  // the context arrives late from its RAM
+  logic         [Lanes-1:0] owned;
+
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      owned[l] = lane_q[l].busy && (lane_q[l].owner == evt_i.owner);
+    end
+  end
 
   assign lane_evt = evt_valid_i && (evt_i.kind == CL_EVT_XOR_LANE);
-  assign lane = lane_evt ? pick_q : ctx_i.xor_lane;
+  assign lane = lane_evt ? pick_q : cl_xor_lane_t'(owned[1]);
   assign cur = lane_q[lane];
   assign run = evt_valid_i && live_i && (ctx_i.state == CL_JOB_XOR_RUN);
   assign owner_lane = cur.busy && (cur.owner == evt_i.owner);
-  assign has_lane_o = lane_q[ctx_i.xor_lane].busy && (lane_q[ctx_i.xor_lane].owner == evt_i.owner);
+  assign has_lane_o = (owned != '0);
   assign sense_member = member_t'(sense_done_i.role - CL_ROLE_XOR_BASE);
 
   always_comb begin
@@ -681,6 +692,8 @@ module cl_sched_xor
   `CL_ASSERT(cl_sched_xor_one_decode, dec_load_o |-> !decoding[lane])
   `CL_ASSERT(cl_sched_xor_member_count, (evt_valid_i && run && owner_lane)
                                         |-> (cur.next <= cur.members))
+  `CL_ASSERT(cl_sched_xor_lane_in_context,
+             (evt_valid_i && live_i && !lane_evt && has_lane_o) |-> (ctx_i.xor_lane == lane))
   `CL_ASSERT(cl_sched_xor_lane_owners,
              (lane_q[0].busy && lane_q[1].busy) |-> (lane_q[0].owner.job != lane_q[1].owner.job))
   // verilog_format: on
