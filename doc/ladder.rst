@@ -275,8 +275,11 @@ adds the iterations it had run to the job's total, and its corrected bits
 are not reported. Each restart is counted in the completion's restarts
 field and logged (code 9, info the memory). A double-bit error when the job
 already has ``RESTART_LIMIT`` restarts ends the step with reason MEMORY (a
-RETRY walk stops there) and the ladder continues. Three rules keep the
-source available for a restart:
+RETRY walk stops there) and the ladder continues. The stopped decode is
+then the last decode that ran, so the completion's iterations field holds
+the iterations it had run. A soft-slot error is found by the load, before
+the engine starts, so it leaves the field as the decode before it set it.
+Three rules keep the source available for a restart:
 
 * the LLR bank is released only after cl_post has read the payload out of
   its output buffer without error (or has failed the decode), so a
