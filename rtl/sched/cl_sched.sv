@@ -95,7 +95,7 @@ module cl_sched
   logic            [CL_EVENT_KINDS-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 grant_any;
-  cl_job_t                              e0_job;
+  cl_jobref_t                           e0_owner;
   cl_desc_t                             e1_desc_q;
   cl_sense_done_t                       e1_sense_q;
   cl_dmem_evt_t                         e1_dmem_q;
@@ -264,7 +264,7 @@ module cl_sched
       .xor_cmd_busy_i      (xor_cmd_valid_o),
       .grant_o             (grant),
       .read_o              (grant_any),
-      .read_job_o          (e0_job),
+      .read_owner_o        (e0_owner),
       .evt_valid_o         (e1_valid_q),
       .evt_o               (e1_evt_q),
       .desc_o              (e1_desc_q),
@@ -296,7 +296,7 @@ module cl_sched
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (grant_any),
-      .rd_addr_i(e0_job),
+      .rd_addr_i(e0_owner.job),
       .rd_data_o(ctx_rd),
       .wr_en_i  (ctx_we),
       .wr_addr_i(e1_evt_q.owner.job),
@@ -320,7 +320,32 @@ module cl_sched
   cl_job_t        e1_job;
 
   assign e1_job = e1_evt_q.owner.job;
-  assign live   = allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen);
+
+  // Whether the event is of the job that holds its context, found as it is
+  // picked and registered with it, because the generation compare behind a
+  // 64-way select is too slow for the step stage. The allocation or free made
+  // by the event in the step stage is forwarded.
+  logic live_d;
+  logic live_q;
+
+  always_comb begin
+    live_d = allocated_q[e0_owner.job] && (gen_q[e0_owner.job] == e0_owner.gen);
+    if (alloc && (e1_job == e0_owner.job)) begin
+      live_d = (e1_evt_q.owner.gen == e0_owner.gen);
+    end else if (free_push && (e1_job == e0_owner.job)) begin
+      live_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else if (grant_any) begin
+      live_q <= live_d;
+    end
+  end
+
+  assign live = live_q;
 
   // Commands and side outputs of the step stage and of the member sequencing
   logic            step_dec_load;
@@ -631,6 +656,9 @@ module cl_sched
   // verilog_format: on
 
   // Context bookkeeping
+  `CL_ASSERT(
+      cl_sched_live_forwarded,
+      e1_valid_q |-> (live == (allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen))))
   `CL_ASSERT(cl_sched_alloc_free_context, alloc |-> !allocated_q[e1_job])
   `CL_ASSERT(cl_sched_free_allocated_context, free_push |-> allocated_q[e1_job])
   `CL_ASSERT(cl_sched_job_count_range, (32'(active_q) + 32'(quarantined_q)) <= CL_JOBS)

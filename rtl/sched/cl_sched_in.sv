@@ -60,7 +60,7 @@ module cl_sched_in
     input  logic                                 xor_cmd_busy_i,
     output logic            [CL_EVENT_KINDS-1:0] grant_o,
     output logic                                 read_o,
-    output cl_job_t                              read_job_o,
+    output cl_jobref_t                           read_owner_o,
     output logic                                 evt_valid_o,
     output cl_job_evt_t                          evt_o,
     output cl_desc_t                             desc_o,
@@ -267,7 +267,7 @@ module cl_sched_in
     endcase
   end
 
-  assign read_job_o = pick.owner.job;
+  assign read_owner_o = pick.owner;
   assign queue_pop_o[CL_QUEUE_XOR] = grant_o[CL_EVT_XOR_START];
   assign queue_pop_o[CL_QUEUE_SOFT] = grant_o[CL_EVT_SOFT_GRANT];
   assign queue_pop_o[CL_QUEUE_VALLEY] = grant_o[CL_EVT_ISSUE_VALLEY];

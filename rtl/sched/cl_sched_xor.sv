@@ -279,6 +279,8 @@ module cl_sched_xor
   // rather than from the context, because the lane select fans out widely and
   // the context arrives late from its RAM
   logic         [Lanes-1:0] owned;
+  logic                     member_result;
+  logic                     pick_owned;
 
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
@@ -292,6 +294,11 @@ module cl_sched_xor
   assign run = evt_valid_i && live_i && (ctx_i.state == CL_JOB_XOR_RUN);
   assign owner_lane = cur.busy && (cur.owner == evt_i.owner);
   assign has_lane_o = (owned != '0);
+
+  // Staleness of member records and results from the owner match alone, so
+  // the step stage does not wait for the lane select
+  assign member_result = run && ((owned & decoding) != '0);
+  assign pick_owned = lane_q[pick_q].busy && (lane_q[pick_q].owner == evt_i.owner);
   assign sense_member = member_t'(sense_done_i.role - CL_ROLE_XOR_BASE);
 
   always_comb begin
@@ -305,14 +312,15 @@ module cl_sched_xor
     end
   end
 
-  // The action is taken again from the lane as it stands now
+  // The action is taken again from the picked lane as it stands now. Only a
+  // lane event uses it, and its lane is the pick.
   assign action = lane_action(
-      cur,
-      any_slot[lane],
-      any_staged[lane],
-      decoding[lane],
-      next_staged[lane],
-      any_record[lane],
+      lane_q[pick_q],
+      any_slot[pick_q],
+      any_staged[pick_q],
+      decoding[pick_q],
+      next_staged[pick_q],
+      any_record[pick_q],
       sense_free_i,
       dec_free_i,
       cmd_free_i,
@@ -351,14 +359,14 @@ module cl_sched_xor
 
   always_comb begin
     unique case (action)
-      ActSense:  action_pos = record_pos[lane];
-      ActDecode: action_pos = next_pos[lane];
-      ActDrain:  action_pos = cur.drain ? slot_pos[lane] : staged_pos[lane];
-      default:   action_pos = decoding_pos[lane];
+      ActSense:  action_pos = record_pos[pick_q];
+      ActDecode: action_pos = next_pos[pick_q];
+      ActDrain:  action_pos = lane_q[pick_q].drain ? slot_pos[pick_q] : staged_pos[pick_q];
+      default:   action_pos = decoding_pos[pick_q];
     endcase
   end
 
-  assign action_entry = pos_q[lane][action_pos];
+  assign action_entry = pos_q[pick_q][action_pos];
   assign member_addr = staging_base_i + CL_AXI_ADDR_BITS'(evt_i.owner.job) * JobStride
       + CL_AXI_ADDR_BITS'(action_entry.slot) * SlotStride;
 
@@ -442,7 +450,7 @@ module cl_sched_xor
         // Lane action
         CL_EVT_XOR_LANE: begin
           lane_we = 1'b1;
-          if (!owner_lane || !(run || (ctx_i.state == CL_JOB_ABORTING))) begin
+          if (!pick_owned || !(run || (ctx_i.state == CL_JOB_ABORTING))) begin
             verdict_o.stale = 1'b1;
             lane_we = 1'b0;
           end else begin
@@ -465,7 +473,7 @@ module cl_sched_xor
                 cmd_o.kind = CL_XOR_RELEASE;
                 lane_d.busy = 1'b0;
                 verdict_o.fail = 1'b1;
-                verdict_o.reason = cur.reason;
+                verdict_o.reason = lane_q[pick_q].reason;
               end
               ActRebuild: begin
                 cmd_load_o = run;
@@ -532,9 +540,8 @@ module cl_sched_xor
                 lane_reason = CL_REASON_MEMORY;
               end
             endcase
-          end else begin
-            verdict_o.stale = 1'b1;
           end
+          verdict_o.stale = !(run && has_lane_o);
         end
 
         // Member sense result
@@ -557,8 +564,6 @@ module cl_sched_xor
                 lane_reason = sense_done_i.reason;
               end
             end
-          end else begin
-            verdict_o.stale = 1'b1;
           end
         end
 
@@ -597,9 +602,8 @@ module cl_sched_xor
                 end
               endcase
             end
-          end else begin
-            verdict_o.stale = 1'b1;
           end
+          verdict_o.stale = !member_result;
         end
 
         // The abort stops the lane, and once acknowledged the lane gives its
