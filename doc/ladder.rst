@@ -244,9 +244,10 @@ frees its bank, and cl_post and cl_xor discard its data. The completion is
 written once each of these units has acknowledged and the job's AXI bursts
 have drained. Senses already issued are not waited for, but they keep the
 context quarantined until they return. Once the outcome is decided
-(delivered, or every step failed) the watchdog stops and an abort is a
-no-op, so a job waiting for room in a full completion ring keeps its
-outcome.
+(delivered, erased, a delivery error, or every step failed) the watchdog
+stops and an abort is a no-op, so a job waiting for room in a full
+completion ring keeps its outcome. Which of an abort and a result comes
+first is settled in the scheduler, results first (see :doc:`interface`).
 
 A software abort names a descriptor tag and aborts every job with that tag
 whose outcome is not decided. Aborts are carried out one at a time. The
@@ -274,8 +275,11 @@ adds the iterations it had run to the job's total, and its corrected bits
 are not reported. Each restart is counted in the completion's restarts
 field and logged (code 9, info the memory). A double-bit error when the job
 already has ``RESTART_LIMIT`` restarts ends the step with reason MEMORY (a
-RETRY walk stops there) and the ladder continues. Three rules keep the
-source available for a restart:
+RETRY walk stops there) and the ladder continues. The stopped decode is
+then the last decode that ran, so the completion's iterations field holds
+the iterations it had run. A soft-slot error is found by the load, before
+the engine starts, so it leaves the field as the decode before it set it.
+Three rules keep the source available for a restart:
 
 * the LLR bank is released only after cl_post has read the payload out of
   its output buffer without error (or has failed the decode), so a

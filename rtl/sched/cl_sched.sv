@@ -95,7 +95,7 @@ module cl_sched
   logic            [CL_EVENT_KINDS-1:0] grant;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 grant_any;
-  cl_job_t                              e0_job;
+  cl_jobref_t                           e0_owner;
   cl_desc_t                             e1_desc_q;
   cl_sense_done_t                       e1_sense_q;
   cl_dmem_evt_t                         e1_dmem_q;
@@ -264,7 +264,7 @@ module cl_sched
       .xor_cmd_busy_i      (xor_cmd_valid_o),
       .grant_o             (grant),
       .read_o              (grant_any),
-      .read_job_o          (e0_job),
+      .read_owner_o        (e0_owner),
       .evt_valid_o         (e1_valid_q),
       .evt_o               (e1_evt_q),
       .desc_o              (e1_desc_q),
@@ -296,7 +296,7 @@ module cl_sched
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rd_en_i  (grant_any),
-      .rd_addr_i(e0_job),
+      .rd_addr_i(e0_owner.job),
       .rd_data_o(ctx_rd),
       .wr_en_i  (ctx_we),
       .wr_addr_i(e1_evt_q.owner.job),
@@ -320,7 +320,32 @@ module cl_sched
   cl_job_t        e1_job;
 
   assign e1_job = e1_evt_q.owner.job;
-  assign live   = allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen);
+
+  // Whether the event is of the job that holds its context, found as it is
+  // picked and registered with it, because the generation compare behind a
+  // 64-way select is too slow for the step stage. The allocation or free made
+  // by the event in the step stage is forwarded.
+  logic live_d;
+  logic live_q;
+
+  always_comb begin
+    live_d = allocated_q[e0_owner.job] && (gen_q[e0_owner.job] == e0_owner.gen);
+    if (alloc && (e1_job == e0_owner.job)) begin
+      live_d = (e1_evt_q.owner.gen == e0_owner.gen);
+    end else if (free_push && (e1_job == e0_owner.job)) begin
+      live_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else if (grant_any) begin
+      live_q <= live_d;
+    end
+  end
+
+  assign live = live_q;
 
   // Commands and side outputs of the step stage and of the member sequencing
   logic            step_dec_load;
@@ -488,10 +513,33 @@ module cl_sched
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
       && !soft_claim;
 
-  assign soft_claim_valid_o = soft_claim;
-  assign soft_claim_o = soft_claim_data;
-  assign soft_release_valid_o = soft_release;
-  assign soft_release_o = soft_release_data;
+  // Claims and releases reach cl_soft a cycle later, through registers, to
+  // keep the step stage off the output ports. The pool above sees them at
+  // once, and a released slot is claimed again at the earliest two cycles
+  // after its release, so cl_soft still sees them in order.
+  logic           soft_claim_valid_q;
+  cl_soft_claim_t soft_claim_q;
+  logic           soft_release_valid_q;
+  cl_soft_slot_t  soft_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      soft_claim_valid_q <= 1'b0;
+      soft_claim_q <= '0;
+      soft_release_valid_q <= 1'b0;
+      soft_release_q <= '0;
+    end else begin
+      soft_claim_valid_q   <= soft_claim;
+      soft_release_valid_q <= soft_release;
+      if (soft_claim) soft_claim_q <= soft_claim_data;
+      if (soft_release) soft_release_q <= soft_release_data;
+    end
+  end
+
+  assign soft_claim_valid_o = soft_claim_valid_q;
+  assign soft_claim_o = soft_claim_q;
+  assign soft_release_valid_o = soft_release_valid_q;
+  assign soft_release_o = soft_release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -608,6 +656,9 @@ module cl_sched
   // verilog_format: on
 
   // Context bookkeeping
+  `CL_ASSERT(
+      cl_sched_live_forwarded,
+      e1_valid_q |-> (live == (allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen))))
   `CL_ASSERT(cl_sched_alloc_free_context, alloc |-> !allocated_q[e1_job])
   `CL_ASSERT(cl_sched_free_allocated_context, free_push |-> allocated_q[e1_job])
   `CL_ASSERT(cl_sched_job_count_range, (32'(active_q) + 32'(quarantined_q)) <= CL_JOBS)
