@@ -37,8 +37,9 @@ Testbenches
 Both start from a random initial state (``+verilator+rand+reset+2``), run
 with assertions on and stop on a cycle watchdog. Each run ends with a line
 ``N passed, N failed``. In the top-level testbench each test sets a cycle
-budget of about twice what a passing run at Z = 256 uses, multiplied by
-Z / 256, so a run that waits for something that never comes fails within a
+budget of about twice what a passing run at Z = 256 uses, a quarter more
+at Z = 512 (``xor``, ``abort`` and ``watchdog`` used 6 to 14% more cycles
+there), so a run that waits for something that never comes fails within a
 few minutes of wall time and names the jobs still live. A wait for one
 job's completion has its own, shorter limit, and the long waits print a
 progress line with the cycle count (``cycle N: ...``). The run also prints
@@ -485,7 +486,10 @@ seen. With ``ecc`` merged the reload happens and the reloaded slot matches
 the read it was staged with. ``watchdog``, ``xor``, ``abort`` and
 ``random_stops`` (seeds 3 and 4) also passed on main's RTL while this
 testbench was written, and the other runs of the list passed there with its
-first state.
+first state. At Z = 512, on main's RTL, ``watchdog`` (238,587 cycles, 248 s),
+``xor`` (137,640 cycles, 134 s) and ``abort`` (93,745 cycles, 87 s) passed
+with no failed check. The rest of the list was not run at Z = 512 with this
+testbench.
 
 Known gaps
 ----------

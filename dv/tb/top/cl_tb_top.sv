@@ -1846,10 +1846,11 @@ module cl_tb_top;
     while (reader_active) @(posedge clk);
   endtask
 
-  // Cycle budgets are about twice a passing run at Z = 256 and grow with Z, because loads,
-  // staging and data out move beats in proportion to Z
+  // Cycle budgets are about twice a passing run at Z = 256. A run at Z = 512 used 6 to 14%
+  // more cycles (loads, staging and data out move twice the beats, the engines take the
+  // same cycles per iteration), so the budget grows by a quarter there.
   function automatic longint unsigned scaled_budget(longint unsigned cycles_z256);
-    return cycles_z256 * longint'(CL_Z) / 256;
+    return cycles_z256 * longint'(CL_Z + 768) / 1024;
   endfunction
 
   // Progress line, flushed at once so a long run shows where it waits
