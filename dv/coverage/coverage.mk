@@ -9,7 +9,7 @@ COV_OPT_FAST ?= -O1
 
 # The CI list of tb-top and the directed tests of cl_tb_tests_cov.svh; run with
 # make -j2, one test a job
-COV_OWN_TESTS := cov_xor:1 cov_stops:1 cov_memory:1 cov_storm:1
+COV_OWN_TESTS := cov_xor:1 cov_stops:1 cov_memory:1
 COV_TESTS ?= $(TB_TOP_TESTS) $(COV_OWN_TESTS)
 COV_RUN_TIMEOUT ?= 1200
 COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \

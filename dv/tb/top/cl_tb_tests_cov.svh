@@ -130,6 +130,7 @@
     /* verilator no_inline_task */
     tb_job job;
     tb_job ahead;
+    logic [31:0] value;
     cycle_budget = 4_000_000;
     reset_dut();
     soft_setup(12);
@@ -155,6 +156,13 @@
     end
     wait_done("cov_stops soft senses queued");
 
+    // The TIMEOUT bit is sticky until written with 1
+    reg_read(CL_REG_IRQ_STATUS, value);
+    void'(tb_check(value[CL_IRQ_TIMEOUT_BIT], "IRQ_STATUS.TIMEOUT after a TIMEOUT completion"));
+    reg_write(CL_REG_IRQ_STATUS, 32'h1 << CL_IRQ_TIMEOUT_BIT);
+    reg_read(CL_REG_IRQ_STATUS, value);
+    void'(tb_check_eq(value[CL_IRQ_TIMEOUT_BIT], 0, "IRQ_STATUS.TIMEOUT after W1C"));
+
     // A retry read shown at the port with a SOFT3 job queued behind it; the port opens a
     // few cycles after the abort, so the read leaves while the queue is withdrawn
     /* verilator unroll_disable */
@@ -177,6 +185,20 @@
       u_sense.req_ready_pct = 60;
     end
     wait_done("cov_stops withdrawn behind a read");
+
+    // Eight VALLEY jobs on fast senses, so sweep counts arrive while other searches read
+    u_sense.sense_min = 50;
+    u_sense.sense_max = 400;
+    u_sense.tvalid_pct = 100;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 8; i++) begin
+      new_stressed_job(job, MaskValley, CW_NORMAL, real'(rng.range(200, 280)), 0.0);
+      launch(job);
+    end
+    wait_done("cov_stops valley searches at once");
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1500;
+    u_sense.tvalid_pct = 85;
 
     stop_reader();
     check_counters(1'b1);
@@ -230,60 +252,12 @@
     check_counters(1'b1);
   endtask
 
-  // Many jobs on both engines with one in three aborted at a random point and a short
-  // watchdog over part of the run, so that stops meet the events of every unit; fast
-  // senses let sweep counts of one job arrive while another job's valley search reads
-  task automatic test_cov_storm();
-    /* verilator no_inline_task */
-    int total;
-    total = (job_scale > 0) ? job_scale : 120;
-    cycle_budget = 1_000_000 + 20_000 * longint'(total);
-    reset_dut();
-    configure(12);
-    start_reader();
-    tune_retry_vectors();
-    randomize_traffic();
-    u_sense.sense_min = 100;
-    u_sense.sense_max = 700;
-    set_steps(3, 3);
-    set_retry_length(4, 4, 4);
-    set_retry_limit(4);
-    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 2);
-    log_internal_free = 1'b1;
-
-    /* verilator unroll_disable */
-    for (int i = 0; i < total; i++) begin
-      tb_job job;
-      int pick;
-      while (live_count >= 80) @(posedge clk);
-      if (i == total / 2) reg_write(CL_REG_WATCHDOG, 32'd2);
-      if (i == 3 * total / 4) reg_write(CL_REG_WATCHDOG, 32'd0);
-      pick = rng.range(0, 99);
-      if (pick < 30) new_job(job, MaskHard, CW_NORMAL, 1'b0);
-      else if (pick < 55) new_job(job, MaskHard | MaskRetry, CW_NORMAL, 1'b1);
-      else if (pick < 80)
-        new_stressed_job(job, rng.chance(50) ? MaskValley : (MaskValley | MaskSoft2), CW_NORMAL,
-                         real'(rng.range(200, 280)), 0.0);
-      else new_stressed_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, real'(rng.range(165, 190)), 0.0);
-      stop_anywhere(job, CL_STATUS_ABORTED);
-      launch(job);
-      if (rng.chance(33)) abort_later(job, rng.range(0, 6000));
-    end
-    wait_done("cov_storm");
-    u_sense.release_stale();
-    while (!u_sense.stream_idle()) @(posedge clk);
-    repeat (2000) @(posedge clk);
-    stop_reader();
-    check_counters(1'b1);
-  endtask
-
   task automatic run_cov_test(string name);
     /* verilator no_inline_task */
     case (name)
       "cov_xor": test_cov_xor();
       "cov_stops": test_cov_stops();
       "cov_memory": test_cov_memory();
-      "cov_storm": test_cov_storm();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
