@@ -23,6 +23,7 @@ rtl/regs/cl_regs_log.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
 rtl/axi/cl_axi.sv
+rtl/axi/cl_axi_addr.sv
 rtl/axi/cl_axi_credit.sv
 rtl/axi/cl_axi_front.sv
 rtl/axi/cl_axi_rd.sv
@@ -40,6 +41,7 @@ rtl/sched/cl_sched_in.sv
 rtl/sched/cl_sched_out.sv
 rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_result.sv
+rtl/sched/cl_sched_sense_done.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
 rtl/sched/cl_sched_xor.sv
