@@ -204,8 +204,9 @@
     check_counters(1'b1);
   endtask
 
-  // Double-bit errors with RESTART_LIMIT = 0 in each engine memory and the soft slot, so
-  // the step fails with MEMORY and the ladder goes on, and in an accumulator at the rebuild
+  // Double-bit errors with RESTART_LIMIT = 0 in each engine memory, the output buffer and
+  // the soft slot, so the step fails with MEMORY and the ladder goes on, and in an
+  // accumulator at the rebuild
   task automatic test_cov_memory();
     /* verilator no_inline_task */
     tb_job job;
@@ -224,6 +225,7 @@
     memory_case(int'(CL_MEM_Q), engine, 1'b1, 1'b1, 1, "double-bit Q error at the restart limit");
     memory_case(int'(CL_MEM_SIGN), 1 - engine, 1'b1, 1'b1, 1, "double-bit SIGN error at the restart limit");
     memory_case(int'(CL_MEM_ROW), engine, 1'b1, 1'b1, 1, "double-bit ROW error at the restart limit");
+    memory_case(int'(CL_MEM_OUT), 0, 1'b1, 1'b0, 0, "double-bit OUT error at the restart limit");
 
     // Soft slot at the limit: SOFT2 fails with MEMORY and SOFT3 senses into a fresh slot
     taken = 1'b0;
