@@ -209,11 +209,11 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        (Recovery ladder, Memory errors). cl_sched frees it on the decode's
        result from cl_post or event from cl_dmem, on a failed sense, and for
        a read that responds after its job stopped waiting for it.
-     - Not written. It needs a double-bit error in an LLR bank during an XOR
-       member decode while later members are staged, because only the XOR
-       step stages a read while another of the job's reads is decoded, and
-       a memory error in the XOR step fails it without a restart, so the
-       reload this row protects is never taken.
+     - ``memory`` (top) restarts a staged RETRY read after a double-bit
+       error in its LLR bank. The restart loads the staging slot a second
+       time, and the testbench's monitor compares the slot with the sense
+       data it was staged from, so a slot reused between the two loads fails
+       the test.
    * - S4
      - A double-bit error in a soft slot failed the job instead of
        restarting it.
@@ -223,14 +223,3 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``memory`` (top) plants single-bit and double-bit errors in a soft
        slot, and the double-bit error must repeat the step's senses into a
        fresh slot.
-
-Two of the named top-level runs fail on the landed design and are listed in
-the README's known issues, so the rows that rely on them are covered only in
-part. ``xor`` fails on a stripe whose member 1 fails its load (the completion
-lacks member 0's decode), while its other stripes, including the 30 and 31
-member stripes of R8, pass. ``memory`` fails because a double-bit APP error
-armed for the last iteration and a double-bit LLR error armed before a
-staged retry read are never taken, so R11's restart at the last iteration is
-not shown by a passing top-level run. The engine testbench's ``ecc`` run
-stops a decode on an APP error injected at its last iteration and compares
-the decodes that follow on the same engine bit for bit.

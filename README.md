@@ -48,9 +48,17 @@ architecture in `doc/architecture.rst`. Software sees the block through
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal` and the planted-fault stage. It needs Verilator 5.052, slang, Yosys with `read_slang`, GCC,
-zlib and Python 3 with venv; `make setup` installs NumPy and galois into
-`build/venv`. `.ci/run` installs the rest and calls `make ci`.
+`make test`, `make formal` and the planted-fault stage. It needs Verilator
+5.052, slang, Yosys with `read_slang`, GCC, zlib and Python 3 with venv; `make setup` installs NumPy and galois into
+`build/venv`. `.ci/run` installs the rest, including ccache, and calls
+`make -j$(nproc) ci` with Verilator's C++ compiles going through ccache
+(`OBJCACHE`).
+
+`make ci` starts its longest chains first (the Z = 512 top-level testbench
+build and its runs, the Z = 512 engine testbench build and its runs, and
+`make elab`), and the top-level runs go longest first for the same reason.
+The top-level testbench C++ is compiled at `-O1` (`TB_TOP_OPT_FAST`). The
+planted-fault stage runs last, with as many jobs as make was given.
 
 | target | what it does |
 |---|---|
@@ -58,36 +66,69 @@ zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | code table check, C model unit tests, engine, cl_vref and cl_xor unit testbenches, top-level tests of the default build at Z = 512, and `tb-top-reduced` |
 | `make tb-top-reduced` | short top-level runs of the builds without XOR and without history at Z = 256, their testbench C++ compiled at `-O1` (part of `make test`) |
-| `make tb-top-options` | the same runs with the testbench C++ at `-O2` |
+| `make tb-top-options` | the same runs at the testbench C++ level `TB_TOP_OPT_FAST` (`-O1` unless given) |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound and cl_axi_credit's burst limits, and the same properties as assertions in a Verilator run (part of `make ci`) |
-| `make coverage` | line and branch coverage of the RTL over the CI list at Z = 256, with the cover points of the test plan (outside CI, fails today) |
+| `make coverage` | line and branch coverage of the RTL over the CI list and the coverage tests at Z = 256, with the cover points of the test plan (outside CI, fails today) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
+
+### CI time
+
+The aim is 30 minutes for `.ci/run` and the limit 120, on a machine that may
+have only two cores, so the CPU time of `make ci` is what counts. The stages
+below were timed with `/usr/bin/time` on the shared 8-core machine while it
+ran at a load of 8 to 14, so the wall times are long for their CPU time.
+Every figure is CPU time (user and system) on this design.
+
+| stage | CPU time | how it was measured |
+|---|---|---|
+| `make lint` | 137 s | alone |
+| `make elab` | 334 s | alone (Yosys `check` takes half of it, on one core) |
+| Z = 512 top-level testbench build at `-O1` | 557 s | `make tb-top-build`, 2 build jobs |
+| Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted; `watchdog` was still listed and stopped at 600 s (387 s of CPU) |
+| Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
+| cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
+| planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
+
+A full `.ci/run` on a clean clone with two cores (`taskset -c 0,1`) was
+started on an earlier commit of this tree and stopped after 40 minutes, when it had just begun the
+Z = 512 top-level runs, because it could not end before the tree was handed
+over. So the run time of the whole of `make ci` after these changes is not
+measured. The figures above already add up to about 98 minutes of CPU time,
+and the reduced builds, the engine runs and the formal stage come on top.
+Since they were taken, the top-level tests got cycle budgets of about twice a
+passing run, `watchdog` passes, and a killed mutant stops at its first
+failed check. That should remove most of the listed `watchdog` run and of
+the 1,334 s of wall time that the seven slow rows below spent in the
+planted-fault stage, but it is not measured yet. ccache found 4 of the 56 compiles of the
+planted-fault stage in its cache, because Verilator writes each build's
+design into a few large files, so it saves little on a clean clone.
 
 ## Planted faults
 
 `dv/mutants/mutants.tsv` holds 30 deliberate one-line test bugs, drawn once
 with `dv/mutants/draw.sh` and planted only in copies of the tree. `make ci`
-runs the 27 rows that are neither waived nor proved equivalent. The rows that
-share a testbench are planted together in one copy, each behind a run-time
-selection (`+mutant=N`) that exists only in that copy, so the Z = 256
-top-level and engine testbenches are built once for all of them. Most rows
-moved with the abort, SECDED and XOR work and were re-pointed at their fault
-sites (the table says how). The mutant stage has not been run on this
-design yet. The figures below are those of the design before that work.
-On it, 22 rows were killed in a full `make ci` run. M13 and M25 to
-M27 had moved when their files changed and were re-pointed at the same fault
-sites, and M28 survived its old test (`erased`) because the loader now
-overwrites its load-done bank only when two loads overlap; it now names
-`soft`, which kills it. Separate runs of those five rows killed every one
-of them (`dv/mutants/run.sh` for M13 and M25 to M27, and the planted copy of
-the full run with M28 selected under `soft`). Seven rows
-(M01, M15, M19, M22, M24, M26, M30) are caught only by the testbench's cycle
-watchdog. One row (M12) was proved equivalent with eqy, and two survivors
-(M06, M23) are waived with their reasons in the table. The mutant part of
-the full `make ci` run took 1,554 s with two jobs on the shared machine.
+runs the 27 rows that are neither waived nor proved equivalent, each against
+the one test its row names. The rows that share a testbench are planted
+together in one copy, each behind a run-time selection (`+mutant=N`) that
+exists only in that copy, so the Z = 256 top-level and engine testbenches are
+built once for all of them. Every run of the stage, the unselected ones
+included, gets `+fail_fast`, which ends a run of either testbench at its
+first failed check, and the unselected runs share the job pool with the
+rows. Most rows moved with
+the abort, SECDED and XOR work and were re-pointed at their fault sites (the
+table says how).
+
+On this design, `make mutants` with the CI units and two jobs killed all 27
+rows and left none alive (27 min 48 s, 1,881 s of CPU time, on the shared
+machine). That run came before the top-level tests had budgets fitted to
+their work and before `+fail_fast` existed, so seven rows ran on for two to
+five minutes after their first failure or until a cycle budget sized for
+much longer work ran out (M01, M11, M15, M19, M22, M26, M30). One row (M12) was
+proved equivalent with eqy, and two survivors (M06, M23) are waived with
+their reasons in the table.
 
 ## Features
 
@@ -125,10 +166,14 @@ the full `make ci` run took 1,554 s with two jobs on the shared machine.
   XOR accumulators. Single-bit errors are corrected and counted, double-bit
   errors restart the decode from its source up to `RESTART_LIMIT` times, and
   inside the XOR step they fail the step with reason MEMORY. `ERR_INJECT`
-  plants a single or double error in any of these memories.
+  plants a single or double error in any of these memories, and a request
+  for an iteration that the next decode does not reach is retired with the
+  read-only MISSED bit set.
 - Abort by descriptor tag (`ABORT`) and the per-job watchdog (`WATCHDOG`),
   carried through cl_sense, cl_dmem and the engines, cl_post and cl_xor,
   with the completion written once every unit has let go of the job.
+  cl_post drops the late codewords of an aborted generation until cl_dmem and
+  cl_xor have acknowledged the abort, however often the context is reused.
 - Registers for the above: `ABORT`, `ERR_INJECT`, the counters `TIMEOUTS`,
   `ABORTS`, `CORRECTED_BITS`, `RESTARTS`, `DELIVERED_STEP` and the per-memory
   `MEM_CORRECTED` and `MEM_UNCORRECTED`, and the sticky interrupt bits
@@ -144,18 +189,18 @@ requirements.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 317.3 (296.3 at 20 iterations, 282 in steady state) | `make tb-engine` (perf run) |
-| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,099 | `make tb-engine` (perf run) |
+| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 317.3 (296.3 at 20 iterations, 282 in steady state), and 317.7 (296.5) at Z = 256 once the engine's issue was registered | `make tb-engine` (perf run) |
+| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,099, and 3,101 at Z = 256 once the engine's issue was registered | `make tb-engine` (perf run) |
 | engine hazard stall cycles with the generated column order | | 0 | `make tb-engine` (perf run) |
 | 3-bit soft decoding at raw BER 0.8%, 10,000 codewords (C model) | at least 99% | 100.00% (10,000) | `make perf-soft` |
 | hard decoding at raw BER 0.35%, 10,000 codewords (C model) | at least 99% | 99.96% (9,996) | `make perf-hard` |
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 1,152 completions equal to the model in every field over 20 runs of the CI list (18 passing; the failing `xor` and `memory` runs counted only for their equal completions; `watchdog` gives none), behind them 845 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 42 SOFT3 and 102 XOR member decodes; 860 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512 on the tree before this round's merges, 1,152 completions equal to the model in every field over 20 runs of the CI list (18 passing; the failing `xor` and `memory` runs counted only for their equal completions; `watchdog` gives none), behind them 845 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 42 SOFT3 and 102 XOR member decodes; 860 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,537 | `make tb-top` (`latency` test) |
-| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -983.9 ps, 140 failing endpoints | `make synth` |
+| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this round's RTL, the other units' netlists from before it) | `make synth` |
 | cells and macros at Z = 512 | | 1,577,478 cells (212,918 um2) and 516 macros (168,021 um2) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
@@ -167,18 +212,12 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `xor` fails (Z = 512, listed in `TB_TOP_KNOWN_FAIL`) | 5 of 6,390 checks. In a 4-member stripe whose member 1 fails its load, the model decodes member 0 first and reports its iterations (2), corrected bits (8) and ones disparity (-8), but the completion carries 0 for each and `DECODES` is one short, so member 0's decode did not run or was not recorded before the step failed with reason AXI |
-| `memory` fails (Z = 512, listed) | 3 of 3,869 checks. A double-bit APP injection armed for the last iteration of a decode is never taken, and neither is a double-bit LLR injection armed before a staged RETRY read, so that read's restart (and the staging-slot reload check behind it) never happens. The other memory cases pass, among them restarts from the output buffer and the soft slot |
-| `watchdog` fails (listed) | it has never been seen to end: two runs at Z = 256 and one at Z = 512 ran past 15 minutes without a line of output while the simulation kept advancing, so the test waits out a cycle budget of millions of cycles or hangs in a wait of its own; the cause was not found before the landing. As a listed run it is stopped after `TB_TOP_KNOWN_TIMEOUT` (600 s) so it cannot hold up CI |
-| coverage under target | `make coverage` fails: 87.1% of lines and 86.8% of branches over the 16 runs that passed on the last measured tree (target 90%), and it stops on the failing runs of the CI list. The XOR and restart paths of cl_sched are the largest gaps |
-| stale codeword table of cl_post | cl_post drops a codeword of an aborted job generation that arrives after its acknowledge, from a table with one entry per context that only a codeword of the next generation clears. A context reused 15 more times without any codeword reaching cl_post would see its next codewords dropped, and only the watchdog would end that job |
-| injections armed for an iteration that never runs | an `ERR_INJECT` request at an iteration the decode does not reach stays armed for a later decode, or is taken by a Q, sign or row write that runs ahead of the engine's stop decision |
-| design review S3 not tested | see `doc/design_review.rst` |
+| `make coverage` fails | on its run list, not on its figure: `cov_xor` fails 3 checks (the staging-slot check on XOR member faults and an aborted stripe, not yet explained), and `memory` failed on the measured tree, which did not have the MISSED change yet. The 22 runs that passed reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
-| timing at 384 MHz not met before placement | `make synth` was not run again after cl_xor, SECDED and the abort paths were added, so the figures below are those of the design before them. It was run twice. The first run, before the compressed-row memory was reshaped, gave 4,261 failing endpoints and a worst slack of -38,216 ps, nearly all on the enable net that fanned out to 348 row macros. The second run, on this design, gives 140 failing endpoints and a worst slack of -983.9 ps in the whole design. Every one of them has an unbuffered net over the 320 ps maximum transition on its path (engine control registers such as `p2_info_q` and `c4_q` with a fanout of 68 to 74) and none fails on logic depth alone. The fix left for the next attempt is to duplicate those registers per lane or macro group. Alone, with 40% of the period taken on every port, cl_sense misses by 3.4 ps (retry entry to its output port) and cl_sched by 158.9 ps (slot claim and release outputs) |
+| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this round's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this round's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
 | layout not run | `make pnr` is not written yet |
-| CI time | over the 30-minute aim. `.ci/run` on a clean clone of this tree took 39 min 38 s with `make -j8 ci` on the shared 8-core machine and 130 min 33 s of CPU time, so a 2-core machine needs over an hour (not measured). The top-level testbench builds, the reduced builds, the planted-fault stage (19 min 11 s, 27 killed, 0 survived) and the listed `watchdog` run, which is stopped at its 600 s limit, take most of it. The Z = 256 top-level testbench once took over 45 minutes to build because every test task had been inlined into one coroutine of 241,493 lines; the tasks are now kept out of line |
+| CI time | over the 30-minute aim on two cores, and the whole of `make ci` after this round's changes is not measured (see CI time above). The last full measurement, before them, was 39 min 38 s with `make -j8 ci` on 8 cores and 130 min 33 s of CPU time. The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
-| repeated code left | the AR and AW channel registers of `cl_axi_rd` and `cl_axi_wr`, the tile geometry of the two RAM wrappers, and the output clearing of `cl_sched_step` still repeat each other (found with `duplicates`) |
+| repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself, the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
