@@ -198,6 +198,7 @@ requirements.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512 on the tree before this round's merges, 1,152 completions equal to the model in every field over 20 runs of the CI list (18 passing; the failing `xor` and `memory` runs counted only for their equal completions; `watchdog` gives none), behind them 845 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 42 SOFT3 and 102 XOR member decodes; 860 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
+| RTL bit-exact with the C model, top level, this tree | 300 codewords | at Z = 256, all 21 runs of the CI list pass, with 1,408 completions equal to the model in every field, behind them 1,101 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 41 SOFT3 and 103 XOR member decodes; 1,128 delivered payloads compared byte for byte, 9 of them rebuilt by XOR. Not yet run at Z = 512 | `make tb-top TB_TOP_Z=256` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,537 | `make tb-top` (`latency` test) |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this round's RTL, the other units' netlists from before it) | `make synth` |
