@@ -37,19 +37,17 @@ module cl_ram_ecc_1p #(
   localparam int unsigned GroupCode = GroupSlices * SliceCode;
   localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
 
-  logic [CodeWidth-1:0]               code;
-  logic [CodeWidth-1:0]               code_q;
-  logic [CodeWidth-1:0]               stored;
-  logic [   Groups-1:0]               write_q;
-  logic [   Groups-1:0][AddrBits-1:0] waddr_q;
-  logic                               read;
-  logic                               read_q;
-  logic [    WIDTH-1:0]               checked;
-  logic                               word_corrected;
-  logic                               word_uncorrected;
-  logic [    WIDTH-1:0]               rdata_q;
-  logic                               corrected_q;
-  logic                               uncorrected_q;
+  logic [CodeWidth-1:0] code;
+  logic [CodeWidth-1:0] wcode;
+  logic [CodeWidth-1:0] stored;
+  logic                 read;
+  logic                 read_q;
+  logic [    WIDTH-1:0] checked;
+  logic                 word_corrected;
+  logic                 word_uncorrected;
+  logic [    WIDTH-1:0] rdata_q;
+  logic                 corrected_q;
+  logic                 uncorrected_q;
 
   // Code words
   cl_secded_word #(
@@ -63,39 +61,27 @@ module cl_ram_ecc_1p #(
       .uncorrected_o(word_uncorrected)
   );
 
-  // Encode stage
-  assign read = req_i && !we_i;
+  // RAM groups, each with its own write registers
+  assign read  = req_i && !we_i;
+  assign wcode = code ^ CodeWidth'(inject_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_q <= '0;
-    end else begin
-      write_q <= {Groups{req_i && we_i}};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (req_i && we_i) begin
-      waddr_q <= {Groups{addr_i}};
-      code_q  <= code ^ CodeWidth'(inject_i);
-    end
-  end
-
-  // RAM groups
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Base = g * GroupCode;
     localparam int unsigned Bits = (g == Groups - 1) ? CodeWidth - Base : GroupCode;
 
-    cl_ram_1p #(
-        .DEPTH(DEPTH),
-        .WIDTH(Bits)
-    ) u_ram (
+    cl_ram_ecc_group #(
+        .DEPTH   (DEPTH),
+        .WIDTH   (Bits),
+        .ONE_PORT(1'b1)
+    ) u_group (
         .clk_i  (clk_i),
-        .req_i  (write_q[g] || read),
-        .we_i   (write_q[g]),
-        .addr_i (write_q[g] ? waddr_q[g] : addr_i),
-        .wdata_i(code_q[Base+:Bits]),
-        .rdata_o(stored[Base+:Bits])
+        .rst_ni (rst_ni),
+        .re_i   (read),
+        .raddr_i(addr_i),
+        .rdata_o(stored[Base+:Bits]),
+        .we_i   (req_i && we_i),
+        .waddr_i(addr_i),
+        .wcode_i(wcode[Base+:Bits])
     );
   end
 
@@ -122,7 +108,5 @@ module cl_ram_ecc_1p #(
 
   `CL_ASSERT_KNOWN(cl_ram_ecc_1p_enables_known, {req_i, we_i, inject_i})
   `CL_ASSERT(cl_ram_ecc_1p_inject_write, (|inject_i) |-> (req_i && we_i))
-  // The delayed write owns the port in the cycle after a write request
-  `CL_ASSERT(cl_ram_ecc_1p_read_after_write, write_q[0] |-> !read)
 
 endmodule

@@ -33,23 +33,22 @@ module cl_ram_ecc_1r1w #(
 
   // Eight code words fill nine 64-bit macro columns, so a group of eight
   // slices gets its own RAM and its own copy of the write registers, which
-  // keeps the enable and address fan-out at a group's macros
+  // keeps the enable and address fan-out at a group's macros. The injection
+  // goes into the code word ahead of the group's write register.
   localparam int unsigned GroupSlices = 8;
   localparam int unsigned GroupCode = GroupSlices * SliceCode;
   localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
 
-  logic [CodeWidth-1:0]               code;
-  logic [CodeWidth-1:0]               code_q;
-  logic [CodeWidth-1:0]               stored;
-  logic [   Groups-1:0]               we_q;
-  logic [   Groups-1:0][AddrBits-1:0] waddr_q;
-  logic                               read_q;
-  logic [    WIDTH-1:0]               checked;
-  logic                               word_corrected;
-  logic                               word_uncorrected;
-  logic [    WIDTH-1:0]               rdata_q;
-  logic                               corrected_q;
-  logic                               uncorrected_q;
+  logic [CodeWidth-1:0] code;
+  logic [CodeWidth-1:0] wcode;
+  logic [CodeWidth-1:0] stored;
+  logic                 read_q;
+  logic [    WIDTH-1:0] checked;
+  logic                 word_corrected;
+  logic                 word_uncorrected;
+  logic [    WIDTH-1:0] rdata_q;
+  logic                 corrected_q;
+  logic                 uncorrected_q;
 
   // Code words
   cl_secded_word #(
@@ -63,38 +62,26 @@ module cl_ram_ecc_1r1w #(
       .uncorrected_o(word_uncorrected)
   );
 
-  // Encode stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      we_q <= '0;
-    end else begin
-      we_q <= {Groups{we_i}};
-    end
-  end
+  assign wcode = code ^ CodeWidth'(inject_i);
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      waddr_q <= {Groups{waddr_i}};
-      code_q  <= code ^ CodeWidth'(inject_i);
-    end
-  end
-
-  // RAM groups
+  // RAM groups, each with its own write registers
   for (genvar g = 0; g < Groups; g++) begin : g_group
     localparam int unsigned Base = g * GroupCode;
     localparam int unsigned Bits = (g == Groups - 1) ? CodeWidth - Base : GroupCode;
 
-    cl_ram_1r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(Bits)
-    ) u_ram (
+    cl_ram_ecc_group #(
+        .DEPTH   (DEPTH),
+        .WIDTH   (Bits),
+        .ONE_PORT(1'b0)
+    ) u_group (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .re_i   (re_i),
         .raddr_i(raddr_i),
         .rdata_o(stored[Base+:Bits]),
-        .we_i   (we_q[g]),
-        .waddr_i(waddr_q[g]),
-        .wdata_i(code_q[Base+:Bits])
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wcode_i(wcode[Base+:Bits])
     );
   end
 
