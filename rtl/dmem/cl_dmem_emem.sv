@@ -31,11 +31,13 @@ module cl_dmem_emem
 );
 
   localparam int unsigned QGroupWidth = CL_Q_WIDTH / CL_LANE_GROUPS;
+  localparam int unsigned AppGroupWidth = CL_APP_WIDTH / CL_LANE_GROUPS;
 
   typedef logic [CL_APP_WIDTH-1:0] app_bits_t;
   typedef logic [CL_Q_WIDTH-1:0] q_bits_t;
 
   app_bits_t                      app_rdata;
+  app_bits_t                      app_wdata;
   q_bits_t                        q_wdata;
   q_bits_t                        q_rdata;
 
@@ -118,24 +120,33 @@ module cl_dmem_emem
                     (!inject_i.at_iter || (iter_confirmed && (req_i.row.iter == inject_i.iter)));
   assign inject_done_o = app_take || q_take || sign_take || row_take;
 
-  // APP values
-  cl_ram_ecc_1r1w #(
-      .DEPTH(CL_APP_DEPTH),
-      .WIDTH(CL_APP_WIDTH)
-  ) u_app (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .re_i         (req_i.app.re),
-      .raddr_i      (req_i.app.raddr),
-      .rdata_o      (app_rdata),
-      .we_i         (req_i.app.we),
-      .waddr_i      (req_i.app.waddr),
-      .wdata_i      (app_bits_t'(req_i.app.wdata)),
-      .inject_i     (app_take ? flip : 2'b00),
-      .corrected_o  (app_corrected),
-      .uncorrected_o(app_uncorrected)
-  );
+  // APP values, one RAM per lane group with its own read request
+  logic [CL_LANE_GROUPS-1:0] app_group_corrected;
+  logic [CL_LANE_GROUPS-1:0] app_group_uncorrected;
 
+  for (genvar g = 0; g < CL_LANE_GROUPS; g++) begin : g_app
+    cl_ram_ecc_1r1w #(
+        .DEPTH(CL_APP_DEPTH),
+        .WIDTH(AppGroupWidth)
+    ) u_app (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .re_i         (req_i.app.re[g]),
+        .raddr_i      (req_i.app.raddr[g]),
+        .rdata_o      (app_rdata[g*AppGroupWidth+:AppGroupWidth]),
+        .we_i         (req_i.app.we),
+        .waddr_i      (req_i.app.waddr),
+        .wdata_i      (app_wdata[g*AppGroupWidth+:AppGroupWidth]),
+        .inject_i     ((app_take && (g == 0)) ? flip : 2'b00),
+        .corrected_o  (app_group_corrected[g]),
+        .uncorrected_o(app_group_uncorrected[g])
+    );
+  end
+
+  assign app_corrected = |app_group_corrected;
+  assign app_uncorrected = |app_group_uncorrected;
+
+  assign app_wdata = app_bits_t'(req_i.app.wdata);
   assign rsp_o.uncorrected.app = app_uncorrected;
 
   // An APP word written in the last iteration is read by the check sweep
@@ -171,7 +182,7 @@ module cl_dmem_emem
   end
 
   always_ff @(posedge clk_i) begin
-    app_raddr_q <= {app_raddr_q[0], req_i.app.raddr};
+    app_raddr_q <= {app_raddr_q[0], req_i.app.raddr[0]};
     app_clear_addr_q <= {app_clear_addr_q[ClearDelay-2:0], req_i.app.waddr};
   end
 
@@ -257,7 +268,7 @@ module cl_dmem_emem
   end
 
   `CL_ASSERT(cl_dmem_emem_app_raddr,
-             req_i.app.re |-> (req_i.app.raddr < cl_app_addr_t'(CL_APP_DEPTH)))
+             req_i.app.re[0] |-> (req_i.app.raddr[0] < cl_app_addr_t'(CL_APP_DEPTH)))
   `CL_ASSERT(cl_dmem_emem_app_waddr,
              req_i.app.we |-> (req_i.app.waddr < cl_app_addr_t'(CL_APP_DEPTH)))
   `CL_ASSERT(cl_dmem_emem_sign_raddr,
@@ -276,6 +287,10 @@ module cl_dmem_emem
   `CL_ASSERT(cl_dmem_emem_iter_take_bound, (inject_done_o && inject_i.at_iter) |-> bound_q)
   `CL_ASSERT_KNOWN(cl_dmem_emem_bind_known, {take_i, release_i, bound_q, inject_missed_o})
   `CL_ASSERT(cl_dmem_emem_q_copies, (req_i.q.re == '0) || (req_i.q.re == '1))
+  `CL_ASSERT(
+      cl_dmem_emem_app_copies,
+      (req_i.app.re == '0) || ((req_i.app.re == '1) && (req_i.app.raddr == {CL_LANE_GROUPS{req_i.app.raddr[0]}})))
+  `CL_ASSERT_INIT(cl_dmem_emem_app_groups, AppGroupWidth * CL_LANE_GROUPS == CL_APP_WIDTH)
   `CL_ASSERT_INIT(cl_dmem_emem_q_groups, QGroupWidth * CL_LANE_GROUPS == CL_Q_WIDTH)
   `CL_ASSERT_KNOWN(cl_dmem_emem_flags_known, {rsp_o.uncorrected, corrected_o})
 

@@ -67,6 +67,10 @@ module cl_ldpc_engine
   logic               [Groups-1:0] parity_fail;
   logic               [Groups-1:0] change;
 
+  // APP read request, one copy per lane group RAM
+  logic                            app_re;
+  cl_app_addr_t                    app_raddr;
+
   // Datapath words
   cl_app_word_t                    rotated;
   cl_lanes_t                       rotated_hard;
@@ -93,8 +97,8 @@ module cl_ldpc_engine
       .pass_read_column_i (pass_read_column),
       .init_write_i       (init_write),
       .init_write_column_i(init_write_column),
-      .app_re_o           (emem_req_o.app.re),
-      .app_raddr_o        (emem_req_o.app.raddr),
+      .app_re_o           (app_re),
+      .app_raddr_o        (app_raddr),
       .app_we_o           (emem_req_o.app.we),
       .app_waddr_o        (emem_req_o.app.waddr),
       .app_witer_o        (emem_req_o.app.iter),
@@ -164,6 +168,8 @@ module cl_ldpc_engine
     );
   end
 
+  assign emem_req_o.app.re = {Groups{app_re}};
+  assign emem_req_o.app.raddr = {Groups{app_raddr}};
   assign emem_req_o.app.wdata = app_wdata;
   assign emem_req_o.app.init = init_write;
   assign emem_req_o.q.wdata = q_wdata;
@@ -216,8 +222,8 @@ module cl_ldpc_engine
   );
 
   `CL_ASSERT_KNOWN(cl_ldpc_engine_enables_known, {
-                   emem_req_o.app.re, emem_req_o.app.we, emem_req_o.q.re, emem_req_o.q.we,
-                   emem_req_o.sign.re, emem_req_o.sign.we, emem_req_o.row.re, emem_req_o.row.we})
+                   app_re, emem_req_o.app.we, emem_req_o.q.re, emem_req_o.q.we, emem_req_o.sign.re,
+                   emem_req_o.sign.we, emem_req_o.row.re, emem_req_o.row.we})
   `CL_ASSERT(cl_ldpc_engine_llr_column,
              llr_rd_en_o |-> (llr_rd_column_o < cl_column_t'(CL_COLUMNS)))
   `CL_ASSERT(cl_ldpc_engine_init_quiet, init_write |-> !((|emem_req_o.q.re) || emem_req_o.sign.we))

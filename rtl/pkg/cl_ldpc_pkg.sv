@@ -69,15 +69,16 @@ package cl_ldpc_pkg;
   // Every write carries the decode iteration it belongs to, which error
   // injection matches. APP writes of the initialization belong to none.
 
-  // APP memory, 1R1W
+  // APP memory, 1R1W, with a copy of the read request for the RAM of each
+  // lane group
   typedef struct packed {
-    logic         re;
-    cl_app_addr_t raddr;
-    logic         we;
-    cl_app_addr_t waddr;
-    cl_app_word_t wdata;
-    logic         init;
-    cl_iter_t     iter;
+    logic [CL_LANE_GROUPS-1:0]         re;
+    cl_app_addr_t [CL_LANE_GROUPS-1:0] raddr;
+    logic                              we;
+    cl_app_addr_t                      waddr;
+    cl_app_word_t                      wdata;
+    logic                              init;
+    cl_iter_t                          iter;
   } cl_emem_app_req_t;
 
   // Q FIFO storage, 1R1W, with a copy of the read request for the RAM of
