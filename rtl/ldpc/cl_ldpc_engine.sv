@@ -68,8 +68,6 @@ module cl_ldpc_engine
   logic               [Groups-1:0] change;
   logic                            app_read;
   cl_app_addr_t                    app_read_column;
-  logic               [Groups-1:0] app_re;
-  cl_app_addr_t       [Groups-1:0] app_raddr;
   logic                            q_pop;
   cl_q_addr_t                      q_head;
 
@@ -158,8 +156,8 @@ module cl_ldpc_engine
         .init_read_i      (init_read),
         .app_read_i       (app_read),
         .app_read_column_i(app_read_column),
-        .app_re_o         (app_re[g]),
-        .app_raddr_o      (app_raddr[g]),
+        .app_re_o         (emem_req_o.app.re[g]),
+        .app_raddr_o      (emem_req_o.app.raddr[g]),
         .q_pop_i          (q_pop),
         .q_head_i         (q_head),
         .q_re_o           (emem_req_o.q.re[g]),
@@ -177,13 +175,6 @@ module cl_ldpc_engine
         .change_o         (change[g])
     );
   end
-
-  // The APP memory takes one read request for now, so the copies of the
-  // other lane groups are left unused until it takes one per group
-  assign emem_req_o.app.re = app_re[0];
-  assign emem_req_o.app.raddr = app_raddr[0];
-  wire unused_app_copies;
-  assign unused_app_copies = ^{app_re[Groups-1:1], app_raddr[Groups-1:1]};
 
   assign emem_req_o.app.wdata = app_wdata;
   assign emem_req_o.app.init = init_write;
