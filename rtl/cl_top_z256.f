@@ -13,6 +13,7 @@ rtl/common/cl_ram_1r1w.sv
 rtl/common/cl_secded_enc.sv
 rtl/common/cl_secded_dec.sv
 rtl/common/cl_secded_word.sv
+rtl/common/cl_ram_ecc_group.sv
 rtl/common/cl_ram_ecc_1p.sv
 rtl/common/cl_ram_ecc_1r1w.sv
 rtl/common/cl_rst_sync.sv
