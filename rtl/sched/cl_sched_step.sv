@@ -660,9 +660,10 @@ module cl_sched_step
   `CL_ASSERT(cl_sched_step_restart_limit,
              (ctx_we_o && !alloc_o && (ctx_o.restarts != ctx_i.restarts))
              |-> ((ctx_o.restarts == ctx_i.restarts + 1'b1) && restart))
-  // A rebuild result is taken only in the XOR step, where no walk goes on
+  // A rebuild result is taken only in the XOR step, where no walk goes on. The
+  // context word of a stale or unknown tag can hold anything, so only live ones count.
   `CL_ASSERT(cl_sched_step_rebuild_in_xor,
-             (evt_valid_i && rebuild_wait) |-> (ctx_i.step == CL_STEP_XOR))
+             (evt_valid_i && live_i && rebuild_wait) |-> (ctx_i.step == CL_STEP_XOR))
   `CL_ASSERT(cl_sched_step_abort_done_aborting,
              (evt_valid_i && (evt_i.kind == CL_EVT_ABORT_DONE))
              |-> (live_i && (ctx_i.state == CL_JOB_ABORTING)))
