@@ -77,34 +77,27 @@ planted-fault stage runs last, with as many jobs as make was given.
 ### CI time
 
 The aim is 30 minutes for `.ci/run` and the limit 120, on a machine that may
-have only two cores, so the CPU time of `make ci` is what counts. The stages
-below were timed with `/usr/bin/time` on the shared 8-core machine while it
-ran at a load of 8 to 14, so the wall times are long for their CPU time.
-Every figure is CPU time (user and system) on this design.
+have only two cores, so the CPU time of `make ci` is what counts. On this
+tree `.ci/run` on a clean clone took 16 min 17 s of wall time with
+`make -j8 ci` on the shared 8-core machine, and 4,483 s of user and 107 s of
+system CPU time (about 76 minutes), so a two-core machine needs roughly 40
+minutes (not measured). ccache found 182 of its 255 compiles in the cache
+that two earlier runs of the same tree had filled in the same home folder,
+so a first run on a fresh machine compiles more. The stages were last timed
+one by one on the tree before this round's merges:
 
 | stage | CPU time | how it was measured |
 |---|---|---|
 | `make lint` | 137 s | alone |
 | `make elab` | 334 s | alone (Yosys `check` takes half of it, on one core) |
 | Z = 512 top-level testbench build at `-O1` | 557 s | `make tb-top-build`, 2 build jobs |
-| Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted; `watchdog` was still listed and stopped at 600 s (387 s of CPU) |
+| Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted, with `watchdog` stopped at 600 s |
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
 
-A full `.ci/run` on a clean clone with two cores (`taskset -c 0,1`) was
-started on an earlier commit of this tree and stopped after 40 minutes, when it had just begun the
-Z = 512 top-level runs, because it could not end before the tree was handed
-over. So the run time of the whole of `make ci` after these changes is not
-measured. The figures above already add up to about 98 minutes of CPU time,
-and the reduced builds, the engine runs and the formal stage come on top.
-Since they were taken, the top-level tests got cycle budgets of about twice a
-passing run, `watchdog` passes, and a killed mutant stops at its first
-failed check. That should remove most of the listed `watchdog` run and of
-the 1,334 s of wall time that the seven slow rows below spent in the
-planted-fault stage, but it is not measured yet. ccache found 4 of the 56 compiles of the
-planted-fault stage in its cache, because Verilator writes each build's
-design into a few large files, so it saves little on a clean clone.
+With `+fail_fast` and the fitted budgets the planted-fault stage of the run
+above took 399 s of wall time with 8 jobs.
 
 ## Planted faults
 
@@ -189,20 +182,19 @@ requirements.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 317.3 (296.3 at 20 iterations, 282 in steady state), and 317.7 (296.5) at Z = 256 once the engine's issue was registered | `make tb-engine` (perf run) |
-| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,099, and 3,101 at Z = 256 once the engine's issue was registered | `make tb-engine` (perf run) |
+| cycles per iteration (10-iteration decodes, bank start to output start) | at most 350 | 317.7 (296.5 at 20 iterations) | `make tb-engine` (perf run, Z = 512) |
+| cycles per codeword per engine, 10 iterations, loading overlapped | at most 3,700 | 3,101 | `make tb-engine` (perf run, Z = 512) |
 | engine hazard stall cycles with the generated column order | | 0 | `make tb-engine` (perf run) |
 | 3-bit soft decoding at raw BER 0.8%, 10,000 codewords (C model) | at least 99% | 100.00% (10,000) | `make perf-soft` |
 | hard decoding at raw BER 0.35%, 10,000 codewords (C model) | at least 99% | 99.96% (9,996) | `make perf-hard` |
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512 on the tree before this round's merges, 1,152 completions equal to the model in every field over 20 runs of the CI list (18 passing; the failing `xor` and `memory` runs counted only for their equal completions; `watchdog` gives none), behind them 845 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 42 SOFT3 and 102 XOR member decodes; 860 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
-| RTL bit-exact with the C model, top level, this tree | 300 codewords | at Z = 256, all 21 runs of the CI list pass, with 1,408 completions equal to the model in every field, behind them 1,101 HARD, 956 RETRY, 24 VALLEY, 49 SOFT2, 41 SOFT3 and 103 XOR member decodes; 1,128 delivered payloads compared byte for byte, 9 of them rebuilt by XOR. Not yet run at Z = 512 | `make tb-top TB_TOP_Z=256` (CI list) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list pass (`abort` fails as listed in the known issues), with 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
-| the same with both engines in 20-iteration decodes | reported only | 4,537 | `make tb-top` (`latency` test) |
+| the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this round's RTL, the other units' netlists from before it) | `make synth` |
-| cells and macros at Z = 512 | | 1,577,478 cells (212,918 um2) and 516 macros (168,021 um2) | `make synth` |
+| cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on the RTL before this round's changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
@@ -213,13 +205,13 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL of the previous release, so a change of this round (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
+| `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before this round's changes, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
 | `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this round's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this round's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
 | layout not run | `make pnr` is not written yet |
-| CI time | over the 30-minute aim on two cores, and the whole of `make ci` after this round's changes is not measured (see CI time above). The last full measurement, before them, was 39 min 38 s with `make -j8 ci` on 8 cores and 130 min 33 s of CPU time. The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
+| CI time | about 76 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator errors counted twice | `MEM_CORRECTED` and `MEM_UNCORRECTED` count a faulty word once for every other memory, but cl_xor reads a rebuilt word in its check pass and again in its stream pass, so a faulty accumulator word counts twice (`doc/interface.rst` says so) |
