@@ -78,13 +78,13 @@ planted-fault stage runs last, with as many jobs as make was given.
 
 The aim is 30 minutes for `.ci/run` and the limit 120, on a machine that may
 have only two cores, so the CPU time of `make ci` is what counts. On this
-tree `.ci/run` on a clean clone took 16 min 17 s of wall time with
-`make -j8 ci` on the shared 8-core machine, and 4,483 s of user and 107 s of
-system CPU time (about 76 minutes), so a two-core machine needs roughly 40
-minutes (not measured). ccache found 182 of its 255 compiles in the cache
-that two earlier runs of the same tree had filled in the same home folder,
+tree `.ci/run` on a clean clone took 13 min 3 s of wall time with
+`make -j8 ci` on the shared 8-core machine, and 3,879 s of user and 94 s of
+system CPU time (about 66 minutes), so a two-core machine needs roughly 35
+minutes (not measured). ccache found 219 of its 255 compiles in the cache
+that earlier runs of nearly the same tree had filled in the same home folder,
 so a first run on a fresh machine compiles more. The stages were last timed
-one by one on the tree before this round's merges:
+one by one on an earlier tree, before the scheduler split, the SECDED group and injection changes and the fitted test budgets:
 
 | stage | CPU time | how it was measured |
 |---|---|---|
@@ -97,7 +97,7 @@ one by one on the tree before this round's merges:
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
 
 With `+fail_fast` and the fitted budgets the planted-fault stage of the run
-above took 399 s of wall time with 8 jobs.
+above took 249 s of wall time with 8 jobs.
 
 ## Planted faults
 
@@ -114,14 +114,10 @@ rows. Most rows moved with
 the abort, SECDED and XOR work and were re-pointed at their fault sites (the
 table says how).
 
-On this design, `make mutants` with the CI units and two jobs killed all 27
-rows and left none alive (27 min 48 s, 1,881 s of CPU time, on the shared
-machine). That run came before the top-level tests had budgets fitted to
-their work and before `+fail_fast` existed, so seven rows ran on for two to
-five minutes after their first failure or until a cycle budget sized for
-much longer work ran out (M01, M11, M15, M19, M22, M26, M30). One row (M12) was
-proved equivalent with eqy, and two survivors (M06, M23) are waived with
-their reasons in the table.
+In the `make ci` run above the stage killed all 27 rows and left none alive
+(249 s with 8 jobs), every killed row stopping at its first failed check.
+One row (M12) was proved equivalent with eqy, and two survivors (M06, M23)
+are waived with their reasons in the table.
 
 ## Features
 
@@ -193,8 +189,8 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list pass (`abort` fails as listed in the known issues), with 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
-| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this round's RTL, the other units' netlists from before it) | `make synth` |
-| cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on the RTL before this round's changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
+| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
+| cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
@@ -205,13 +201,13 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before this round's changes, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
+| `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before the scheduler split and the memory and engine changes that came with it, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
 | `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
-| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this round's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this round's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
+| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
 | layout not run | `make pnr` is not written yet |
-| CI time | about 76 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
+| CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator errors counted twice | `MEM_CORRECTED` and `MEM_UNCORRECTED` count a faulty word once for every other memory, but cl_xor reads a rebuilt word in its check pass and again in its stream pass, so a faulty accumulator word counts twice (`doc/interface.rst` says so) |
