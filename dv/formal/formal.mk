@@ -1,22 +1,36 @@
-# Proofs of the FIFO, round-robin arbiter and burst credit properties, and the
-# same properties as concurrent assertions under random stimulus in Verilator
+# Proofs of the block's own properties, the same properties as concurrent
+# assertions under random stimulus in Verilator, and the valley search proof
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_PROOFS := fv_fifo fv_arb_rr fv_axi_credit
+FORMAL_PROOFS := fv_fifo fv_arb_rr fv_axi_credit fv_soft_slots fv_dmem_queue fv_dmem_dispatch \
+  fv_sched_abort fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer
 FORMAL_SIM_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
   rtl/common/cl_arb_rr.sv rtl/axi/cl_axi_credit.sv \
-  $(addprefix dv/formal/,$(addsuffix .sv,$(FORMAL_PROOFS))) dv/formal/fv_sim.sv
+  dv/formal/fv_fifo.sv dv/formal/fv_arb_rr.sv dv/formal/fv_axi_credit.sv dv/formal/fv_sim.sv
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
+# The block harnesses run with the RTL's own assertions compiled out,
+# because the random drivers keep only to what the harnesses require
+FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_ldpc_pkg.sv \
+  rtl/common/cl_fifo.sv rtl/common/cl_ram_1r1w.sv rtl/common/cl_secded_enc.sv \
+  rtl/common/cl_secded_dec.sv rtl/common/cl_ram_ecc_1r1w.sv rtl/soft/cl_soft_slots.sv \
+  rtl/dmem/cl_dmem_queue.sv rtl/dmem/cl_dmem_dispatch.sv rtl/sched/cl_sched_abort.sv \
+  rtl/ldpc/cl_ldpc_issue.sv rtl/ldpc/cl_ldpc_rows.sv rtl/ldpc/cl_ldpc_ctrl.sv \
+  rtl/axi/cl_axi_rd_buffer.sv rtl/axi/cl_axi_wr_buffer.sv \
+  dv/formal/fv_soft_slots.sv dv/formal/fv_dmem_queue.sv dv/formal/fv_dmem_dispatch.sv \
+  dv/formal/fv_sched_abort.sv dv/formal/fv_ldpc_ctrl.sv dv/formal/fv_axi_rd_buffer.sv \
+  dv/formal/fv_axi_wr_buffer.sv dv/formal/fv_sim_block.sv
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+.PHONY: formal formal-sim formal-sim-block $(addprefix formal-,$(FORMAL_PROOFS))
 
-# sby prints PASS only for a finished proof; UNKNOWN, FAIL and ERROR fail here
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim formal-sim-block fv-vref
+
+# sby prints PASS only for a finished proof; UNKNOWN, FAIL, ERROR and
+# TIMEOUT fail here
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	mkdir -p $(FORMAL_OUT)
 	rm -rf $(FORMAL_OUT)/$*
 	cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(FORMAL_OUT))/$* $*.sby > $(abspath $(FORMAL_OUT))/$*.log 2>&1 || true
 	@grep -q "DONE (PASS" $(FORMAL_OUT)/$*.log || { tail -20 $(FORMAL_OUT)/$*.log; echo "formal $*: not proven"; exit 1; }
-	@echo "formal $*: proven"
+	@echo "formal $*: proven, $$(sed -n 's/.*Elapsed process time.*(\([0-9]*\))$$/\1/p' $(FORMAL_OUT)/$*.log) s of process time"
 
 formal-sim:
 	mkdir -p $(FORMAL_OUT)/sim
@@ -24,3 +38,11 @@ formal-sim:
 	  --top-module fv_sim -Mdir $(FORMAL_OUT)/sim -j 2 > $(FORMAL_OUT)/sim.build.log 2>&1
 	$(FORMAL_OUT)/sim/Vfv_sim +seed=1 | tee $(FORMAL_OUT)/sim.log
 	@grep -q "^fv_sim: .* 0 assertion failures" $(FORMAL_OUT)/sim.log
+
+formal-sim-block:
+	mkdir -p $(FORMAL_OUT)/sim_block
+	verilator --binary --assert --timing -Wno-fatal -Irtl/common -Idv/formal +define+CL_NO_ASSERT \
+	  $(FORMAL_BLOCK_SRCS) --top-module fv_sim_block -Mdir $(FORMAL_OUT)/sim_block -j 2 \
+	  > $(FORMAL_OUT)/sim_block.build.log 2>&1 || { tail -30 $(FORMAL_OUT)/sim_block.build.log; exit 1; }
+	$(FORMAL_OUT)/sim_block/Vfv_sim_block +seed=1 | tee $(FORMAL_OUT)/sim_block.log
+	@grep -q "^fv_sim_block: .* 0 assertion failures" $(FORMAL_OUT)/sim_block.log

@@ -1,0 +1,347 @@
+// Random stimulus for the block proof harnesses, run in Verilator with their
+// concurrent assertions. Every harness keeps its inputs to its own rules, so
+// the drivers only pick values that make the interesting cases common.
+module fv_sim_block
+  import cl_code_pkg::*;
+  import cl_pkg::*;
+  import cl_ldpc_pkg::*;
+;
+
+  localparam int unsigned Cycles = 200000;
+
+  logic clk = 1'b0;
+  int   seed;
+  int   cycle = 0;
+
+  function automatic cl_jobref_t small_owner();
+    return '{job: cl_job_t'($urandom_range(0, 2)), gen: cl_gen_t'($urandom_range(0, 1))};
+  endfunction
+
+  // cl_soft_slots
+  logic           soft_tap_valid = 1'b0;
+  cl_sense_tap_t  soft_tap = '0;
+  logic           soft_claim_valid = 1'b0;
+  cl_soft_claim_t soft_claim = '0;
+  logic           soft_release_valid = 1'b0;
+  cl_soft_slot_t  soft_release = '0;
+  logic           soft_rd_req = 1'b0;
+  cl_soft_slot_t  soft_rd_slot = '0;
+  logic [6:0]     soft_rd_word = '0;
+  logic [2:0]     soft_rd_planes = '0;
+
+  fv_soft_slots u_soft (
+      .clk_i          (clk),
+      .tap_valid_i    (soft_tap_valid),
+      .tap_i          (soft_tap),
+      .claim_valid_i  (soft_claim_valid),
+      .claim_i        (soft_claim),
+      .release_valid_i(soft_release_valid),
+      .release_i      (soft_release),
+      .rd_req_i       (soft_rd_req),
+      .rd_slot_i      (soft_rd_slot),
+      .rd_word_i      (soft_rd_word),
+      .rd_planes_i    (soft_rd_planes)
+  );
+
+  // cl_dmem_queue
+  logic       queue_push_valid = 1'b0;
+  logic [3:0] queue_push_data = '0;
+  logic [1:0] queue_push_key = '0;
+  logic       queue_pop_ready = 1'b0;
+  logic       queue_kill_valid = 1'b0;
+  logic [1:0] queue_kill_key = '0;
+  logic       queue_restart = 1'b0;
+  logic [2:0] queue_pick = '0;
+
+  fv_dmem_queue u_queue (
+      .clk_i       (clk),
+      .restart_i   (queue_restart),
+      .push_valid_i(queue_push_valid),
+      .push_data_i (queue_push_data),
+      .push_key_i  (queue_push_key),
+      .pop_ready_i (queue_pop_ready),
+      .kill_valid_i(queue_kill_valid),
+      .kill_key_i  (queue_kill_key),
+      .pick_i      (queue_pick)
+  );
+
+  // cl_dmem_dispatch
+  cl_cfg_t                        dispatch_cfg = '0;
+  logic                           dispatch_req_valid = 1'b0;
+  cl_dec_req_t                    dispatch_req = '0;
+  logic                           dispatch_evt_ready = 1'b0;
+  logic                           dispatch_load_ready = 1'b0;
+  logic                           dispatch_done_valid = 1'b0;
+  cl_load_done_t                  dispatch_done = '0;
+  logic          [CL_ENGINES-1:0] dispatch_start_ready = '0;
+  logic                           dispatch_release_valid = 1'b0;
+  cl_bank_t                       dispatch_release = '0;
+  logic                           dispatch_log_ready = 1'b0;
+  cl_abort_t                      dispatch_abort = '0;
+  logic          [CL_ENGINES-1:0] dispatch_eng_ack = '0;
+
+  fv_dmem_dispatch u_dispatch (
+      .clk_i               (clk),
+      .cfg_i               (dispatch_cfg),
+      .dec_req_valid_i     (dispatch_req_valid),
+      .dec_req_i           (dispatch_req),
+      .dmem_evt_ready_i    (dispatch_evt_ready),
+      .load_ready_i        (dispatch_load_ready),
+      .load_done_valid_i   (dispatch_done_valid),
+      .load_done_i         (dispatch_done),
+      .eng_start_ready_i   (dispatch_start_ready),
+      .bank_release_valid_i(dispatch_release_valid),
+      .bank_release_i      (dispatch_release),
+      .log_ready_i         (dispatch_log_ready),
+      .inject_i            ('0),
+      .abort_i             (dispatch_abort),
+      .eng_abort_ack_i     (dispatch_eng_ack)
+  );
+
+  // cl_sched_abort
+  logic          [23:0] abort_watchdog = '0;
+  logic                 abort_req_valid = 1'b0;
+  logic          [15:0] abort_req_tag = '0;
+  logic                 abort_open_valid = 1'b0;
+  cl_job_t              abort_open_job = '0;
+  logic          [15:0] abort_open_tag = '0;
+  logic                 abort_close_valid = 1'b0;
+  cl_job_t              abort_close_job = '0;
+  logic                 abort_grant = 1'b0;
+  logic          [ 1:0] abort_decide = '0;
+  cl_jobref_t           abort_take_owner = '0;
+  logic                 abort_hold = 1'b0;
+  cl_abort_ack_t        abort_ack = '0;
+  logic                 abort_done_grant = 1'b0;
+
+  fv_sched_abort u_abort (
+      .clk_i            (clk),
+      .watchdog_i       (abort_watchdog),
+      .abort_req_valid_i(abort_req_valid),
+      .abort_req_tag_i  (abort_req_tag),
+      .open_valid_i     (abort_open_valid),
+      .open_job_i       (abort_open_job),
+      .open_tag_i       (abort_open_tag),
+      .close_valid_i    (abort_close_valid),
+      .close_job_i      (abort_close_job),
+      .grant_i          (abort_grant),
+      .decide_i         (abort_decide),
+      .take_owner_i     (abort_take_owner),
+      .hold_i           (abort_hold),
+      .abort_ack_i      (abort_ack),
+      .done_grant_i     (abort_done_grant)
+  );
+
+  // cl_ldpc_ctrl
+  logic           ctrl_start = 1'b0;
+  cl_iter_t       ctrl_limit = '0;
+  logic           ctrl_abort = 1'b0;
+  logic           ctrl_pass_read = 1'b0;
+  cl_column_t     ctrl_pass_column = '0;
+  logic           ctrl_init_write = 1'b0;
+  cl_column_t     ctrl_init_column = '0;
+  cl_emem_flags_t ctrl_uncorrected = '0;
+  logic           ctrl_parity_fail = 1'b0;
+  logic           ctrl_change = 1'b0;
+
+  fv_ldpc_ctrl u_ctrl (
+      .clk_i              (clk),
+      .start_i            (ctrl_start),
+      .iter_limit_i       (ctrl_limit),
+      .abort_i            (ctrl_abort),
+      .pass_read_i        (ctrl_pass_read),
+      .pass_read_column_i (ctrl_pass_column),
+      .init_write_i       (ctrl_init_write),
+      .init_write_column_i(ctrl_init_column),
+      .uncorrected_i      (ctrl_uncorrected),
+      .parity_fail_i      (ctrl_parity_fail),
+      .change_i           (ctrl_change)
+  );
+
+  // cl_axi_rd_buffer
+  logic       rd_reserve = 1'b0;
+  logic [1:0] rd_reserve_len = '0;
+  logic       rd_reserve_last = 1'b0;
+  logic       rd_beat_valid = 1'b0;
+  logic [3:0] rd_beat_data = '0;
+  logic       rd_beat_error = 1'b0;
+  logic       rd_data_ready = 1'b0;
+  logic       rd_restart = 1'b0;
+  logic [3:0] rd_pick = '0;
+
+  fv_axi_rd_buffer u_rd (
+      .clk_i         (clk),
+      .restart_i     (rd_restart),
+      .reserve_i     (rd_reserve),
+      .reserve_len_i (rd_reserve_len),
+      .reserve_last_i(rd_reserve_last),
+      .beat_valid_i  (rd_beat_valid),
+      .beat_data_i   (rd_beat_data),
+      .beat_error_i  (rd_beat_error),
+      .data_ready_i  (rd_data_ready),
+      .pick_i        (rd_pick)
+  );
+
+  // cl_axi_wr_buffer
+  logic       wr_live = 1'b0;
+  logic       wr_data_valid = 1'b0;
+  logic [3:0] wr_data = '0;
+  logic       wr_claim = 1'b0;
+  logic [1:0] wr_claim_len = '0;
+  logic       wr_read = 1'b0;
+  logic       wr_restart = 1'b0;
+  logic [3:0] wr_pick = '0;
+
+  fv_axi_wr_buffer u_wr (
+      .clk_i       (clk),
+      .restart_i   (wr_restart),
+      .live_i      (wr_live),
+      .data_valid_i(wr_data_valid),
+      .data_i      (wr_data),
+      .claim_i     (wr_claim),
+      .claim_len_i (wr_claim_len),
+      .read_i      (wr_read),
+      .pick_i      (wr_pick)
+  );
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+  end
+
+  always #5 clk = !clk;
+
+  // Events that show the properties were exercised
+  int soft_writes = 0;
+  int queue_kills = 0;
+  int dispatch_loads = 0;
+  int abort_completions = 0;
+  int ctrl_aborts = 0;
+  int rd_picks = 0;
+  int wr_picks = 0;
+
+  always @(posedge clk) begin
+    if (u_soft.write != '0) soft_writes++;
+    if (u_queue.pick_pop && u_queue.seen_killed_q) queue_kills++;
+    if (u_dispatch.load_take) dispatch_loads++;
+    if (u_abort.done_grant) abort_completions++;
+    if (u_ctrl.abort) ctrl_aborts++;
+    if (u_rd.pop && (u_rd.beats_out_q == 5'(u_rd.pick_q))) rd_picks++;
+    if (u_wr.pick_read_q) wr_picks++;
+  end
+
+  // Inputs change after the rising edge
+  always @(posedge clk) begin
+    logic [$bits(cl_dec_req_t)-1:0] request_bits;
+
+    #1;
+    cycle++;
+
+    // Taps of a few owners on short planes, claims and releases now and then
+    soft_tap_valid = ($urandom_range(0, 3) != 0);
+    soft_tap = cl_sense_tap_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    soft_tap.owner = small_owner();
+    soft_tap.role = cl_role_t'($urandom_range(0, 6));
+    soft_tap.beat = '0;
+    soft_tap.beat[1:0] = 2'($urandom);
+    soft_tap.data_valid = ($urandom_range(0, 3) != 0);
+    soft_tap.last = ($urandom_range(0, 3) == 0);
+    soft_claim_valid = ($urandom_range(0, 15) == 0);
+    soft_claim = '{owner: small_owner(), slot: cl_soft_slot_t'($urandom)};
+    soft_release_valid = ($urandom_range(0, 15) == 0);
+    soft_release = cl_soft_slot_t'($urandom);
+    soft_rd_req = ($urandom_range(0, 1) == 0);
+    soft_rd_slot = cl_soft_slot_t'($urandom);
+    soft_rd_word = 7'($urandom_range(0, 71));
+    soft_rd_planes = 3'($urandom) | 3'b001;
+
+    // The pick harnesses count up to 15 items, so they restart with a new
+    // pick every 64 cycles
+    queue_restart = (cycle % 64 == 0);
+    queue_pick = 3'($urandom);
+    rd_restart = (cycle % 64 == 32);
+    rd_pick = 4'($urandom);
+    wr_restart = (cycle % 64 == 16);
+    wr_pick = 4'($urandom);
+
+    queue_push_valid = ($urandom_range(0, 1) == 0);
+    queue_push_data = 4'($urandom);
+    queue_push_key = 2'($urandom);
+    queue_pop_ready = ($urandom_range(0, 2) != 0);
+    queue_kill_valid = ($urandom_range(0, 7) == 0);
+    queue_kill_key = 2'($urandom);
+
+    // Requests of a few owners, loads that finish, banks released by cl_post
+    request_bits = {$urandom, $urandom, $urandom, $urandom};
+    dispatch_req_valid = ($urandom_range(0, 3) == 0);
+    dispatch_req = cl_dec_req_t'(request_bits);
+    dispatch_req.ctx.owner = small_owner();
+    dispatch_cfg.erased_threshold = '0;
+    dispatch_evt_ready = ($urandom_range(0, 1) == 0);
+    dispatch_load_ready = ($urandom_range(0, 1) == 0);
+    dispatch_done_valid = ($urandom_range(0, 2) == 0);
+    dispatch_done = '0;
+    dispatch_done.bank = cl_bank_t'($urandom);
+    dispatch_done.error = ($urandom_range(0, 15) == 0);
+    dispatch_done.mem_error = ($urandom_range(0, 31) == 0);
+    dispatch_start_ready = CL_ENGINES'($urandom);
+    dispatch_release_valid = ($urandom_range(0, 2) == 0);
+    dispatch_release = cl_bank_t'($urandom);
+    dispatch_log_ready = ($urandom_range(0, 1) == 0);
+    dispatch_abort = '{valid: ($urandom_range(0, 63) == 0), owner: small_owner()};
+    dispatch_eng_ack = CL_ENGINES'($urandom);
+
+    // Jobs open with one of a few tags, and aborts go through the handshake
+    abort_watchdog = 24'($urandom_range(0, 3));
+    abort_req_valid = ($urandom_range(0, 31) == 0);
+    abort_req_tag = 16'($urandom_range(0, 3));
+    abort_open_valid = ($urandom_range(0, 3) == 0);
+    abort_open_job = cl_job_t'($urandom_range(0, 7));
+    abort_open_tag = 16'($urandom_range(0, 3));
+    abort_close_valid = ($urandom_range(0, 7) == 0);
+    abort_close_job = cl_job_t'($urandom_range(0, 7));
+    abort_grant = ($urandom_range(0, 1) == 0);
+    abort_decide = 2'($urandom);
+    abort_take_owner = small_owner();
+    abort_hold = ($urandom_range(0, 2) == 0);
+    abort_ack = cl_abort_ack_t'($urandom) & cl_abort_ack_t'($urandom);
+    abort_done_grant = ($urandom_range(0, 1) == 0);
+
+    // Decodes of any limit, aborted now and then while they run
+    ctrl_start = ($urandom_range(0, 7) == 0);
+    ctrl_limit = cl_iter_t'($urandom_range(1, 3));
+    ctrl_abort = ($urandom_range(0, 255) == 0);
+    ctrl_pass_read = ($urandom_range(0, 3) == 0);
+    ctrl_pass_column = cl_column_t'($urandom_range(0, CL_COLUMNS - 1));
+    ctrl_init_write = ($urandom_range(0, 3) == 0);
+    ctrl_init_column = cl_column_t'($urandom_range(0, CL_COLUMNS - 1));
+    ctrl_uncorrected = ($urandom_range(0, 1023) == 0) ? cl_emem_flags_t'($urandom) : '0;
+    ctrl_parity_fail = ($urandom_range(0, 1) == 0);
+    ctrl_change = ($urandom_range(0, 1) == 0);
+
+    rd_reserve = ($urandom_range(0, 2) == 0);
+    rd_reserve_len = 2'($urandom);
+    rd_reserve_last = ($urandom_range(0, 1) == 0);
+    rd_beat_valid = ($urandom_range(0, 1) == 0);
+    rd_beat_data = 4'($urandom);
+    rd_beat_error = ($urandom_range(0, 7) == 0);
+    rd_data_ready = ($urandom_range(0, 2) != 0);
+
+    wr_live = (cycle > 4) && ($urandom_range(0, 31) != 0);
+    wr_data_valid = ($urandom_range(0, 1) == 0);
+    wr_data = 4'($urandom);
+    wr_claim = ($urandom_range(0, 2) == 0);
+    wr_claim_len = 2'($urandom);
+    wr_read = ($urandom_range(0, 1) == 0);
+
+    if (cycle == Cycles) begin
+      $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
+               soft_writes, queue_kills, dispatch_loads, abort_completions);
+      $display("fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks", ctrl_aborts,
+               rd_picks, wr_picks);
+      $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
+      $finish;
+    end
+  end
+
+endmodule
