@@ -2,7 +2,7 @@
 # assertions under random stimulus in Verilator, and the valley search proof
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := fv_fifo fv_arb_rr fv_axi_credit fv_soft_slots fv_dmem_queue fv_dmem_dispatch \
-  fv_sched_abort fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer
+  fv_sched_abort fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer fv_axi_wr
 FORMAL_SIM_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
   rtl/common/cl_arb_rr.sv rtl/axi/cl_axi_credit.sv \
   dv/formal/fv_fifo.sv dv/formal/fv_arb_rr.sv dv/formal/fv_axi_credit.sv dv/formal/fv_sim.sv
@@ -14,10 +14,11 @@ FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_ld
   rtl/common/cl_secded_dec.sv rtl/common/cl_ram_ecc_1r1w.sv rtl/soft/cl_soft_slots.sv \
   rtl/dmem/cl_dmem_queue.sv rtl/dmem/cl_dmem_dispatch.sv rtl/sched/cl_sched_abort.sv \
   rtl/ldpc/cl_ldpc_issue.sv rtl/ldpc/cl_ldpc_rows.sv rtl/ldpc/cl_ldpc_ctrl.sv \
-  rtl/axi/cl_axi_rd_buffer.sv rtl/axi/cl_axi_wr_buffer.sv \
+  rtl/axi/cl_axi_rd_buffer.sv rtl/axi/cl_axi_wr_buffer.sv rtl/common/cl_arb_rr.sv \
+  rtl/axi/cl_axi_split.sv rtl/axi/cl_axi_front.sv rtl/axi/cl_axi_addr.sv rtl/axi/cl_axi_wr.sv \
   dv/formal/fv_soft_slots.sv dv/formal/fv_dmem_queue.sv dv/formal/fv_dmem_dispatch.sv \
   dv/formal/fv_sched_abort.sv dv/formal/fv_ldpc_ctrl.sv dv/formal/fv_axi_rd_buffer.sv \
-  dv/formal/fv_axi_wr_buffer.sv dv/formal/fv_sim_block.sv
+  dv/formal/fv_axi_wr_buffer.sv dv/formal/fv_axi_wr.sv dv/formal/fv_sim_block.sv
 
 .PHONY: formal formal-sim formal-sim-block $(addprefix formal-,$(FORMAL_PROOFS))
 

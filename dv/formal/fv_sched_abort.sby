@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 6
+depth 10
 timeout 900
 
 [engines]

@@ -204,6 +204,36 @@ module fv_sim_block
       .pick_i      (wr_pick)
   );
 
+  // cl_axi_wr
+  logic                     axi_awready = 1'b0;
+  logic                     axi_wready = 1'b0;
+  logic                     axi_bvalid = 1'b0;
+  logic                     axi_bid = 1'b0;
+  logic                     axi_berror = 1'b0;
+  logic [CL_WR_CLIENTS-1:0] axi_req_valid = '0;
+  logic [             11:0] axi_req_addr   [CL_WR_CLIENTS] = '{default: '0};
+  logic [              1:0] axi_req_beats  [CL_WR_CLIENTS] = '{default: '0};
+  logic [CL_WR_CLIENTS-1:0] axi_data_valid = '0;
+  logic [CL_WR_CLIENTS-1:0] axi_resp_ready = '0;
+  logic                     axi_hold_b = 1'b0;
+  logic [CL_WR_CLIENTS-1:0] axi_allow = '0;
+
+  fv_axi_wr u_axi_wr (
+      .clk_i              (clk),
+      .m_axi_awready_i    (axi_awready),
+      .m_axi_wready_i     (axi_wready),
+      .m_axi_bvalid_i     (axi_bvalid),
+      .m_axi_bid_i        (axi_bid),
+      .m_axi_bresp_error_i(axi_berror),
+      .wr_req_valid_i     (axi_req_valid),
+      .wr_req_addr_i      (axi_req_addr),
+      .wr_req_beats_i     (axi_req_beats),
+      .wr_data_valid_i    (axi_data_valid),
+      .wr_resp_ready_i    (axi_resp_ready),
+      .hold_b_i           (axi_hold_b),
+      .allow_i            (axi_allow)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -219,6 +249,7 @@ module fv_sim_block
   int ctrl_aborts = 0;
   int rd_picks = 0;
   int wr_picks = 0;
+  int write_responses = 0;
 
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
@@ -228,6 +259,7 @@ module fv_sim_block
     if (u_ctrl.abort) ctrl_aborts++;
     if (u_rd.pop && (u_rd.beats_out_q == 5'(u_rd.pick_q))) rd_picks++;
     if (u_wr.pick_read_q) wr_picks++;
+    if ((u_axi_wr.resp_valid & u_axi_wr.wr_resp_ready_i) != '0) write_responses++;
   end
 
   // Inputs change after the rising edge
@@ -334,11 +366,27 @@ module fv_sim_block
     wr_claim_len = 2'($urandom);
     wr_read = ($urandom_range(0, 1) == 0);
 
+    // Requests near a 4 KB boundary, so some of them split
+    axi_awready = ($urandom_range(0, 2) != 0);
+    axi_wready = ($urandom_range(0, 2) != 0);
+    axi_bvalid = ($urandom_range(0, 1) == 0);
+    axi_bid = 1'($urandom);
+    axi_berror = ($urandom_range(0, 7) == 0);
+    for (int c = 0; c < CL_WR_CLIENTS; c++) begin
+      axi_req_addr[c] = 12'($urandom_range(4032, 4095));
+      axi_req_beats[c] = 2'($urandom);
+    end
+    axi_req_valid = CL_WR_CLIENTS'($urandom);
+    axi_data_valid = CL_WR_CLIENTS'($urandom);
+    axi_resp_ready = CL_WR_CLIENTS'($urandom);
+    axi_hold_b = ($urandom_range(0, 7) == 0);
+    axi_allow = CL_WR_CLIENTS'($urandom);
+
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
-      $display("fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks", ctrl_aborts,
-               rd_picks, wr_picks);
+      $display("fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
+               ctrl_aborts, rd_picks, wr_picks, write_responses);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end
