@@ -506,19 +506,40 @@ expiries stopped the job.
 Proofs
 ------
 
-``make formal`` runs three SymbiYosys proofs by k-induction, each on a small
-harness in ``dv/formal`` around one unit, and then runs the same properties
-as concurrent assertions in Verilator for 200,000 cycles of random stimulus
-that keeps to the harness assumptions. It takes under a minute and is part
-of ``make ci``. A proof that ends UNKNOWN, FAIL or ERROR fails the target.
+``make formal`` runs SymbiYosys proofs, each on a small harness in
+``dv/formal`` around one unit, and then runs the same properties as
+concurrent assertions in Verilator for 200,000 cycles of random stimulus
+(``fv_sim`` for the first three harnesses, ``fv_sim_block`` for the rest).
+It ends with ``make fv-vref``. A proof that ends UNKNOWN, FAIL, ERROR or in
+its time-out fails the target, and so does a failed assertion in either
+simulation. ``make formal`` is part of ``make ci``.
+
+A harness drives the unit from free inputs and keeps them to the unit's
+rules itself, for example by passing a claim only for a free slot, so the
+same harness runs under random stimulus without a constrained driver. The
+RTL's own assertions are compiled out in ``fv_sim_block``, because its
+drivers keep only to what the harnesses require. Data properties follow one
+item picked by a free input that is fixed after reset (push number k), with
+counters of pushes and pops and 4-bit data. Where a harness needs the
+unit's internal state to make the induction go through, it asserts that
+state against its own counters, so those lines are checked too.
+
+Most proofs are unbounded: k-induction with smtbmc and Yices, or PDR in ABC
+where the induction would need the tracked item's place in the storage. The
+depth given for a k-induction is that of its base case and induction step.
+The times are the process time of each proof in one ``make formal`` run on
+the shared 8-core machine, on which the whole target took 188 s of CPU time.
 
 .. list-table::
    :header-rows: 1
+   :widths: 13 15 34 22 8 8
 
    * - harness
-     - unit
+     - unit and size
      - property
      - assumptions
+     - mode, depth
+     - time
    * - ``fv_fifo``
      - cl_fifo, 3 entries
      - order and nothing lost or duplicated: push number k (any k below 16)
@@ -526,11 +547,15 @@ of ``make ci``. A proof that ends UNKNOWN, FAIL or ERROR fails the target.
        count equals pushes minus pops
      - none besides a reset in the first cycle; the properties are checked
        over the first 30 pushes, where the push counter is exact
+     - k-induction, 12
+     - 2 s
    * - ``fv_arb_rr``
      - cl_arb_rr, 4 requesters
      - progress within a bound: a request held up is served within 12 cycles
      - a request stays up until it is served, and a grant is accepted within
        two cycles
+     - k-induction, 16
+     - 1 s
    * - ``fv_axi_credit``
      - cl_axi_credit with the shipped sizes
      - at most 32 bursts outstanding, at most 24 per client, the shared pool
@@ -538,12 +563,118 @@ of ``make ci``. A proof that ends UNKNOWN, FAIL or ERROR fails the target.
      - at most one read and one write burst issue a cycle (as cl_axi
        asserts), a burst issues only when allowed and ends only when one is
        outstanding
+     - k-induction, 8
+     - 10 s
+   * - ``fv_soft_slots``
+     - cl_soft_slots, 4 slots at Z = 256, taps of any owner to any slot
+     - a claimed slot reports exactly its claimer as owner; every plane
+       write into a slot comes from an odd data beat of the slot's owner two
+       cycles before, with no claim or release of the slot since; a slot
+       that is not claimed has no valid sense; a valid bit rises only after
+       a good last tap of the owner for that sense
+     - a claim is for a free slot or by its owner, a release is for a
+       claimed slot, and a slot is not claimed and released together. The
+       plane RAMs are stand-ins with free read data and check flags
+     - k-induction, 6
+     - 2 s
+   * - ``fv_dmem_queue``
+     - cl_dmem_queue with 2 RAM entries (the soft request queue), 4-bit
+       entries and 2-bit keys
+     - order and nothing lost or duplicated: push number k (any k below 8)
+       is pop number k with the same data; it pops alive exactly when no kill
+       of its key came from its push to its pop; at most 4 entries are held,
+       and the head is never empty for two cycles in a row while entries
+       are held
+     - none; checked over the first 15 pushes
+     - PDR
+     - 45 s
+   * - ``fv_dmem_dispatch``
+     - cl_dmem_dispatch, 2 engines of 2 banks, with stand-ins for its two
+       request queues whose outputs are free
+     - each bank is in exactly one of free, loading, loaded and decoding,
+       and is allocated only when free; from allocation until it is free
+       again its context, its load command and its engine start carry the
+       owner it was allocated to; every request taken alive from a queue
+       head is exactly one allocation, and every allocation exactly one load
+       command
+     - a load completes only after its command was taken, a release is for
+       a decoding bank, one abort runs at a time, and an engine acknowledges
+       only a request
+     - k-induction, 4
+     - 1 s
+   * - ``fv_sched_abort``
+     - cl_sched_abort with its 64 jobs
+     - an abort or watchdog request names an open job; one abort is out at
+       a time and only after it was taken; the completion is requested only
+       for a taken abort and only once all four units acknowledged it, and a
+       granted completion ends it, so each abort has exactly one
+     - the step stage decides once per grant and takes the abort only while
+       the job is open (its outcome not latched), closing it as it takes it;
+       each unit acknowledges once; a job opens only when closed
+     - k-induction, 10
+     - 6 s
+   * - ``fv_ldpc_ctrl``
+     - cl_ldpc_ctrl at Z = 256, one lane group
+     - after an abort no APP read for an edge, no Q FIFO read and no done,
+       and idle at most 10 cycles after the abort, which with the output
+       stage's acknowledge a cycle later keeps within the engine's 12 cycles
+     - a decode starts only when idle with a limit of 1 to 20, output pass
+       reads and initialization writes come only when idle, and a decode is
+       aborted at most once while it runs
+     - k-induction, 14
+     - 15 s
+   * - ``fv_axi_rd_buffer``
+     - cl_axi_rd_buffer, 4 beats, 2 burst records, bursts of 1 to 4 beats
+     - beat number k (any k below 16) reaches the client as output number k
+       with its data, the error of its burst and ``last`` on the last beat of
+       the request; only beats of complete bursts are shown, and a beat of a
+       complete burst waits at most two cycles to be shown
+     - a burst is reserved only when it fits, and R beats come in the order
+       of the reservations with ``last`` on the last beat of each burst
+     - k-induction, 10
+     - 41 s
+   * - ``fv_axi_wr_buffer``
+     - cl_axi_wr_buffer, 4 beats
+     - the W side's read number k returns the client's beat number k; the
+       unclaimed count equals beats taken minus beats claimed; the client is
+       ready exactly when the block is live and has room
+     - a burst claims only buffered beats, and the W side reads only
+       claimed ones
+     - PDR
+     - 38 s
+   * - ``fv_axi_wr``
+     - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
+       per client, requests of 1 to 4 beats near a 4 KB boundary
+     - every write response is matched to its request: a client's response
+       is shown exactly when the B responses of all the bursts of an earlier
+       request have come, in order, with the error set when any of them had
+       SLVERR or DECERR
+     - a B response only for a burst whose address was taken, in order per
+       ID
+     - PDR
+     - 5 s
+   * - ``cl_fv_vref_search`` (``make fv-vref``)
+     - cl_vref_search at Z = 256, one search
+     - the handshake, the 27-cycle latency and the owner of the response
+     - as in ``dv/tb/vref``
+     - BMC, 32 cycles
+     - 2 s
 
-Each harness was also run against a planted fault in a copy of its unit (a
-stuck read pointer, a fixed-priority arbiter, an off-by-one pool check), and
-each proof failed. The scheduler's exclusive ownership of contexts and slots
-and its exactly-once completion are checked by assertions and the
-scoreboard only, not proved.
+Each proof was also run against a planted fault in a copy of its unit
+under ``build/``, and each failed: for the new harnesses, a slot write kept
+through a release, a bypass into the head queue while a RAM read is in
+flight, a bank picked from the allocated half of a pair, a hard request
+popped together with a soft one, a completion requested after the first
+acknowledge, the Q FIFO stream left running through an abort, the earlier
+beats' errors dropped from a burst record, a write pointer held on a
+simultaneous read, and a request's error taken from its last burst only.
+The decode bank proof does not cover the request queues, which are proven
+on their own at 2 RAM entries, so that a queued decode reaches exactly one
+load through the two proofs together. The hard queue's 64 entries are not
+proven at that size. The search result of the valley search
+(``TB_VREF_FV_VALUE=1``) is not proved, as listed in the README. The
+scheduler's exclusive ownership of contexts and slots and its exactly-once
+completion are checked by assertions and the scoreboard only.
 
 Coverage
 --------

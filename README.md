@@ -70,9 +70,9 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
-| `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound and cl_axi_credit's burst limits, and the same properties as assertions in a Verilator run (part of `make ci`) |
+| `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound, cl_axi_credit's burst limits, the soft slots' ownership, the decode banks, the abort handshake, the engine's abort and the AXI buffers and write responses, the same properties as assertions in two Verilator runs, and `make fv-vref` (part of `make ci`) |
 | `make coverage` | line and branch coverage of the RTL over the CI list and the coverage tests at Z = 256, with the cover points of the test plan (outside CI, fails today) |
-| `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
+| `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (run by `make formal`) |
 
 ### CI time
 
@@ -95,6 +95,7 @@ one by one on an earlier tree, before the scheduler split, the SECDED group and 
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
+| `make formal` | 188 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
 
 With `+fail_fast` and the fitted budgets the planted-fault stage of the run
 above took 249 s of wall time with 8 jobs.
@@ -189,6 +190,16 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list pass (`abort` fails as listed in the known issues), with 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
+| proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 11 proofs proven and the valley search BMC passed, 187.7 s of CPU time (3 min 11 s wall) for the whole target with both simulations | `make formal` |
+| soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 2 s | `make formal` |
+| request queue: order, no loss or duplication, withdrawal by key (`fv_dmem_queue`) | proven | PDR (unbounded), 45 s | `make formal` |
+| decode banks: one decode per bank, one load per request taken (`fv_dmem_dispatch`) | proven | k-induction, depth 4, 1 s | `make formal` |
+| abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 6 s | `make formal` |
+| engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 15 s | `make formal` |
+| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 41 s | `make formal` |
+| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 38 s | `make formal` |
+| write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 5 s | `make formal` |
+| valley search handshake and latency (`cl_fv_vref_search`) | proven | BMC, 32 cycles (bounded), 2 s | `make fv-vref` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
 | cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
 
@@ -205,6 +216,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
+| proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
 | layout not run | `make pnr` is not written yet |
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
