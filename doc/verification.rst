@@ -594,7 +594,8 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
      - each bank is in exactly one of free, loading, loaded and decoding,
        and is allocated only when free; from allocation until it is free
        again its context, its load command and its engine start carry the
-       owner it was allocated to; every request taken alive from a queue
+       owner it was allocated to, and no second load of it reaches the
+       loader before the first completes; every request taken alive from a queue
        head is exactly one allocation, and every allocation exactly one load
        command
      - a load completes only after its command was taken, a release is for
@@ -662,10 +663,10 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
 
 Each proof was also run against a planted fault in a copy of its unit
 under ``build/``, and each failed: for the new harnesses, a slot write kept
-through a release, a bypass into the head queue while a RAM read is in
+through a claim or release of its slot, a bypass into the head queue while a RAM read is in
 flight, a bank picked from the allocated half of a pair, a hard request
 popped together with a soft one, a completion requested after the first
-acknowledge, the Q FIFO stream left running through an abort, the earlier
+acknowledge, an abort ignored while the decode runs, the earlier
 beats' errors dropped from a burst record, a write pointer held on a
 simultaneous read, and a request's error taken from its last burst only.
 The decode bank proof does not cover the request queues, which are proven

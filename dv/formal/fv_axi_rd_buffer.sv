@@ -231,7 +231,7 @@ module fv_axi_rd_buffer
       assert (beats_in_q - complete_q == count_t'(beat_q));
       assert (reserved <= count_t'(Beats));
       assert (beats_in_q - reads <= reserved);
-      assert (u_buffer.free_q == 3'(4 - int'(reserved)));
+      assert (u_buffer.free_q == 3'(int'(Beats) - int'(reserved)));
       assert (32'(u_buffer.u_out.count_q) + 32'(u_buffer.in_flight_q) <= 2);
       assert (u_buffer.u_out.write_ptr_q == u_buffer.u_out.read_ptr_q + 1'(u_buffer.u_out.count_q));
       assert (seen_q == (beats_in_q > count_t'(pick_q)));

@@ -137,7 +137,8 @@ module fv_dmem_dispatch
 
   // Each bank is in exactly one state and is allocated only when free. From
   // allocation until it is free again, its load command and its engine
-  // start carry the owner it was given to. Every request taken live from a
+  // start carry the owner it was given to, and no second load of it goes to
+  // the loader before the first completes. Every request taken live from a
   // queue head is one allocation, and every allocation one load command.
   logic one_state;
   logic alloc_free;
@@ -146,6 +147,7 @@ module fv_dmem_dispatch
   logic context_kept;
   logic one_take;
   logic load_kept;
+  logic load_once;
 
   always_comb begin
     one_state = 1'b1;
@@ -170,6 +172,7 @@ module fv_dmem_dispatch
   assign load_holder = !load_valid || (busy[load.bank] && (load.owner == holder_q[load.bank]));
   assign one_take = (32'(soft_take) + 32'(hard_take)) == 32'(allocate);
   assign load_kept = !allocate || !load_valid || load_ready_i;
+  assign load_once = !load_take || !given_q[load.bank];
 
 `ifdef FORMAL
   always_comb begin
@@ -181,6 +184,7 @@ module fv_dmem_dispatch
       assert (context_kept);
       assert (one_take);
       assert (load_kept);
+      assert (load_once);
       // Induction strengthening
       assert ((u_dispatch.loading_q & ~given_q) == (load_valid ? Banks'(1) << load.bank : '0));
       assert ((given_q & ~u_dispatch.loading_q) == '0);
@@ -194,6 +198,7 @@ module fv_dmem_dispatch
   `FV_ASSERT(fv_dmem_dispatch_context_kept, context_kept)
   `FV_ASSERT(fv_dmem_dispatch_one_take, one_take)
   `FV_ASSERT(fv_dmem_dispatch_load_kept, load_kept)
+  `FV_ASSERT(fv_dmem_dispatch_load_once, load_once)
 `endif
 
   wire unused_outputs;
