@@ -528,7 +528,7 @@ Most proofs are unbounded: k-induction with smtbmc and Yices, or PDR in ABC
 where the induction would need the tracked item's place in the storage. The
 depth given for a k-induction is that of its base case and induction step.
 The times are the process time of each proof in one ``make formal`` run on
-the shared 8-core machine, on which the whole target took 188 s of CPU time.
+the shared 8-core machine, on which the whole target took 174 s of CPU time.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +576,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
        claimed slot, and a slot is not claimed and released together. The
        plane RAMs are stand-ins with free read data and check flags
      - k-induction, 6
-     - 2 s
+     - 1 s
    * - ``fv_dmem_queue``
      - cl_dmem_queue with 2 RAM entries (the soft request queue), 4-bit
        entries and 2-bit keys
@@ -587,7 +587,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
        are held
      - none; checked over the first 15 pushes
      - PDR
-     - 45 s
+     - 43 s
    * - ``fv_dmem_dispatch``
      - cl_dmem_dispatch, 2 engines of 2 banks, with stand-ins for its two
        request queues whose outputs are free
@@ -613,7 +613,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
        the job is open (its outcome not latched), closing it as it takes it;
        each unit acknowledges once; a job opens only when closed
      - k-induction, 10
-     - 6 s
+     - 5 s
    * - ``fv_ldpc_ctrl``
      - cl_ldpc_ctrl at Z = 256, one lane group
      - after an abort no APP read for an edge, no Q FIFO read and no done,
@@ -623,7 +623,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
        reads and initialization writes come only when idle, and a decode is
        aborted at most once while it runs
      - k-induction, 14
-     - 15 s
+     - 14 s
    * - ``fv_axi_rd_buffer``
      - cl_axi_rd_buffer, 4 beats, 2 burst records, bursts of 1 to 4 beats
      - beat number k (any k below 16) reaches the client as output number k
@@ -633,7 +633,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 41 s
+     - 34 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
@@ -642,7 +642,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
      - a burst claims only buffered beats, and the W side reads only
        claimed ones
      - PDR
-     - 38 s
+     - 34 s
    * - ``fv_axi_wr``
      - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
        per client, requests of 1 to 4 beats near a 4 KB boundary
@@ -653,7 +653,7 @@ the shared 8-core machine, on which the whole target took 188 s of CPU time.
      - a B response only for a burst whose address was taken, in order per
        ID
      - PDR
-     - 5 s
+     - 3 s
    * - ``cl_fv_vref_search`` (``make fv-vref``)
      - cl_vref_search at Z = 256, one search
      - the handshake, the 27-cycle latency and the owner of the response

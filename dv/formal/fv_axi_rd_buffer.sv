@@ -35,24 +35,24 @@ module fv_axi_rd_buffer
     if (!rst_ni) pick_q <= pick_i;
   end
 
-  logic [     2:0] free;
-  logic            record_space;
-  logic            burst_error;
-  logic            data_valid;
-  cl_beat_t        data;
-  logic            data_last;
-  logic            data_error;
+  logic     [2:0] free;
+  logic           record_space;
+  logic           burst_error;
+  logic           data_valid;
+  cl_beat_t       data;
+  logic           data_last;
+  logic           data_error;
 
   // Bursts issued and not yet answered, with their lengths and last flags
-  logic [     1:0] len_q      [4];
-  logic [     3:0] final_q;
-  logic [     1:0] issued_q;
-  logic [     1:0] answered_q;
-  logic [     1:0] beat_q;
-  logic [     1:0] answer_len;
-  logic            reserve;
-  logic            beat;
-  logic            beat_last;
+  logic     [1:0] len_q        [4];
+  logic     [3:0] final_q;
+  logic     [1:0] issued_q;
+  logic     [1:0] answered_q;
+  logic     [1:0] beat_q;
+  logic     [1:0] answer_len;
+  logic           reserve;
+  logic           beat;
+  logic           beat_last;
 
   // The environment issues only what fits, and R beats follow the issue order
   assign reserve = reserve_i && (3'(reserve_len_i) < free) && record_space;
@@ -85,21 +85,21 @@ module fv_axi_rd_buffer
 
   // Numbered beats in and out, beats of complete bursts, and the beat
   // numbered pick with the flags it must carry out
-  count_t     beats_in_q;
-  count_t     beats_out_q;
-  count_t     complete_q;
-  logic       error_run_q;
-  logic       seen_q;
-  logic [3:0] seen_data_q;
-  logic       seen_done_q;
-  logic       seen_error_q;
-  logic       seen_last_q;
-  logic [1:0] seen_burst_q;
-  logic [1:0] seen_beat_q;
-  logic [2:0] wait_q;
-  logic       pop;
-  logic       pick_in;
-  logic       pick_burst;
+  count_t       beats_in_q;
+  count_t       beats_out_q;
+  count_t       complete_q;
+  logic         error_run_q;
+  logic         seen_q;
+  logic   [3:0] seen_data_q;
+  logic         seen_done_q;
+  logic         seen_error_q;
+  logic         seen_last_q;
+  logic   [1:0] seen_burst_q;
+  logic   [1:0] seen_beat_q;
+  logic   [2:0] wait_q;
+  logic         pop;
+  logic         pick_in;
+  logic         pick_burst;
 
   assign pop = data_valid && data_ready_i;
   assign pick_in = beat && (beats_in_q == count_t'(pick_q));
@@ -150,7 +150,7 @@ module fv_axi_rd_buffer
         seen_beat_q <= beat_q;
       end
       if (beat && beat_last && (pick_in || pick_burst)) begin
-        seen_done_q <= 1'b1;
+        seen_done_q  <= 1'b1;
         seen_error_q <= error_run_q || beat_error_i;
       end
       if (pop && (beats_out_q != '1)) beats_out_q <= beats_out_q + 1'b1;
@@ -163,13 +163,13 @@ module fv_axi_rd_buffer
   logic out_complete;
   logic pick_match;
   logic in_time;
-  assign live         = (beats_in_q < count_t'(15));
-  assign out_counted  = (beats_out_q <= beats_in_q);
+  assign live = (beats_in_q < count_t'(15));
+  assign out_counted = (beats_out_q <= beats_in_q);
   assign out_complete = !data_valid || (beats_out_q < complete_q);
   assign pick_match   = !(pop && (beats_out_q == count_t'(pick_q)))
       || (seen_done_q && (data[3:0] == seen_data_q) && (data_error == seen_error_q)
           && (data_last == seen_last_q));
-  assign in_time      = (wait_q < 3'(WaitLimit));
+  assign in_time = (wait_q < 3'(WaitLimit));
 
 `ifdef FORMAL
   always_comb begin
@@ -221,10 +221,12 @@ module fv_axi_rd_buffer
           assert (u_buffer.record_last_q[1'(drain+2'(k))] == final_q[drain+2'(k)]);
         end
       end
-      if (ready == '0) assert (u_buffer.drain_beat_q == '0);
-      else assert (u_buffer.drain_beat_q <= 4'(len_q[drain]));
-      if (ready == records) assert (beat_q == '0);
-      else assert (beat_q <= len_q[answered_q]);
+      if (ready == '0)
+        assert (u_buffer.drain_beat_q == '0);
+        else assert (u_buffer.drain_beat_q <= 4'(len_q[drain]));
+      if (ready == records)
+        assert (beat_q == '0);
+        else assert (beat_q <= len_q[answered_q]);
       assert (u_buffer.read_ptr_q == 3'(reads));
       assert (reads <= complete_q);
       assert (complete_q - reads == waiting);

@@ -12,8 +12,8 @@ module fv_axi_wr
     input logic                     m_axi_bid_i,
     input logic                     m_axi_bresp_error_i,
     input logic [CL_WR_CLIENTS-1:0] wr_req_valid_i,
-    input logic [             11:0] wr_req_addr_i     [CL_WR_CLIENTS],
-    input logic [              1:0] wr_req_beats_i    [CL_WR_CLIENTS],
+    input logic [             11:0] wr_req_addr_i      [CL_WR_CLIENTS],
+    input logic [              1:0] wr_req_beats_i     [CL_WR_CLIENTS],
     input logic [CL_WR_CLIENTS-1:0] wr_data_valid_i,
     input logic [CL_WR_CLIENTS-1:0] wr_resp_ready_i,
     input logic                     hold_b_i,
@@ -32,33 +32,35 @@ module fv_axi_wr
     init_q <= 1'b0;
   end
 
-  logic                                         awvalid;
-  logic                  [CL_AXI_ID_BITS-1:0]   awid;
-  logic                  [CL_AXI_ADDR_BITS-1:0] awaddr;
-  logic                  [               7:0]   awlen;
-  logic                                         wvalid;
-  cl_beat_t                                     wdata;
-  logic                                         wlast;
-  logic                                         bready;
-  logic                  [       Clients-1:0]   req_ready;
-  cl_axi_req_t           [       Clients-1:0]   requests;
-  logic                  [       Clients-1:0]   data_ready;
-  logic                  [       Clients-1:0]   resp_valid;
-  logic                  [       Clients-1:0]   resp_error;
-  logic                  [       Clients-1:0]   issue;
-  logic                  [       Clients-1:0]   done;
-  logic                                         error;
+  logic                                    awvalid;
+  logic        [  CL_AXI_ID_BITS-1:0]      awid;
+  logic        [CL_AXI_ADDR_BITS-1:0]      awaddr;
+  logic        [                 7:0]      awlen;
+  logic                                    wvalid;
+  cl_beat_t                                wdata;
+  logic                                    wlast;
+  logic                                    bready;
+  logic        [         Clients-1:0]      req_ready;
+  cl_axi_req_t [         Clients-1:0]      requests;
+  logic        [         Clients-1:0]      data_ready;
+  logic        [         Clients-1:0]      resp_valid;
+  logic        [         Clients-1:0]      resp_error;
+  logic        [         Clients-1:0]      issue;
+  logic        [         Clients-1:0]      done;
+  logic                                    error;
 
   // The subordinate answers only bursts whose address it took, in order
   // for each ID
-  logic                  [       Clients-1:0][2:0] open_q;
-  logic                                         bvalid;
+  logic        [         Clients-1:0][2:0] open_q;
+  logic                                    bvalid;
 
   assign bvalid = m_axi_bvalid_i && (open_q[m_axi_bid_i] != '0);
 
   for (genvar c = 0; c < Clients; c++) begin : g_request
-    assign requests[c] = '{addr: CL_AXI_ADDR_BITS'(wr_req_addr_i[c]),
-                           beats: CL_AXI_REQ_BEATS_BITS'(wr_req_beats_i[c]) + 1'b1};
+    assign requests[c] = '{
+            addr: CL_AXI_ADDR_BITS'(wr_req_addr_i[c]),
+            beats: CL_AXI_REQ_BEATS_BITS'(wr_req_beats_i[c]) + 1'b1
+        };
   end
 
   cl_axi_wr #(
@@ -113,7 +115,7 @@ module fv_axi_wr
   logic [Clients-1:0]            ends;
 
   assign aw_take = awvalid && m_axi_awready_i;
-  assign b_take = bvalid && bready;
+  assign b_take  = bvalid && bready;
 
   for (genvar c = 0; c < Clients; c++) begin : g_ends
     assign ends[c] = u_wr.g_client[c].u_front.burst_last_o;
@@ -131,8 +133,8 @@ module fv_axi_wr
       for (int c = 0; c < Clients; c++) begin
         logic [Depth-1:0] ends_next;
         logic [Depth-1:0] due_next;
-        logic [2:0]       issued_next;
-        logic [2:0]       due_count_next;
+        logic [      2:0] issued_next;
+        logic [      2:0] due_count_next;
 
         ends_next = ends_q[c];
         issued_next = issued_q[c];
@@ -148,7 +150,7 @@ module fv_axi_wr
           end else begin
             error_q[c] <= error_q[c] || m_axi_bresp_error_i;
           end
-          ends_next = ends_next >> 1;
+          ends_next   = ends_next >> 1;
           issued_next = issued_next - 1'b1;
         end
         if (issue[c]) begin

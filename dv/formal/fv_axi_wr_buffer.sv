@@ -32,14 +32,14 @@ module fv_axi_wr_buffer
     if (!rst_ni) pick_q <= pick_i;
   end
 
-  logic       data_ready;
-  logic [2:0] unclaimed;
-  logic       claim;
-  logic       read;
-  cl_beat_t   rdata;
-  count_t     pushes_q;
-  count_t     claimed_q;
-  count_t     reads_q;
+  logic           data_ready;
+  logic     [2:0] unclaimed;
+  logic           claim;
+  logic           read;
+  cl_beat_t       rdata;
+  count_t         pushes_q;
+  count_t         claimed_q;
+  count_t         reads_q;
 
   // Bursts claim only buffered beats, and the W side reads only claimed ones
   assign claim = claim_i && (3'(claim_len_i) < unclaimed);

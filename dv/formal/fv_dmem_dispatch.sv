@@ -6,21 +6,21 @@ module fv_dmem_dispatch
   import cl_code_pkg::*;
   import cl_pkg::*;
 (
-    input logic                                   clk_i,
-    input cl_cfg_t                                cfg_i,
-    input logic                                   dec_req_valid_i,
-    input cl_dec_req_t                            dec_req_i,
-    input logic                                   dmem_evt_ready_i,
-    input logic                                   load_ready_i,
-    input logic                                   load_done_valid_i,
-    input cl_load_done_t                          load_done_i,
-    input logic                [CL_ENGINES-1:0]   eng_start_ready_i,
-    input logic                                   bank_release_valid_i,
-    input cl_bank_t                               bank_release_i,
-    input logic                                   log_ready_i,
-    input cl_inject_t                             inject_i,
-    input cl_abort_t                              abort_i,
-    input logic                [CL_ENGINES-1:0]   eng_abort_ack_i
+    input logic                           clk_i,
+    input cl_cfg_t                        cfg_i,
+    input logic                           dec_req_valid_i,
+    input cl_dec_req_t                    dec_req_i,
+    input logic                           dmem_evt_ready_i,
+    input logic                           load_ready_i,
+    input logic                           load_done_valid_i,
+    input cl_load_done_t                  load_done_i,
+    input logic          [CL_ENGINES-1:0] eng_start_ready_i,
+    input logic                           bank_release_valid_i,
+    input cl_bank_t                       bank_release_i,
+    input logic                           log_ready_i,
+    input cl_inject_t                     inject_i,
+    input cl_abort_t                      abort_i,
+    input logic          [CL_ENGINES-1:0] eng_abort_ack_i
 );
 
   localparam int unsigned Engines = CL_ENGINES;
@@ -36,31 +36,31 @@ module fv_dmem_dispatch
     init_q <= 1'b0;
   end
 
-  logic                                dec_req_ready;
-  logic                                dmem_evt_valid;
-  cl_dmem_evt_t                        dmem_evt;
-  logic                                load_valid;
-  cl_load_cmd_t                        load;
-  logic                                load_done_ready;
-  logic          [Engines-1:0]         eng_start_valid;
-  cl_eng_start_t [Engines-1:0]         eng_start;
-  logic                                log_valid;
-  cl_log_t                             log;
-  logic          [  Banks-1:0]         bank_loading;
-  logic          [  Banks-1:0]         bank_decoding;
-  logic                                abort_ack;
-  logic          [Engines-1:0]         eng_abort_valid;
-  cl_jobref_t                          eng_abort_owner;
+  logic                        dec_req_ready;
+  logic                        dmem_evt_valid;
+  cl_dmem_evt_t                dmem_evt;
+  logic                        load_valid;
+  cl_load_cmd_t                load;
+  logic                        load_done_ready;
+  logic          [Engines-1:0] eng_start_valid;
+  cl_eng_start_t [Engines-1:0] eng_start;
+  logic                        log_valid;
+  cl_log_t                     log;
+  logic          [  Banks-1:0] bank_loading;
+  logic          [  Banks-1:0] bank_decoding;
+  logic                        abort_ack;
+  logic          [Engines-1:0] eng_abort_valid;
+  cl_jobref_t                  eng_abort_owner;
 
   // The loader completes only loads it was given, cl_post releases only a
   // decoding bank, one abort runs at a time, and an engine acknowledges only
   // a request
-  logic          [  Banks-1:0]         given_q;
-  logic                                abort_busy_q;
-  logic                                done_valid;
-  logic                                release_valid;
-  cl_abort_t                           abort;
-  logic          [Engines-1:0]         eng_abort_ack;
+  logic          [  Banks-1:0] given_q;
+  logic                        abort_busy_q;
+  logic                        done_valid;
+  logic                        release_valid;
+  cl_abort_t                   abort;
+  logic          [Engines-1:0] eng_abort_ack;
 
   assign done_valid = load_done_valid_i && given_q[load_done_i.bank];
   assign release_valid = bank_release_valid_i && bank_decoding[bank_release_i];
@@ -102,14 +102,14 @@ module fv_dmem_dispatch
   );
 
   // Requests taken from the queue heads, and the owner each bank was given to
-  logic                                allocate;
-  cl_bank_t                            alloc_bank;
-  cl_jobref_t                          alloc_owner;
-  logic                                soft_take;
-  logic                                hard_take;
-  logic                                load_take;
-  cl_jobref_t    [  Banks-1:0]         holder_q;
-  logic          [  Banks-1:0]         busy;
+  logic                   allocate;
+  cl_bank_t               alloc_bank;
+  cl_jobref_t             alloc_owner;
+  logic                   soft_take;
+  logic                   hard_take;
+  logic                   load_take;
+  cl_jobref_t [Banks-1:0] holder_q;
+  logic       [Banks-1:0] busy;
 
   assign allocate = u_dispatch.allocate;
   assign alloc_bank = u_dispatch.alloc_bank;

@@ -57,16 +57,16 @@ module fv_dmem_queue (
 
   // Numbered pushes and pops, and the entry numbered pick with its key and
   // whether a kill of that key came since its push
-  logic       push;
-  logic       pop;
-  count_t     pushes_q;
-  count_t     pops_q;
-  logic       seen_q;
-  logic [3:0] seen_data_q;
-  logic [1:0] seen_key_q;
-  logic       seen_killed_q;
-  logic       pick_push;
-  logic       pick_pop;
+  logic         push;
+  logic         pop;
+  count_t       pushes_q;
+  count_t       pops_q;
+  logic         seen_q;
+  logic   [3:0] seen_data_q;
+  logic   [1:0] seen_key_q;
+  logic         seen_killed_q;
+  logic         pick_push;
+  logic         pick_pop;
 
   assign push = push_valid_i && push_ready;
   assign pop = pop_valid && pop_ready_i;

@@ -34,49 +34,49 @@ module fv_ldpc_ctrl
     init_q <= 1'b0;
   end
 
-  logic                  idle;
-  logic                  done;
-  cl_iter_t              iterations;
-  logic                  converged;
-  logic                  mem_error;
-  cl_mem_e               mem;
-  logic                  app_read;
-  cl_app_addr_t          app_read_column;
-  logic                  app_we;
-  cl_app_addr_t          app_waddr;
-  cl_iter_t              app_witer;
-  logic                  q_pop;
-  cl_q_addr_t            q_head;
-  logic                  q_we;
-  cl_q_addr_t            q_waddr;
-  cl_iter_t              q_witer;
-  logic                  sign_re;
-  cl_sign_addr_t         sign_raddr;
-  logic                  sign_we;
-  cl_sign_addr_t         sign_waddr;
-  cl_iter_t              sign_witer;
-  logic                  min_re;
-  cl_min_addr_t          min_raddr;
-  logic                  min_we;
-  cl_min_addr_t          min_waddr;
-  cl_iter_t              min_witer;
-  logic                  shift_valid;
-  cl_shift_t             shift_amount;
-  cl_ldpc_p1_ctl_t       p1_ctl;
-  cl_ldpc_p2_ctl_t       p2_ctl;
-  cl_ldpc_stage_ctl_t    stage_ctl;
-  cl_ldpc_store_ctl_t    store_ctl;
-  logic                  stall;
+  logic               idle;
+  logic               done;
+  cl_iter_t           iterations;
+  logic               converged;
+  logic               mem_error;
+  cl_mem_e            mem;
+  logic               app_read;
+  cl_app_addr_t       app_read_column;
+  logic               app_we;
+  cl_app_addr_t       app_waddr;
+  cl_iter_t           app_witer;
+  logic               q_pop;
+  cl_q_addr_t         q_head;
+  logic               q_we;
+  cl_q_addr_t         q_waddr;
+  cl_iter_t           q_witer;
+  logic               sign_re;
+  cl_sign_addr_t      sign_raddr;
+  logic               sign_we;
+  cl_sign_addr_t      sign_waddr;
+  cl_iter_t           sign_witer;
+  logic               min_re;
+  cl_min_addr_t       min_raddr;
+  logic               min_we;
+  cl_min_addr_t       min_waddr;
+  cl_iter_t           min_witer;
+  logic               shift_valid;
+  cl_shift_t          shift_amount;
+  cl_ldpc_p1_ctl_t    p1_ctl;
+  cl_ldpc_p2_ctl_t    p2_ctl;
+  cl_ldpc_stage_ctl_t stage_ctl;
+  cl_ldpc_store_ctl_t store_ctl;
+  logic               stall;
 
   // The engine starts a decode only when idle, with a limit of 1 to 20, runs
   // the output pass and initialization only when idle, and aborts a decode
   // once, while it runs
-  logic                  aborted_q;
-  logic                  start;
-  logic                  abort;
-  logic                  pass_read;
-  logic                  init_write;
-  cl_iter_t              limit;
+  logic               aborted_q;
+  logic               start;
+  logic               abort;
+  logic               pass_read;
+  logic               init_write;
+  cl_iter_t           limit;
 
   assign start = start_i && idle;
   assign limit = ((iter_limit_i == '0) || (iter_limit_i > cl_iter_t'(CL_ITER_MAX))) ? cl_iter_t'(1)

@@ -30,34 +30,34 @@ module fv_sched_abort
     init_q <= 1'b0;
   end
 
-  logic                       abort_req_ready;
-  logic                       request;
-  cl_job_t                    request_job;
-  logic                       timeout;
-  logic         [CL_JOBS-1:0] open;
-  logic                       sent;
-  cl_jobref_t                 owner;
-  cl_abort_t                  abort;
-  logic                       done_request;
+  logic                        abort_req_ready;
+  logic                        request;
+  cl_job_t                     request_job;
+  logic                        timeout;
+  logic          [CL_JOBS-1:0] open;
+  logic                        sent;
+  cl_jobref_t                  owner;
+  cl_abort_t                   abort;
+  logic                        done_request;
 
   // Environment of cl_sched: the step stage decides once on each grant and
   // takes the abort only while the job's outcome is not latched, and every
   // unit acknowledges an abort once
-  logic                       open_ok;
-  logic                       close;
-  logic                       grant;
-  logic                       take;
-  logic                       drop;
-  logic                       done_grant;
-  cl_abort_ack_t              ack;
+  logic                        open_ok;
+  logic                        close;
+  logic                        grant;
+  logic                        take;
+  logic                        drop;
+  logic                        done_grant;
+  cl_abort_ack_t               ack;
 
   // Jobs whose outcome is not latched, the granted job, and the abort out
-  logic         [CL_JOBS-1:0] live_q;
-  logic                       deciding_q;
-  cl_job_t                    granted_q;
-  logic                       taken_q;
-  logic                       out_q;
-  cl_abort_ack_t              acks_q;
+  logic          [CL_JOBS-1:0] live_q;
+  logic                        deciding_q;
+  cl_job_t                     granted_q;
+  logic                        taken_q;
+  logic                        out_q;
+  cl_abort_ack_t               acks_q;
 
   assign open_ok = open_valid_i && !live_q[open_job_i];
   assign grant = grant_i && request;
@@ -106,7 +106,7 @@ module fv_sched_abort
       acks_q <= '0;
     end else begin
       if (open_ok) live_q[open_job_i] <= 1'b1;
-      if (close) live_q[take ? granted_q : close_job_i] <= 1'b0;
+      if (close) live_q[take?granted_q : close_job_i] <= 1'b0;
       if (grant) begin
         deciding_q <= 1'b1;
         granted_q  <= request_job;

@@ -18,16 +18,16 @@ module fv_sim_block
   endfunction
 
   // cl_soft_slots
-  logic           soft_tap_valid = 1'b0;
-  cl_sense_tap_t  soft_tap = '0;
-  logic           soft_claim_valid = 1'b0;
-  cl_soft_claim_t soft_claim = '0;
-  logic           soft_release_valid = 1'b0;
-  cl_soft_slot_t  soft_release = '0;
-  logic           soft_rd_req = 1'b0;
-  cl_soft_slot_t  soft_rd_slot = '0;
-  logic [6:0]     soft_rd_word = '0;
-  logic [2:0]     soft_rd_planes = '0;
+  logic                 soft_tap_valid = 1'b0;
+  cl_sense_tap_t        soft_tap = '0;
+  logic                 soft_claim_valid = 1'b0;
+  cl_soft_claim_t       soft_claim = '0;
+  logic                 soft_release_valid = 1'b0;
+  cl_soft_slot_t        soft_release = '0;
+  logic                 soft_rd_req = 1'b0;
+  cl_soft_slot_t        soft_rd_slot = '0;
+  logic           [6:0] soft_rd_word = '0;
+  logic           [2:0] soft_rd_planes = '0;
 
   fv_soft_slots u_soft (
       .clk_i          (clk),
@@ -211,8 +211,8 @@ module fv_sim_block
   logic                     axi_bid = 1'b0;
   logic                     axi_berror = 1'b0;
   logic [CL_WR_CLIENTS-1:0] axi_req_valid = '0;
-  logic [             11:0] axi_req_addr   [CL_WR_CLIENTS] = '{default: '0};
-  logic [              1:0] axi_req_beats  [CL_WR_CLIENTS] = '{default: '0};
+  logic [             11:0] axi_req_addr        [CL_WR_CLIENTS] = '{default: '0};
+  logic [              1:0] axi_req_beats       [CL_WR_CLIENTS] = '{default: '0};
   logic [CL_WR_CLIENTS-1:0] axi_data_valid = '0;
   logic [CL_WR_CLIENTS-1:0] axi_resp_ready = '0;
   logic                     axi_hold_b = 1'b0;
@@ -373,7 +373,7 @@ module fv_sim_block
     axi_bid = 1'($urandom);
     axi_berror = ($urandom_range(0, 7) == 0);
     for (int c = 0; c < CL_WR_CLIENTS; c++) begin
-      axi_req_addr[c] = 12'($urandom_range(4032, 4095));
+      axi_req_addr[c]  = 12'($urandom_range(4032, 4095));
       axi_req_beats[c] = 2'($urandom);
     end
     axi_req_valid = CL_WR_CLIENTS'($urandom);
@@ -385,8 +385,9 @@ module fv_sim_block
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
-      $display("fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
-               ctrl_aborts, rd_picks, wr_picks, write_responses);
+      $display(
+          "fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
+          ctrl_aborts, rd_picks, wr_picks, write_responses);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end

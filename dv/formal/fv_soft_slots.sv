@@ -34,23 +34,23 @@ module fv_soft_slots
     init_q <= 1'b0;
   end
 
-  logic                                tap_ready;
-  cl_soft_valid_t [Slots-1:0]          valid;
-  cl_jobref_t     [Slots-1:0]          owner;
-  logic                                rd_gnt;
-  logic                                rd_valid;
-  cl_beat_t       [   Planes-1:0]      rd_planes;
-  logic                                rd_error;
-  logic                                inject_done;
-  cl_mem_events_t                      mem_corrected;
-  cl_mem_events_t                      mem_uncorrected;
+  logic                        tap_ready;
+  cl_soft_valid_t [ Slots-1:0] valid;
+  cl_jobref_t     [ Slots-1:0] owner;
+  logic                        rd_gnt;
+  logic                        rd_valid;
+  cl_beat_t       [Planes-1:0] rd_planes;
+  logic                        rd_error;
+  logic                        inject_done;
+  cl_mem_events_t              mem_corrected;
+  cl_mem_events_t              mem_uncorrected;
 
   // cl_sched claims a slot that is free or already the claimer's, releases
   // only a claimed slot, and never claims and releases one slot together
-  logic           [Slots-1:0]          claimed_q;
-  cl_jobref_t     [Slots-1:0]          owner_q;
-  logic                                claim;
-  logic                                release_ok;
+  logic           [ Slots-1:0] claimed_q;
+  cl_jobref_t     [ Slots-1:0] owner_q;
+  logic                        claim;
+  logic                        release_ok;
 
   assign claim = claim_valid_i
       && (!claimed_q[claim_i.slot] || (owner_q[claim_i.slot] == claim_i.owner));
@@ -86,17 +86,17 @@ module fv_soft_slots
   // Per slot: a claim or release of it this cycle, an odd data beat of its
   // owner two and one cycles ago with no claim or release since, and a good
   // last tap of its owner for each sense in the previous cycle
-  logic           [Slots-1:0]          touch;
-  logic           [Slots-1:0]          owned_pair;
-  logic           [Slots-1:0]          pair_1q;
-  logic           [Slots-1:0]          pair_2q;
-  cl_soft_valid_t [Slots-1:0]          good_end;
-  cl_soft_valid_t [Slots-1:0]          good_end_q;
-  cl_soft_valid_t [Slots-1:0]          valid_q;
-  logic           [Slots-1:0]          write;
-  logic                                tap_soft;
-  logic                                tap_owned;
-  logic           [ Senses-1:0]        tap_sense;
+  logic           [ Slots-1:0] touch;
+  logic           [ Slots-1:0] owned_pair;
+  logic           [ Slots-1:0] pair_1q;
+  logic           [ Slots-1:0] pair_2q;
+  cl_soft_valid_t [ Slots-1:0] good_end;
+  cl_soft_valid_t [ Slots-1:0] good_end_q;
+  cl_soft_valid_t [ Slots-1:0] valid_q;
+  logic           [ Slots-1:0] write;
+  logic                        tap_soft;
+  logic                        tap_owned;
+  logic           [Senses-1:0] tap_sense;
 
   assign tap_soft = (tap_i.role >= CL_ROLE_SOFT_BASE)
       && (tap_i.role < CL_ROLE_SOFT_BASE + cl_role_t'(Senses));

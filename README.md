@@ -95,7 +95,7 @@ one by one on an earlier tree, before the scheduler split, the SECDED group and 
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
-| `make formal` | 188 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
+| `make formal` | 174 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
 
 With `+fail_fast` and the fitted budgets the planted-fault stage of the run
 above took 249 s of wall time with 8 jobs.
@@ -190,15 +190,15 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list pass (`abort` fails as listed in the known issues), with 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
-| proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 11 proofs proven and the valley search BMC passed, 187.7 s of CPU time (3 min 11 s wall) for the whole target with both simulations | `make formal` |
-| soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 2 s | `make formal` |
-| request queue: order, no loss or duplication, withdrawal by key (`fv_dmem_queue`) | proven | PDR (unbounded), 45 s | `make formal` |
+| proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 11 proofs proven and the valley search BMC passed, 174.4 s of CPU time (2 min 58 s wall) for the whole target with both simulations | `make formal` |
+| soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 1 s | `make formal` |
+| request queue: order, no loss or duplication, withdrawal by key (`fv_dmem_queue`) | proven | PDR (unbounded), 43 s | `make formal` |
 | decode banks: one decode per bank, one load per request taken (`fv_dmem_dispatch`) | proven | k-induction, depth 4, 1 s | `make formal` |
-| abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 6 s | `make formal` |
-| engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 15 s | `make formal` |
-| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 41 s | `make formal` |
-| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 38 s | `make formal` |
-| write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 5 s | `make formal` |
+| abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 5 s | `make formal` |
+| engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 14 s | `make formal` |
+| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 34 s | `make formal` |
+| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 34 s | `make formal` |
+| write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 3 s | `make formal` |
 | valley search handshake and latency (`cl_fv_vref_search`) | proven | BMC, 32 cycles (bounded), 2 s | `make fv-vref` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
 | cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
