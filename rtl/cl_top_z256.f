@@ -16,6 +16,7 @@ rtl/common/cl_secded_word.sv
 rtl/common/cl_ram_ecc_group.sv
 rtl/common/cl_ram_ecc_1p.sv
 rtl/common/cl_ram_ecc_1r1w.sv
+rtl/common/cl_ecc_seen.sv
 rtl/common/cl_rst_sync.sv
 rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv

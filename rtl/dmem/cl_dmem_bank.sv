@@ -14,23 +14,23 @@ module cl_dmem_bank
   import cl_code_pkg::*;
   import cl_pkg::*;
 #(
-  parameter logic ENGINE = 1'b0
+    parameter logic ENGINE = 1'b0
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              wr_valid_i,
-  input  logic                              wr_bank_i,
-  input  cl_column_t                        wr_column_i,
-  input  logic       [CL_Z*CL_LLR_BITS-1:0] wr_llr_i,
-  input  logic                              rd_en_i,
-  input  logic                              rd_bank_i,
-  input  cl_column_t                        rd_column_i,
-  output logic       [CL_Z*CL_LLR_BITS-1:0] rd_data_o,
-  output logic                              rd_uncorrected_o,
-  input  cl_inject_t                        inject_i,
-  output logic                              inject_done_o,
-  output logic                              corrected_o,
-  output logic                              uncorrected_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              wr_valid_i,
+    input  logic                              wr_bank_i,
+    input  cl_column_t                        wr_column_i,
+    input  logic       [CL_Z*CL_LLR_BITS-1:0] wr_llr_i,
+    input  logic                              rd_en_i,
+    input  logic                              rd_bank_i,
+    input  cl_column_t                        rd_column_i,
+    output logic       [CL_Z*CL_LLR_BITS-1:0] rd_data_o,
+    output logic                              rd_uncorrected_o,
+    input  cl_inject_t                        inject_i,
+    output logic                              inject_done_o,
+    output logic                              corrected_o,
+    output logic                              uncorrected_o
 );
 
   localparam int unsigned Banks = CL_BANKS_PER_ENGINE;
@@ -66,19 +66,19 @@ module cl_dmem_bank
                                         : ColumnAddrBits'(rd_column_i);
 
     cl_ram_ecc_1p #(
-      .DEPTH(CL_COLUMNS),
-      .WIDTH(BankWidth)
+        .DEPTH(CL_COLUMNS),
+        .WIDTH(BankWidth)
     ) u_ram (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (bank_req[b]),
-      .we_i         (bank_write[b]),
-      .addr_i       (bank_addr[b]),
-      .wdata_i      (wr_llr_i),
-      .rdata_o      (bank_rdata[b]),
-      .inject_i     ((inject_take && bank_write[b]) ? {inject_i.double_bit, 1'b1} : 2'b00),
-      .corrected_o  (bank_corrected[b]),
-      .uncorrected_o(bank_uncorrected[b])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (bank_req[b]),
+        .we_i         (bank_write[b]),
+        .addr_i       (bank_addr[b]),
+        .wdata_i      (wr_llr_i),
+        .rdata_o      (bank_rdata[b]),
+        .inject_i     ((inject_take && bank_write[b]) ? {inject_i.double_bit, 1'b1} : 2'b00),
+        .corrected_o  (bank_corrected[b]),
+        .uncorrected_o(bank_uncorrected[b])
     );
   end
 
@@ -98,51 +98,24 @@ module cl_dmem_bank
   assign rd_data_o = bank_rdata[read_bank_2q];
   assign rd_uncorrected_o = |bank_uncorrected;
 
-  // Words already counted, cleared three cycles after a write so that the
-  // clear meets the first check of a read that sees the new word
-  localparam int unsigned ClearDelay = 3;
+  // Words already counted. The seen bits are addressed by {column, bank},
+  // which keeps the words of both banks in one dense range.
+  localparam int unsigned SeenWords = Banks * CL_COLUMNS;
 
-  typedef logic [ColumnAddrBits-1:0] column_addr_t;
-
-  logic         [     Banks-1:0][CL_COLUMNS-1:0] seen_q;
-  column_addr_t [           1:0]                 read_column_q;
-  logic         [ClearDelay-1:0]                 clear_q;
-  logic         [ClearDelay-1:0]                 clear_bank_q;
-  column_addr_t [ClearDelay-1:0]                 clear_column_q;
-  logic                                          flagged;
-  logic                                          first;
-
-  assign flagged = |(bank_corrected | bank_uncorrected);
-  assign first   = !seen_q[read_bank_2q][read_column_q[1]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q  <= '0;
-      clear_q <= '0;
-    end else begin
-      clear_q <= {clear_q[ClearDelay-2:0], wr_valid_i};
-      for (int unsigned b = 0; b < Banks; b++) begin
-        for (int unsigned c = 0; c < CL_COLUMNS; c++) begin
-          if (clear_q[ClearDelay-1] && (clear_bank_q[ClearDelay-1] == b[0]) &&
-              (clear_column_q[ClearDelay-1] == column_addr_t'(c))) begin
-            seen_q[b][c] <= 1'b0;
-          end else if (flagged && (read_bank_2q == b[0]) &&
-                       (read_column_q[1] == column_addr_t'(c))) begin
-            seen_q[b][c] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_column_q  <= {read_column_q[0], column_addr_t'(rd_column_i)};
-    clear_bank_q   <= {clear_bank_q[ClearDelay-2:0], wr_bank_i};
-    clear_column_q <= {clear_column_q[ClearDelay-2:0], column_addr_t'(wr_column_i)};
-  end
-
-  assign corrected_o   = (|bank_corrected) && first;
-  assign uncorrected_o = (|bank_uncorrected) && first;
+  cl_ecc_seen #(
+      .WORDS       (SeenWords),
+      .READ_LATENCY(CL_LLR_READ_LATENCY)
+  ) u_seen (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (wr_valid_i),
+      .write_addr_i ({ColumnAddrBits'(wr_column_i), wr_bank_i}),
+      .read_addr_i  ({ColumnAddrBits'(rd_column_i), rd_bank_i}),
+      .corrected_i  (|bank_corrected),
+      .uncorrected_i(|bank_uncorrected),
+      .corrected_o  (corrected_o),
+      .uncorrected_o(uncorrected_o)
+  );
 
   `CL_ASSERT_INIT(cl_dmem_bank_two_banks, Banks == 2)
   `CL_ASSERT_INIT(cl_dmem_bank_latency, CL_LLR_READ_LATENCY == 2)

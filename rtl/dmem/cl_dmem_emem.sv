@@ -151,40 +151,24 @@ module cl_dmem_emem
 
   // An APP word written in the last iteration is read by the check sweep
   // and again by the output pass, so each faulty word is counted once until
-  // it is written again. The clear follows the write by three cycles, to the
-  // first check of a read that sees the new word.
-  localparam int unsigned ClearDelay = 3;
+  // it is written again
+  logic app_counted_corrected;
+  logic app_counted_uncorrected;
 
-  logic         [CL_APP_DEPTH-1:0] app_seen_q;
-  cl_app_addr_t [             1:0] app_raddr_q;
-  logic         [  ClearDelay-1:0] app_clear_q;
-  cl_app_addr_t [  ClearDelay-1:0] app_clear_addr_q;
-  logic                            app_flagged;
-  logic                            app_first;
-
-  assign app_flagged = app_corrected || app_uncorrected;
-  assign app_first   = !app_seen_q[app_raddr_q[1]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      app_seen_q  <= '0;
-      app_clear_q <= '0;
-    end else begin
-      app_clear_q <= {app_clear_q[ClearDelay-2:0], req_i.app.we};
-      for (int unsigned a = 0; a < CL_APP_DEPTH; a++) begin
-        if (app_clear_q[ClearDelay-1] && (app_clear_addr_q[ClearDelay-1] == cl_app_addr_t'(a))) begin
-          app_seen_q[a] <= 1'b0;
-        end else if (app_flagged && (app_raddr_q[1] == cl_app_addr_t'(a))) begin
-          app_seen_q[a] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    app_raddr_q <= {app_raddr_q[0], req_i.app.raddr[0]};
-    app_clear_addr_q <= {app_clear_addr_q[ClearDelay-2:0], req_i.app.waddr};
-  end
+  cl_ecc_seen #(
+      .WORDS       (CL_APP_DEPTH),
+      .READ_LATENCY(CL_EMEM_READ_LATENCY)
+  ) u_app_seen (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .write_i      (req_i.app.we),
+      .write_addr_i (req_i.app.waddr),
+      .read_addr_i  (req_i.app.raddr[0]),
+      .corrected_i  (app_corrected),
+      .uncorrected_i(app_uncorrected),
+      .corrected_o  (app_counted_corrected),
+      .uncorrected_o(app_counted_uncorrected)
+  );
 
   // Q FIFO storage, one RAM per lane group with its own read request
   assign q_wdata = q_bits_t'(req_i.q.wdata);
@@ -257,11 +241,11 @@ module cl_dmem_emem
   always_comb begin
     corrected_o = '0;
     uncorrected_o = '0;
-    corrected_o[CL_MEM_APP] = app_corrected && app_first;
+    corrected_o[CL_MEM_APP] = app_counted_corrected;
     corrected_o[CL_MEM_Q] = q_corrected;
     corrected_o[CL_MEM_SIGN] = sign_corrected;
     corrected_o[CL_MEM_ROW] = row_corrected;
-    uncorrected_o[CL_MEM_APP] = app_uncorrected && app_first;
+    uncorrected_o[CL_MEM_APP] = app_counted_uncorrected;
     uncorrected_o[CL_MEM_Q] = rsp_o.uncorrected.q;
     uncorrected_o[CL_MEM_SIGN] = rsp_o.uncorrected.sign;
     uncorrected_o[CL_MEM_ROW] = rsp_o.uncorrected.row;
