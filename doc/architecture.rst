@@ -1112,16 +1112,22 @@ column per entry.
 Memory errors and abort
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-Single-bit errors are corrected and counted on ``mem_corrected_o``. The
-stream pass rereads words the check pass has already counted, so only its
-double-bit errors are counted. Two reads can report in one cycle, and the
-events then leave one per cycle. A double-bit error in a member read or in
-the check pass sends one MEMORY event for the job and stops its list read.
+Single-bit errors are corrected and counted on ``mem_corrected_o``, and
+double-bit errors on ``mem_uncorrected_o``. The check pass and the stream
+pass read the same words, so each bank keeps a seen bit per word
+(cl_ecc_seen, as in cl_dmem) and a faulty word is counted at the first read
+that finds it and not again until it is written. Two reads can report in
+one cycle, and the events then leave one per cycle. A double-bit error in a
+member read or in the check pass sends one MEMORY event for the job and
+stops its list read, whether or not it was counted before.
 After that the job gets no further event and no rebuild, its member beats
 are dropped, and the accumulator stays held until RELEASE, REBUILD or
 abort. A REBUILD of such an accumulator frees it without a stream. Error
 injection (``CL_MEM_XOR``) flips the next accumulator write, which is
-always a member write.
+always a member write. A word that goes bad in the array after the check
+pass has read it is still counted by the stream pass, but the stream can no
+longer be stopped, so the rebuilt codeword reaches cl_post with that column
+uncorrected and fails on its syndrome instead of with MEMORY.
 
 An abort frees the job's accumulator, stops its list read and drops the
 data of the bursts still outstanding. A rebuild stream already started is
@@ -1332,11 +1338,18 @@ Error events
 ^^^^^^^^^^^^
 
 ``mem_corrected_o`` and ``mem_uncorrected_o`` of cl_dmem carry one bit per
-memory and engine for every read with a corrected or an uncorrectable slice.
-They count reads, so a stored error counts once for every read of its word.
-A single-bit error in an LLR bank word counts three times (initialization,
-check sweep and output pass), and one in an engine memory word once, because
-the engine rewrites the word after its one read.
+memory and engine for every counted read with a corrected or an
+uncorrectable slice. An LLR word is read three times in a decode
+(initialization, check sweep and output pass), and an APP word of the last
+iteration twice (check sweep and output pass). The LLR banks and the APP
+memory therefore count through cl_ecc_seen, which keeps a seen bit per word.
+The first read that finds an error sets the bit and is counted, and later
+reads of the word are not. The bit is cleared three cycles after the next
+write of the word, when the last read of the old word has reported and
+before the first read of the new one does. The LLR filter covers both banks
+of an engine, addressed by {column, bank}. The Q FIFO, edge sign and
+compressed row words are read once between writes and count every flagged
+read.
 
 Memory errors in the engine
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

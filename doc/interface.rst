@@ -328,13 +328,13 @@ Every counter is 32 bits wide, starts from 0 at reset and wraps from
 ``TIMEOUTS``, ``ABORTS``, ``CORRECTED_BITS``, ``RESTARTS`` and
 ``DELIVERED_STEP``) take their fields from the completion record as it is
 written into the ring, so for example ``CORRECTED_BITS`` is the sum of word
-2 [15:0] over the DELIVERED records. In the LLR banks and the
-engine memories a word is counted at the first read that finds the error
-and not again until it is written, so a word with one flipped bit adds
+2 [15:0] over the DELIVERED records. The LLR banks, the APP memory and
+the XOR accumulators can read a word more than once between writes, so
+there a word is counted at the first read that finds the error and not
+again until it is written. A word with one flipped bit therefore adds
 exactly 1 to ``MEM_CORRECTED`` however often it is read. The other
-memories count every read that finds an error, and only the XOR
-accumulators read a word more than once between writes. What one count
-means differs per memory:
+memories count every read that finds an error. What one count means
+differs per memory:
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +362,7 @@ means differs per memory:
    * - XOR
      - one read by the next accumulation, which writes it again, or two by
        the rebuild (its check pass and its stream pass)
-     - a read that found the error, so a faulty word of the rebuilt
-       codeword counts twice
+     - a faulty accumulator word as one accumulation wrote it
 
 A read by each engine in the same cycle counts two. ``MEM_CORRECTED`` and
 ``MEM_UNCORRECTED`` of CL_MEM_XOR stay 0 in a build without XOR.

@@ -62,6 +62,7 @@ module cl_xor_acc
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
   localparam int unsigned PendingBits = 3;
+  localparam int unsigned ReadLatency = 2;
   localparam cl_column_t LastColumn = cl_column_t'(CL_COLUMNS - 1);
 
   typedef logic [AddrBits-1:0] addr_t;
@@ -336,23 +337,44 @@ module cl_xor_acc
 
   assign inject_done_o = inject_armed_i && rmw2_valid_q;
 
-  // Read events of written columns; the stream pass rereads the words the
-  // check pass counted, so only its double-bit errors count. Two reads can
-  // report in one cycle, so the events queue and leave one per cycle.
+  // Read events of written columns. Both passes read every column of the
+  // rebuild, so each bank counts a faulty word once until it is written
+  // again. Two reads can report in one cycle, so the events queue and leave
+  // one per cycle.
+  logic [Banks-1:0] read_checked;
+  logic [Banks-1:0] counted_corrected;
+  logic [Banks-1:0] counted_uncorrected;
+
+  for (genvar k = 0; k < Banks; k++) begin : g_seen
+    assign read_checked[k] =
+        (rmw2_valid_q && rmw2_q.written && (rmw2_q.column[BankBits-1:0] == bank_t'(k)))
+        || (pass2_q.valid && pass2_q.written && (pass2_q.column[BankBits-1:0] == bank_t'(k)));
+
+    cl_ecc_seen #(
+        .WORDS       (Depth),
+        .READ_LATENCY(ReadLatency)
+    ) u_seen (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .write_i      (bank_we[k]),
+        .write_addr_i (bank_addr[k]),
+        .read_addr_i  (bank_addr[k]),
+        .corrected_i  (read_checked[k] && bank_corrected[k]),
+        .uncorrected_i(read_checked[k] && bank_uncorrected[k]),
+        .corrected_o  (counted_corrected[k]),
+        .uncorrected_o(counted_uncorrected[k])
+    );
+  end
+
   logic [1:0] corrected_now;
   logic [1:0] uncorrected_now;
   logic [PendingBits-1:0] corrected_pending_q;
   logic [PendingBits-1:0] uncorrected_pending_q;
 
-  logic rmw_read_checked;
-  logic pass_read_checked;
-
-  assign rmw_read_checked = rmw2_valid_q && rmw2_q.written;
-  assign pass_read_checked = pass2_q.valid && pass2_q.written;
-  assign corrected_now = 2'(rmw_read_checked && bank_corrected[rmw2_q.column[BankBits-1:0]])
-      + 2'(pass_read_checked && !pass_stream_q && bank_corrected[pass2_q.column[BankBits-1:0]]);
-  assign uncorrected_now = 2'(rmw_error_o)
-      + 2'(pass_read_checked && bank_uncorrected[pass2_q.column[BankBits-1:0]]);
+  assign corrected_now = 2'(rmw2_valid_q && counted_corrected[rmw2_q.column[BankBits-1:0]])
+      + 2'(pass2_q.valid && counted_corrected[pass2_q.column[BankBits-1:0]]);
+  assign uncorrected_now = 2'(rmw2_valid_q && counted_uncorrected[rmw2_q.column[BankBits-1:0]])
+      + 2'(pass2_q.valid && counted_uncorrected[pass2_q.column[BankBits-1:0]]);
 
   function automatic logic [PendingBits-1:0] pending_next(logic [PendingBits-1:0] pending,
                                                           logic [1:0] now);

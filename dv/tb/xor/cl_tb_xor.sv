@@ -1001,6 +1001,111 @@ module cl_tb_xor;
     inject.armed = 1'b0;
   endtask
 
+  // Soft upsets: code bit 0 (and bit 1) of slice 0 of an accumulator word
+  // flips in the array itself, with no write behind it, so the word keeps its
+  // error through the check pass and the stream pass
+  localparam int unsigned AccBanks = 4;
+
+  `define CL_TB_ACC_ARRAY(bank) \
+  u_dut.u_acc.g_bank[bank].u_ram.g_group[0].u_group.g_one_port.u_ram.g_flop.mem_q
+
+  task automatic upset(int unsigned acc, int unsigned column, bit double_bit);
+    int unsigned address;
+    logic [1:0] flip;
+    address = acc * (Columns / AccBanks) + column / AccBanks;
+    flip = {double_bit, 1'b1};
+    case (column % AccBanks)
+      0: `CL_TB_ACC_ARRAY(0) [address][1:0] ^= flip;
+      1: `CL_TB_ACC_ARRAY(1) [address][1:0] ^= flip;
+      2: `CL_TB_ACC_ARRAY(2) [address][1:0] ^= flip;
+      default: `CL_TB_ACC_ARRAY(3) [address][1:0] ^= flip;
+    endcase
+  endtask
+
+  function automatic int unsigned acc_of(key_t owner);
+    return (u_dut.held[0] && u_dut.owner_q[0] == owner) ? 0 : 1;
+  endfunction
+
+  // One stripe of two members with an upset in the last column, planted
+  // before REBUILD or once the stream pass has started behind a stalled
+  // cl_post. Every case must count its word exactly once.
+  task automatic upset_stripe(key_t owner, int unsigned list_addr, bit double_bit, bit after_check,
+                              string name);
+    bit [255:0] records[$];
+    codeword_t expected;
+    codeword_t result;
+    codeword_t data;
+    cl_xor_evt_t e;
+    bit found;
+    int unsigned corrected_before;
+    int unsigned uncorrected_before;
+    int unsigned waited;
+    int unsigned wrong;
+
+    corrected_before   = corrected_count;
+    uncorrected_before = uncorrected_count;
+    write_list(list_addr, 2, records);
+    send_cmd(CL_XOR_START, owner, list_addr, 2, 1'b0, 32'h1000_0000 + owner);
+    check_members(owner, records);
+    for (int c = 0; c < Columns; c++) expected[c] = CL_XOR_K[c];
+    for (int m = 0; m < 2; m++) begin
+      data = random_codeword();
+      add_to(expected, data, Columns);
+      send_member(owner, data);
+    end
+    idle(10);
+    if (!after_check) upset(acc_of(owner), Columns - 1, double_bit);
+    rebuild_ready_pct = after_check ? 0 : 70;
+    send_cmd(CL_XOR_REBUILD, owner, 0, 0, 1'b1, 0);
+
+    if (after_check) begin
+      waited = 0;
+      while (!rebuild_valid && waited < Wait) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(rebuild_valid, $sformatf("%s: stream pass started", name));
+      upset(acc_of(owner), Columns - 1, double_bit);
+      rebuild_ready_pct = 70;
+    end
+
+    if (double_bit && !after_check) begin
+      wait_events(owner, 1);
+      idle(200);
+      if (event_count(owner) > 0) begin
+        e = event_pop(owner);
+        check(e.kind == CL_XOR_EVT_MEMORY, $sformatf("%s: MEMORY event", name));
+      end
+      check(event_count(owner) == 0, $sformatf("%s: one event", name));
+      check(rebuilds(owner) == 0, $sformatf("%s: no rebuild", name));
+    end else begin
+      wait_rebuild(owner, result, found);
+      check(found, $sformatf("%s: rebuilt", name));
+      // A double upset in a column that has already been checked leaves the
+      // stream pass with an uncorrectable column, so only the others compare
+      wrong = 0;
+      for (int c = 0; c < Columns - (double_bit ? 1 : 0); c++) begin
+        if (result[c] != expected[c]) wrong++;
+      end
+      check(wrong == 0, $sformatf("%s: %0d columns wrong", name, wrong));
+      idle(20);
+      if (!double_bit) check(event_count(owner) == 0, $sformatf("%s: no event", name));
+    end
+
+    idle(10);
+    check(corrected_count == corrected_before + (double_bit ? 0 : 1), $sformatf(
+          "%s: %0d corrected events", name, corrected_count - corrected_before));
+    check(uncorrected_count == uncorrected_before + (double_bit ? 1 : 0), $sformatf(
+          "%s: %0d uncorrected events", name, uncorrected_count - uncorrected_before));
+  endtask
+
+  task automatic test_upset();
+    upset_stripe(10'h1b1, 32'h000e_0000, 1'b0, 1'b0, "single upset before the check pass");
+    upset_stripe(10'h1b2, 32'h000e_1000, 1'b0, 1'b1, "single upset after the check pass");
+    upset_stripe(10'h1b3, 32'h000e_2000, 1'b1, 1'b0, "double upset before the check pass");
+    upset_stripe(10'h1b4, 32'h000e_3000, 1'b1, 1'b1, "double upset after the check pass");
+  endtask
+
   // Random stripes, two at a time, each ending normally or with a list
   // error, a member error, a release or an abort at a random point. The
   // command channel, the member stream and the abort port are shared, so
@@ -1250,6 +1355,7 @@ module cl_tb_xor;
       test_inject();
       check(inject_count == 5, $sformatf("%0d injections applied", inject_count));
     end
+    if (test == "all" || test == "upset") test_upset();
     if (test == "all" || test == "random") test_random(60);
     if (test == "bad_order") test_bad_order();
     if (test == "bad_owner") test_bad_owner();

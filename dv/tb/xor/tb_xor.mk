@@ -17,7 +17,9 @@ TB_XOR_RTL := \
   rtl/common/cl_secded_enc.sv \
   rtl/common/cl_secded_dec.sv \
   rtl/common/cl_secded_word.sv \
+  rtl/common/cl_ram_ecc_group.sv \
   rtl/common/cl_ram_ecc_1p.sv \
+  rtl/common/cl_ecc_seen.sv \
   $(sort $(wildcard rtl/xor/*.sv))
 
 TB_XOR_SV := $(TB_XOR_DIR)/cl_tb_xor.vlt $(TB_XOR_DIR)/cl_tb_xor.sv
