@@ -210,4 +210,5 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
+| XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
 | repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself, the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
