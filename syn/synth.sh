@@ -5,7 +5,12 @@ set -euo pipefail
 
 out_root=${SYN_BUILD:-build/synth}
 only=${SYN_UNITS:-}
-steps=${SYN_STEPS:-synth chip unit}
+# A subset of the units is timed alone only, unless SYN_STEPS asks for chip
+if [[ -n $only ]]; then
+  steps=${SYN_STEPS:-synth unit}
+else
+  steps=${SYN_STEPS:-synth chip unit}
+fi
 export TMPDIR=/tmp
 export SYN_FILE_LIST=${SYN_FILE_LIST:-rtl/cl_top.f}
 export SYN_PERIOD_PS=2604
