@@ -1,5 +1,5 @@
 # Mutant table: one seeded draw, then the rows planted in copies of the tree,
-# one copy per testbench build (run.sh --separate plants one copy per row)
+# one copy per testbench build
 BUILD ?= build
 
 MUTANT_DIR := dv/mutants
@@ -9,8 +9,6 @@ MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
-# --record writes the results into the table
-MUTANT_FLAGS ?=
 
 .PHONY: mutants-draw mutants
 
@@ -21,4 +19,4 @@ mutants-draw:
 
 mutants:
 	BUILD=$(BUILD) MUTANT_UNITS="$(MUTANT_UNITS)" $(MUTANT_DIR)/run.sh --table $(MUTANT_TABLE) \
-	  --ready --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) $(MUTANT_FLAGS)
+	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)

@@ -405,41 +405,28 @@ def command_pick(args):
         print(f"mutate.py: short of candidates: {quota}", file=sys.stderr)
 
 
+def locate(lines, file, number, old):
+    """Lines of a file that read old, and an error text when line number is
+    not one of them."""
+    found = [k + 1 for k, text in enumerate(lines) if text.strip() == old]
+    if number in found:
+        return found, None
+    where = f"found at line {', '.join(map(str, found))}" if found else "not found in the file"
+    return found, f"{file}:{number} does not read '{old}' ({where})"
+
+
 def command_apply(args):
     path = Path(args.tree) / args.file
     lines = path.read_text().split("\n")
     number = int(args.line)
-    at = number if 0 < number <= len(lines) and lines[number - 1].strip() == args.old else None
-    if at is None:
-        matches = [k + 1 for k, text in enumerate(lines) if text.strip() == args.old]
-        if len(matches) != 1:
-            print(f"line gone: {args.file}:{number} no longer reads '{args.old}'", file=sys.stderr)
-            return 3
-        at = matches[0]
-        print(f"line moved: {args.file}:{number} is now line {at}", file=sys.stderr)
-    text = lines[at - 1]
-    lines[at - 1] = text[:len(text) - len(text.lstrip())] + args.new
+    _, error = locate(lines, args.file, number, args.old)
+    if error:
+        print(error, file=sys.stderr)
+        return 3
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + args.new
     path.write_text("\n".join(lines))
-    print(f"{args.file}:{at}: {args.new}")
-    return 0
-
-
-def command_record(args):
-    path = Path(args.table)
-    out = []
-    for line in path.read_text().split("\n"):
-        fields = line.split("\t")
-        if len(fields) == 10 and fields[0] == args.id:
-            if args.status in ("build error", "line gone"):
-                line = f"# left ({args.status}): {line}"
-            else:
-                if not fields[9].startswith(("waived", "equivalent")):
-                    fields[9] = args.status
-                if args.line:
-                    fields[3] = args.line
-                line = "\t".join(fields)
-        out.append(line)
-    path.write_text("\n".join(out))
+    print(f"{args.file}:{number}: {args.new}")
     return 0
 
 
@@ -572,13 +559,13 @@ def plant_file(path, rows, report):
     entries = []
     for row in rows:
         row_id, file, line, old, new = row[0], row[2], int(row[3]), row[6], row[7]
-        at = line if 0 < line <= len(raw) and raw[line - 1].strip() == old else None
-        if at is None:
-            matches = [k + 1 for k, text in enumerate(raw) if text.strip() == old]
-            if len(matches) != 1:
-                report.append((row_id, "line gone", f"{file}:{line} no longer reads '{old}'"))
-                continue
-            at = matches[0]
+        # A row whose text moved to one other line is still planted there for
+        # its verdict, and the runner fails it until the row is re-pointed
+        found, error = locate(raw, file, line, old)
+        if error and len(found) != 1:
+            report.append((row_id, "not at its line", "-", error))
+            continue
+        at = found[0] if error else line
         site = site_of(old, new)
         indent = len(raw[at - 1]) - len(raw[at - 1].lstrip())
         inside = [] if site is None else [
@@ -586,11 +573,12 @@ def plant_file(path, rows, report):
             if t[1] == at - 1 and t[2] >= site[0] + indent and t[3] <= site[1] + indent]
         if (not inside or toks[inside[0]][2] != site[0] + indent
                 or toks[inside[-1]][3] != site[1] + indent):
-            report.append((row_id, "not planted", "the change is not a whole-token site"))
+            report.append((row_id, "not planted", "-", "the change is not a whole-token site"))
             continue
         a, b = region(toks, assigned, inside[0], inside[-1])
         entries.append({
             "id": row_id,
+            "moved": error or "-",
             "line": at,
             "site": (starts[at - 1] + site[0] + indent, starts[at - 1] + site[1] + indent),
             "new": site[2],
@@ -626,7 +614,7 @@ def plant_file(path, rows, report):
         raw[l0:l1 + 1] = [raw[l0][:c0] + render(span) + raw[l1][c1:]]
     path.write_text("\n".join(raw))
     for e in entries:
-        report.append((e["id"], "planted", str(e["line"])))
+        report.append((e["id"], "planted", str(e["line"]), e["moved"]))
 
 
 def command_plant(args):
@@ -636,7 +624,7 @@ def command_plant(args):
     missing = set(args.ids) - {row[0] for row in chosen}
     report = []
     for row_id in sorted(missing):
-        report.append((row_id, "not planted", "no such row"))
+        report.append((row_id, "not planted", "-", "no such row"))
     by_file = {}
     for row in chosen:
         by_file.setdefault(row[2], []).append(row)
@@ -644,12 +632,12 @@ def command_plant(args):
         path = tree / file
         if not path.exists():
             for row in file_rows:
-                report.append((row[0], "line gone", f"{file} no longer exists"))
+                report.append((row[0], "not at its line", "-", f"{file} does not exist"))
             continue
         plant_file(path, file_rows, report)
     (tree / "rtl/common/cl_mutant_pkg.sv").write_text(SELECT_PACKAGE)
-    for row_id, status, detail in sorted(report):
-        print(f"{row_id}\t{status}\t{detail}")
+    for fields in sorted(report):
+        print("\t".join(fields))
     return 0
 
 
@@ -675,11 +663,6 @@ def main():
     p.add_argument("tree")
     p.add_argument("table")
     p.add_argument("ids", nargs="+")
-    p = sub.add_parser("record")
-    p.add_argument("table")
-    p.add_argument("id")
-    p.add_argument("status")
-    p.add_argument("--line")
     args = parser.parse_args()
     handler = globals()["command_" + args.command]
     return handler(args) or 0
