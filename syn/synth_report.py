@@ -57,7 +57,8 @@ def macro_areas(lib_dir):
 
 
 def read_stat(path, black_boxes, areas):
-    """Cells, cell area and macros by type from the design totals of stat -json."""
+    """Cells, cell area, macros and black boxes by type from the design totals of
+    stat -json."""
     with open(path, encoding="utf-8") as handle:
         text = handle.read()
     # The notes on the gzipped libraries come ahead of the JSON
@@ -74,12 +75,15 @@ def read_stat(path, black_boxes, areas):
     design = stat["design"]
     cells = 0
     macros = {}
+    boxes = {}
     for name, count in design["num_cells_by_type"].items():
         if name.endswith(CELL_SUFFIX):
             cells += count
         elif name.startswith(MACRO_PREFIXES):
             macros[name] = count
-        elif name not in black_boxes and name not in modules:
+        elif name in black_boxes:
+            boxes[name] = count
+        elif name not in modules:
             raise ReportError(f"{path}: unmapped cell {name}")
     # A wrapper made only of black boxes has no area
     if "area" not in design and cells + len(macros) > 0:
@@ -88,7 +92,7 @@ def read_stat(path, black_boxes, areas):
     if missing:
         raise ReportError(f"{path}: no liberty area for {' '.join(sorted(missing))}")
     area = design.get("area", 0.0) - sum(areas[name] * count for name, count in macros.items())
-    return cells, area, macros
+    return cells, area, macros, boxes
 
 
 def read_summary(path):
@@ -181,18 +185,21 @@ def main():
                 continue
             out = os.path.join(args.build, unit["top"])
             need(os.path.join(out, "yosys.log"))
-            cells, area, macros = read_stat(need(os.path.join(out, "stat.json")),
-                                            unit["black_boxes"], areas)
+            cells, area, macros, boxes = read_stat(need(os.path.join(out, "stat.json")),
+                                                   unit["black_boxes"], areas)
             totals["cells"] += unit["count"] * cells
             totals["area"] += unit["count"] * area
             totals["macros"] += unit["count"] * sum(macros.values())
             totals["macro area"] += unit["count"] * sum(areas[name] * count
                                                         for name, count in macros.items())
             macro_text = ", ".join(f"{count} {name}" for name, count in sorted(macros.items()))
+            box_text = ", ".join(f"{count} {name}" for name, count in sorted(boxes.items()))
             lines.append(f"{unit['top']} ({unit['count']} in cl_top)")
             lines.append(f"  {'cells':<18}{cells:>10,}")
             lines.append(f"  {'cell area':<18}{area:>10,.1f}")
             lines.append(f"  {'macros':<18}{macro_text or 'none'}")
+            if boxes:
+                lines.append(f"  {'units inside':<18}{box_text}")
             if unit["timed"]:
                 slack, failing, paths = read_timing(out, unit["black_boxes"])
                 lines.append(f"  {'worst slack':<18}{slack:>10.1f}")
