@@ -37,7 +37,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        drained, logged and ignored. ``abort`` (top) aborts a job queued, with
        a sense outstanding, while staging, loading, with its bank queued,
        inside an engine, near the end of a decode and in data out, and
-       checks a new job started at once against the model. ``watchdog``
+       checks a new job started at once against the model. In its sweep
+       across data out the other 63 contexts are quarantined, so the new
+       job takes the aborted job's context. ``watchdog``
        (top) expires jobs queued and in an engine and sweeps the expiry
        across decode results, sense results and ``ABORT`` writes.
        ``random_stops`` (top) aborts one job in ten and runs a short
@@ -51,8 +53,12 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``ring_full`` (top) keeps 64 completions in the ring while more jobs
        finish and checks that each job completes once with the model's
        outcome. ``abort`` (top) aborts a delivered job that waits for room
-       in a full ring and lets its watchdog expire, and checks that it
-       completes DELIVERED, once.
+       in a full ring, once its decode is counted and its whole payload is
+       written and answered, lets its watchdog expire, and checks that it
+       completes DELIVERED, once. ``abort`` (top) also sweeps an abort
+       across a HARD job's data out, up to past its last write response,
+       and accepts only DELIVERED with the model's fields or ABORTED with
+       whole bursts of the correct payload.
    * - R3
      - A SOFT2 sense fails after 150 beats have been XORed into the w1 plane,
        the slot is released, and SOFT3 adds its two senses to a slot that
@@ -64,7 +70,8 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - Model test ``ladder`` checks that SOFT3 senses all five after a SOFT2
        sense failure. ``soft_errors`` (top) fails each SOFT2 sense in
        mid-stream with SOFT3 after it and checks the five fresh senses, and
-       fails each SOFT3 sense in a fresh slot and in the reused one.
+       fails each SOFT3 sense in a fresh slot and in the reused one, and a
+       SOFT3 sense in both kinds of slot with XOR after it.
        ``soft`` (top) runs SOFT3 with SOFT2 disabled. ``soft_slots`` (top)
        keeps more soft jobs than slots, checks that no more than four hold
        soft senses at once, and sends a stale copy of a finished job's soft

@@ -110,7 +110,10 @@ Tests
        without SOFT3 after it, SOFT3 into a fresh slot, SOFT3 added to the
        SOFT2 slot), failures at the first and last beat, a short and a long
        response, staging write errors on soft senses, and a sweep sense that
-       fails or hits a staging write error with SOFT2 after it
+       fails or hits a staging write error with SOFT2 after it. A SOFT3
+       sense that fails in mid-stream is also followed by XOR, once in a
+       fresh slot (SOFT3 alone, a random role) and once in the SOFT2 slot
+       (role -2), and the rebuild must deliver with the model's completion
    * - top ``soft_slots``
      - twelve soft jobs on long senses, more than the four slots, and a
        stale copy of a finished job's soft response sent while its slot
@@ -147,8 +150,17 @@ Tests
        loaded, with its bank queued behind two 20-iteration decodes, inside
        an engine (300 to 1,500 cycles after the engine start), and eight
        times near the end of a decode and in data out; each followed at once
-       by a new job. A delivered job waiting for ring room is aborted and
-       its watchdog expires, and it still completes DELIVERED (R2)
+       by a new job. Twelve HARD jobs are then aborted at offsets spread
+       from the start of the engine's output pass to 96 cycles past the
+       last data-out response of an undisturbed job, with the other 63
+       contexts quarantined so that the new job posted at once must take
+       the aborted job's context. Each must complete DELIVERED as the model
+       says, or ABORTED with every field as it stood before the decode
+       result and only whole bursts of the correct payload written, and the
+       run prints how many ended each way. A delivered job waiting for ring
+       room, with its decode counted and its whole payload written and
+       answered, is aborted and its watchdog expires, and it still completes
+       DELIVERED (R2)
    * - top ``watchdog``
      - ``WATCHDOG`` = 1 with the job queued (its request shown on the port
        is taken once the port opens after the expiry), with a sense withheld
@@ -174,7 +186,10 @@ Tests
        buffer, armed 20 columns into the engine's output pass, stops data
        out after some bursts were written; the job must still deliver the
        clean payload with one restart and more than one payload's worth of
-       data-out beats
+       data-out beats. A single-bit and a double-bit error in the
+       accumulator of a one-member stripe, which the rebuild reads in its
+       check pass and again in its stream pass, must each add exactly 1 to
+       ``MEM_CORRECTED`` or ``MEM_UNCORRECTED`` of the XOR accumulators
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and
@@ -290,10 +305,17 @@ expiry lands while a given sense or decode of the job is pending
 (``abort_at`` in ``cl_ladder_faults_t``), and the completion keeps the step
 reached and the reason of the last failure so far. Where a stop lands is
 set by the testbench, not measured, so an aborted completion is checked for
-its status, step, reason, restarts and miscorrections, at most the model's
-senses and no complete payload. The offsets, ones disparity and iteration
-fields are left out because they change at points inside a step that the
-ports do not show.
+its status, step, reason, restarts and miscorrections and at most the model's
+senses. The offsets, ones disparity and iteration fields are left out
+because they change at points inside a step that the ports do not show,
+except in the data-out sweep of ``abort``, where the job has no result yet
+and every field must be as the model's stopped run leaves it.
+
+Data out writes a burst only once its beats were read out and checked, so
+every data-out burst that is answered OKAY must carry the payload's bytes,
+whatever the job's outcome, and no data-out burst of a job may be open
+when its completion is read. An ABORTED or TIMEOUT job may have written any
+number of whole bursts, up to the whole payload.
 
 Where an abort or expiry can come just before or just after the outcome is
 decided, the job carries both model runs and the completion must match one
@@ -494,10 +516,11 @@ testbench.
 Known gaps
 ----------
 
-The ``abort`` test does not force the new job into the aborted job's
-context. It counts how often it lands there and prints the count, because
-the block's free list decides. The ``watchdog`` test forces it for three
-of its five stages by quarantining the other 63 contexts. An expiry on
+The ``abort`` test forces the new job into the aborted job's context only
+in its data-out sweep, where the other 63 contexts are quarantined. In its
+other cases it counts how often the new job lands there, because the
+block's free list decides. The ``watchdog`` test forces it for three
+of its five stages in the same way. An expiry on
 exactly the cycle of a decode result, a sense result or an abort cannot be
 placed from the ports. The ``watchdog`` test sweeps the expiry across those
 events, accepts either outcome the interface allows, and prints how many

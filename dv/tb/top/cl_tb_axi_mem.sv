@@ -248,6 +248,19 @@ module cl_tb_axi_mem
     return 1'b1;
   endfunction
 
+  // Write bursts into [lo, hi) that have not had their response
+  function automatic int writes_open(longint unsigned lo, longint unsigned hi);
+    int count;
+    count = 0;
+    foreach (aw_q[i])
+    if (aw_q[i].addr < hi && aw_q[i].addr + longint'((aw_q[i].len + 1) * BeatBytes) > lo) count++;
+    for (int id = 0; id < Ids; id++)
+    foreach (b_q[id][i])
+    if (b_q[id][i].addr < hi && b_q[id][i].addr + longint'((b_q[id][i].len + 1) * BeatBytes) > lo)
+      count++;
+    return count;
+  endfunction
+
   function automatic bit match_fail(bit write, int id, longint unsigned addr, int len,
                                     output bit one_beat);
     longint unsigned last;

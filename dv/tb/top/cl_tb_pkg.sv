@@ -568,9 +568,8 @@ package cl_tb_pkg;
     // one may add up to total_slack iterations to its total
     bit                     aborted_check;
     int                     total_slack;
-    // Stopped while its result waited for the last data-out response, so the output
-    // address may hold the whole payload
-    bit                     whole_payload_ok;
+    // Stopped at a known point of a race, so every field is the stopped run's
+    bit                     stop_fields;
 
     // An abort or expiry racing the job's end: the completion may show either the stop
     // (result) or the run without it (alt_result); race_any_stop accepts TIMEOUT and ABORTED
@@ -629,7 +628,7 @@ package cl_tb_pkg;
       abort_index = 0;
       abort_status = 0;
       aborted_check = 1'b0;
-      whole_payload_ok = 1'b0;
+      stop_fields = 1'b0;
       total_slack = 0;
       race = 1'b0;
       race_any_stop = 1'b0;

@@ -1234,8 +1234,9 @@
   endtask
 
   // Sense failures, wrong lengths and staging errors on every soft role and a sweep sense
+  // With stripe members the descriptor also enables XOR, which follows the failed step
   task automatic soft_fault_job(int step_mask, real retention, int role, int occurrence, sense_fault_e fault,
-                                bit stage_error, string scenario);
+                                bit stage_error, string scenario, int stripe = 0);
     /* verilator no_inline_task */
     tb_job job;
     int n;
@@ -1243,6 +1244,7 @@
     /* verilator unroll_disable */
     for (int attempt = 0; attempt < 20 && n < 0; attempt++) begin
       new_stressed_job(job, step_mask, CW_NORMAL, retention, 0.0);
+      if (stripe > 0) add_stripe(job, stripe, rng.range(0, stripe - 1));
       expect_job(job);
       n = sense_index(job, role, occurrence);
     end
@@ -1250,13 +1252,14 @@
     if (stage_error) job.stage_error_mask[n] = 1'b1;
     else add_sense_fault(job, n, fault);
     launch(job);
+    if (stripe > 0) require_reason(job, CL_STATUS_DELIVERED, CL_STEP_XOR, CL_REASON_NONE, scenario);
     tb_note($sformatf("%s: sense %0d, model %s step %0d", scenario, n, status_name(job.result[RES_STATUS]),
                       job.result[RES_LAST_STEP]));
   endtask
 
   task automatic test_soft_errors();
     /* verilator no_inline_task */
-    cycle_budget = scaled_budget(80_000);
+    cycle_budget = scaled_budget(95_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -1276,6 +1279,14 @@
                    "SOFT3 failure, reused slot");
     soft_fault_job(MaskSoft2 | MaskSoft3, 250.0, CL_ROLE_SOFT_PLUS2, 0, SENSE_FAIL_MID, 1'b0,
                    "SOFT3 failure, reused slot");
+
+    // SOFT3 fails in mid-stream and XOR rebuilds the codeword from its stripe
+    if (CL_XOR_EN) begin
+      soft_fault_job(MaskSoft3 | MaskXor, 185.0, rng.range(int'(CL_ROLE_SOFT_CENTER), int'(CL_ROLE_SOFT_PLUS2)), 0,
+                     SENSE_FAIL_MID, 1'b0, "SOFT3 failure in a fresh slot, XOR after", 3);
+      soft_fault_job(MaskSoft2 | MaskSoft3 | MaskXor, 250.0, CL_ROLE_SOFT_MINUS2, 0, SENSE_FAIL_MID, 1'b0,
+                     "SOFT3 failure in the reused slot, XOR after", 2);
+    end
 
     // Failure at the first beat and at the last, wrong lengths and staging write errors
     soft_fault_job(MaskSoft2 | MaskSoft3, 170.0, CL_ROLE_SOFT_PLUS1, 0, SENSE_FAIL_FIRST, 1'b0, "SOFT2 first beat");
@@ -1757,6 +1768,114 @@
     $fatal(1, "setup: no HARD job runs to the iteration limit");
   endtask
 
+  // Abort by tag swept across data out, from 48 cycles before the first data-out burst of an
+  // undisturbed job (timed from the start of the engine's output pass) to 64 cycles past its
+  // last write response. The other 63 contexts are quarantined, so the job posted at once
+  // after each abort takes the aborted job's context. Each outcome must be DELIVERED with the
+  // model's fields and payload, or ABORTED with the fields as they stood before the decode
+  // result and whole bursts of the correct payload.
+  localparam int SweepPoints = 10;
+
+  task automatic abort_data_out_sweep(ref int reused);
+    /* verilator no_inline_task */
+    tb_job job;
+    int columns_before;
+    longint unsigned start;
+    int first_burst;
+    int last_response;
+    int from;
+    int span;
+    int delivered;
+    int no_beats;
+    int some_bursts;
+    int whole_payload;
+    int reused_before;
+
+    // Output pass start to the first data-out burst and to the last response, job left alone
+    new_job(job, MaskHard, CW_NORMAL, 1'b0);
+    columns_before = dec_out_columns;
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_HARD, "abort sweep calibration");
+    while (dec_out_columns == columns_before) @(posedge clk);
+    start = cycle;
+    while (job.out_beats == 0) @(posedge clk);
+    first_burst = int'(cycle - start);
+    while (job.out_beats < CL_PAYLOAD_BEATS || !u_mem.idle()) @(posedge clk);
+    last_response = int'(cycle - start);
+    await_job(job, 50_000, "abort sweep calibration");
+    from = (first_burst > 48) ? first_burst - 48 : 0;
+    span = last_response + 64 - from;
+    progress($sformatf("abort sweep: first data-out burst %0d and last response %0d cycles after the output pass start",
+                       first_burst, last_response));
+
+    quarantine_contexts(CL_JOBS - 1);
+    delivered = 0;
+    no_beats = 0;
+    some_bursts = 0;
+    whole_payload = 0;
+    /* verilator unroll_disable */
+    for (int p = 0; p < SweepPoints; p++) begin
+      int offset;
+      offset = from + p * span / (SweepPoints - 1);
+      new_job(job, MaskHard, CW_NORMAL, p % 2 == 1);
+      job.race = 1'b1;
+      job.stop_fields = 1'b1;
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+      columns_before = dec_out_columns;
+      launch(job);
+      while (dec_out_columns == columns_before && !job.completed) @(posedge clk);
+      repeat (offset) @(posedge clk);
+      abort_tag(job);
+      reused_before = reused;
+      follow_up(job, reused);
+      void'(tb_check(reused == reused_before + 1, $sformatf(
+                     "%s: the next job took another context than the only free one", job.describe())));
+      if (!job.race_stopped) delivered++;
+      else if (job.out_beats == 0) no_beats++;
+      else if (job.out_beats < CL_PAYLOAD_BEATS) some_bursts++;
+      else whole_payload++;
+      progress($sformatf("abort sweep: offset %0d, %s with %0d data-out beats", offset,
+                         job.race_stopped ? "ABORTED" : "DELIVERED", job.out_beats));
+    end
+    $display("abort: data-out sweep of %0d aborts from %0d to %0d cycles after the output pass start: %0d DELIVERED, ABORTED with no burst %0d, with some bursts %0d, with the whole payload %0d",
+             SweepPoints, from, from + span, delivered, no_beats, some_bursts, whole_payload);
+    release_quarantine();
+    progress("abort sweep: quarantine released");
+  endtask
+
+  // Wait until the job behind a full completion ring has its outcome decided: every decode
+  // counted and the whole payload written with every response back. A counted decode with
+  // the buffer idle is not enough, because the buffer is idle too before the first data-out
+  // burst and between two of them, and an abort taken there stops the job. The result then
+  // gets 64 cycles to reach the scheduler.
+  task automatic wait_delivered_in_full_ring(tb_job job, int decodes_before);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    int waited;
+    bit early;
+    waited = 0;
+    early = 1'b0;
+    do begin
+      repeat (500) @(posedge clk);
+      waited += 500;
+      reg_read(CL_REG_DECODES, value);
+      if (!early && int'(value) >= decodes_before + RING_ENTRIES + 1 && u_mem.idle() &&
+          job.out_beats < CL_PAYLOAD_BEATS) begin
+        early = 1'b1;
+        progress($sformatf("every decode counted and the buffer idle with %0d of %0d data-out beats of %s written",
+                           job.out_beats, CL_PAYLOAD_BEATS, job.describe()));
+      end
+    end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || job.out_beats < CL_PAYLOAD_BEATS ||
+                !u_mem.idle()) && waited < 400_000);
+    void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
+                   "every decode done with the completion ring full"));
+    void'(tb_check_eq(job.out_beats, CL_PAYLOAD_BEATS,
+                      "data-out beats written with the completion ring full"));
+    void'(tb_check_eq(u_mem.writes_open(longint'(job.out_addr), longint'(job.out_addr) + PAYLOAD_BYTES), 0,
+                      "data-out bursts without their response with the completion ring full"));
+    repeat (64) @(posedge clk);
+  endtask
+
   task automatic test_abort();
     /* verilator no_inline_task */
     tb_job job;
@@ -1765,10 +1884,9 @@
     int stopped_count;
     int starts;
     int decodes_before;
-    int waited;
     bit shown;
     logic [31:0] value;
-    cycle_budget = scaled_budget(180_000);
+    cycle_budget = scaled_budget(350_000);
     reset_dut();
     configure(20);
     start_reader();
@@ -1880,6 +1998,7 @@
       u_mem.b_delay_max = 20;
     end
     $display("abort: %0d of 8 aborts near the end of a decode stopped the job", stopped_count);
+    abort_data_out_sweep(reused);
 
     // Waiting for ring room: the outcome is fixed, so an abort and an expiry change nothing (R2)
     reader_hold = 1'b1;
@@ -1889,14 +2008,7 @@
     new_job(job, MaskHard, CW_NORMAL, 1'b0);
     launch(job);
     require(job, CL_STATUS_DELIVERED, CL_STEP_HARD, "abort while waiting for ring room");
-    waited = 0;
-    do begin
-      repeat (2000) @(posedge clk);
-      waited += 2000;
-      reg_read(CL_REG_DECODES, value);
-    end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || !u_mem.idle()) && waited < 400_000);
-    void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
-                   "every decode done with the completion ring full"));
+    wait_delivered_in_full_ring(job, decodes_before);
     reg_read(CL_REG_CPL_TAIL, value);
     void'(tb_check_eq((int'(value[6:0]) - cpl_head) & 127, RING_ENTRIES, "completion ring fill"));
     abort_tag(job);
@@ -1984,7 +2096,6 @@
     tb_job job;
     tb_job busy[2];
     int reused;
-    int waited;
     logic [31:0] value;
     int decodes_before;
     reused = 0;
@@ -2038,7 +2149,6 @@
     // waits for them while the expiry comes, and the whole payload may be written
     new_job(job, MaskHard, CW_NORMAL, 1'b0);
     expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_DECODE, 0);
-    job.whole_payload_ok = 1'b1;
     launch(job);
     while (job.out_beats == 0 && cycle < job.submit_cycle + 16 * WatchdogUnit) @(posedge clk);
     u_mem.b_valid_pct = 0;
@@ -2056,14 +2166,7 @@
     new_job(job, MaskHard, CW_NORMAL, 1'b0);
     launch(job);
     require(job, CL_STATUS_DELIVERED, CL_STEP_HARD, "expiry while waiting for ring room");
-    waited = 0;
-    do begin
-      repeat (2000) @(posedge clk);
-      waited += 2000;
-      reg_read(CL_REG_DECODES, value);
-    end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || !u_mem.idle()) && waited < 400_000);
-    void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
-                   "every decode done with the completion ring full"));
+    wait_delivered_in_full_ring(job, decodes_before);
     expire_now(job);
     reader_hold = 1'b0;
     wait_done("watchdog while waiting for ring room");
@@ -2465,6 +2568,35 @@
         inject_job(job, int'(CL_MEM_XOR), d == 1, MEM_FAULT_XOR, 1, 0, 0, taken);
         void'(tb_check(taken, $sformatf("%s-bit error in an XOR accumulator taken",
                                         d == 1 ? "double" : "single")));
+      end
+
+      // A one-member stripe: the only accumulation takes the flip and the rebuild reads the
+      // word in its check pass and again in its stream pass, yet the word counts once
+      /* verilator unroll_disable */
+      for (int d = 0; d < 2; d++) begin
+        logic [31:0] corrected_before;
+        logic [31:0] uncorrected_before;
+        logic [31:0] corrected_after;
+        logic [31:0] uncorrected_after;
+        reg_read(REG_MEM_CORRECTED + 16'(4 * CL_MEM_XOR), corrected_before);
+        reg_read(REG_MEM_UNCORRECTED + 16'(4 * CL_MEM_XOR), uncorrected_before);
+        xor_job(job, MaskXor, 1'b0, 1);
+        arm_inject(int'(CL_MEM_XOR), 0, d == 1, 1'b0, 0);
+        inject_job(job, int'(CL_MEM_XOR), d == 1, MEM_FAULT_XOR, 1, 0, 0, taken);
+        void'(tb_check(taken, $sformatf("%s-bit error in the accumulator of a one-member stripe taken",
+                                        d == 1 ? "double" : "single")));
+        if (d == 1) require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_MEMORY,
+                                   "double-bit error in the accumulator of a one-member stripe");
+        else require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "single-bit error in the accumulator of a one-member stripe");
+        repeat (8) @(posedge clk);
+        reg_read(REG_MEM_CORRECTED + 16'(4 * CL_MEM_XOR), corrected_after);
+        reg_read(REG_MEM_UNCORRECTED + 16'(4 * CL_MEM_XOR), uncorrected_after);
+        void'(tb_check_eq(corrected_after - corrected_before, d == 1 ? 0 : 1,
+                          $sformatf("MEM_CORRECTED of XOR counts of a %s-bit accumulator word read by the rebuild",
+                                    d == 1 ? "double" : "single")));
+        void'(tb_check_eq(uncorrected_after - uncorrected_before, d == 1 ? 1 : 0,
+                          $sformatf("MEM_UNCORRECTED of XOR counts of a %s-bit accumulator word read by the rebuild",
+                                    d == 1 ? "double" : "single")));
       end
     end
 

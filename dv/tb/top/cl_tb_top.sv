@@ -692,6 +692,31 @@ module cl_tb_top;
     checks_passed++;
   endtask
 
+  // A data-out burst is issued only once its beats were read out and checked, so each beat
+  // is the payload's, whether the job ends DELIVERED or is stopped after the burst
+  task automatic check_out_burst(tb_job job, longint unsigned first, int beats);
+    /* verilator no_inline_task */
+    int beat0;
+    bit model_payload;
+    beat0 = int'((first - longint'(job.out_addr)) / 32);
+    model_payload = job.result[RES_PAYLOAD_WRITTEN] != 0 ||
+        (job.race && job.alt_result[RES_PAYLOAD_WRITTEN] != 0);
+    /* verilator unroll_disable */
+    for (int b = 0; b < beats; b++) begin
+      logic [255:0] seen;
+      logic [255:0] expected;
+      seen = u_mem.read_beat(first + 32 * b);
+      for (int i = 0; i < 32; i++)
+        expected[8*i+:8] = model_payload ? job.payload[32*(beat0+b)+i] : job.original[32*(beat0+b)+i];
+      if (seen != expected) begin
+        tb_fail($sformatf("%s: data-out beat %0d (write 0x%08h) is not the payload's",
+                          job.describe(), beat0 + b, first));
+        return;
+      end
+    end
+    checks_passed++;
+  endtask
+
   // Every burst the buffer saw, checked against the live jobs and the staging slots
   task automatic handle_burst(axi_burst_t burst);
     /* verilator no_inline_task */
@@ -804,6 +829,7 @@ module cl_tb_top;
         return;
       end
       jobs[owner].out_beats += beats;
+      if (!burst.fail) check_out_burst(jobs[owner], first, beats);
       // An abort may stop data out after some of its bursts
       if (jobs[owner].result[RES_PAYLOAD_WRITTEN] == 0 && !jobs[owner].aborted_check &&
           !jobs[owner].race) begin
@@ -1651,21 +1677,18 @@ module cl_tb_top;
               job.senses_seen,
               job.result[RES_SENSES])
       ));
-      // A stop taken while the last data-out response or the DELIVERED result is on its
-      // way leaves the whole payload written
-      void'(tb_check(
-          job.out_beats < CL_PAYLOAD_BEATS || job.result[RES_PAYLOAD_WRITTEN] != 0 ||
-              job.whole_payload_ok || job.race_stopped,
-          {
-            who, " aborted job wrote its whole payload"
-          }
-      ));
+      // Data out stops before its next burst, so any number of whole bursts may have been
+      // written, up to the whole payload; each was checked as it was written
+      if (job.stop_fields) check_fields(cpl, job, who);
     end else begin
       check_fields(cpl, job, who);
     end
     if (job.ctx_index >= 0) begin
       void'(tb_check_eq(cpl.job, job.ctx_index, {who, " job context against its sense tags"}));
     end
+    void'(tb_check_eq(
+        u_mem.writes_open(longint'(job.out_addr), longint'(job.out_addr) + PAYLOAD_BYTES), 0,
+        {who, " data-out bursts without their response at the completion"}));
     void'(tb_check(
         {cpl.reserved0c, cpl.reserved0, cpl.reserved0a, cpl.reserved0b, cpl.reserved1, cpl.reserved5,
                     cpl.reserved6, cpl.reserved7} == '0,
