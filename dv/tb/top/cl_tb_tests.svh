@@ -1817,12 +1817,14 @@
     for (int p = 0; p < SweepPoints; p++) begin
       int offset;
       offset = from + p * span / (SweepPoints - 1);
-      new_job(job, MaskHard, CW_NORMAL, p % 2 == 1);
+      new_job(job, MaskHard, CW_NORMAL, 1'b0);
       job.race = 1'b1;
       job.stop_fields = 1'b1;
       expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
       columns_before = dec_out_columns;
       launch(job);
+      if (job.alt_result[RES_STATUS] != int'(CL_STATUS_DELIVERED))
+        $fatal(1, "setup of the abort sweep: the model does not deliver %s", job.describe());
       while (dec_out_columns == columns_before && !job.completed) @(posedge clk);
       repeat (offset) @(posedge clk);
       abort_tag(job);
@@ -1835,7 +1837,7 @@
       else if (job.out_beats < CL_PAYLOAD_BEATS) some_bursts++;
       else whole_payload++;
       progress($sformatf("abort sweep: offset %0d, %s with %0d data-out beats", offset,
-                         job.race_stopped ? "ABORTED" : "DELIVERED", job.out_beats));
+                         status_name(job.result[RES_STATUS]), job.out_beats));
     end
     $display("abort: data-out sweep of %0d aborts from %0d to %0d cycles after the output pass start: %0d DELIVERED, ABORTED with no burst %0d, with some bursts %0d, with the whole payload %0d",
              SweepPoints, from, from + span, delivered, no_beats, some_bursts, whole_payload);
@@ -1886,7 +1888,7 @@
     int decodes_before;
     bit shown;
     logic [31:0] value;
-    cycle_budget = scaled_budget(350_000);
+    cycle_budget = scaled_budget(300_000);
     reset_dut();
     configure(20);
     start_reader();
