@@ -1768,7 +1768,7 @@
     $fatal(1, "setup: no HARD job runs to the iteration limit");
   endtask
 
-  // Abort by tag swept across data out, from 48 cycles before the first data-out burst of an
+  // Abort by tag swept across data out, from 96 cycles before the first data-out burst of an
   // undisturbed job (timed from the start of the engine's output pass) to 64 cycles past its
   // last write response. The other 63 contexts are quarantined, so the job posted at once
   // after each abort takes the aborted job's context. Each outcome must be DELIVERED with the
@@ -1803,7 +1803,7 @@
     while (job.out_beats < CL_PAYLOAD_BEATS || !u_mem.idle()) @(posedge clk);
     last_response = int'(cycle - start);
     await_job(job, 50_000, "abort sweep calibration");
-    from = (first_burst > 48) ? first_burst - 48 : 0;
+    from = (first_burst > 96) ? first_burst - 96 : 0;
     span = last_response + 64 - from;
     progress($sformatf("abort sweep: first data-out burst %0d and last response %0d cycles after the output pass start",
                        first_burst, last_response));
