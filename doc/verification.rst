@@ -150,11 +150,12 @@ Tests
        loaded, with its bank queued behind two 20-iteration decodes, inside
        an engine (300 to 1,500 cycles after the engine start), and eight
        times near the end of a decode and in data out; each followed at once
-       by a new job. Twelve HARD jobs are then aborted at offsets spread
-       from the start of the engine's output pass to 96 cycles past the
-       last data-out response of an undisturbed job, with the other 63
-       contexts quarantined so that the new job posted at once must take
-       the aborted job's context. Each must complete DELIVERED as the model
+       by a new job. Ten HARD jobs are then aborted at offsets spread from
+       96 cycles before the first data-out burst of an undisturbed job to
+       64 cycles past its last data-out response, timed from the start of
+       the engine's output pass, with the other 63 contexts quarantined so
+       that the new job posted at once must take the aborted job's
+       context. Each must complete DELIVERED as the model
        says, or ABORTED with every field as it stood before the decode
        result and only whole bursts of the correct payload written, and the
        run prints how many ended each way. A delivered job waiting for ring
