@@ -417,20 +417,20 @@ The budgets are those set in the tests from these cycle counts.
      - 5,367
      - 156
    * - ``watchdog``, 1
-     - 223,218
+     - 220,099
      - 400,000
-     - 18,871
-     - 116
+     - 20,557
+     - 151
    * - ``valley``, 1
      - 104,636
      - 210,000
      - 5,809
      - 62
    * - ``abort``, 1
-     - 88,510
-     - 180,000
-     - 5,203
-     - 41
+     - 143,449
+     - 300,000
+     - 10,823 (7 failed)
+     - 37
    * - ``soft``, 1
      - 70,118
      - 140,000
@@ -462,19 +462,19 @@ The budgets are those set in the tests from these cycle counts.
      - 3,641
      - 25
    * - ``memory``, 1
-     - 74,972
+     - 83,113
      - 235,000
-     - 2,592
-     - 22
+     - 2,956
+     - 23
    * - ``soft_slots``, 1
      - 52,035
      - 105,000
      - 2,753
      - 22
    * - ``soft_errors``, 1
-     - 38,665
-     - 80,000
-     - 4,210
+     - 47,037
+     - 95,000
+     - 4,834
      - 16
    * - ``soft_wrong``, 1
      - 25,292
@@ -501,6 +501,18 @@ The budgets are those set in the tests from these cycle counts.
      - 5,000
      - 187
      - 1
+
+The rows of ``watchdog``, ``abort``, ``memory`` and ``soft_errors`` were
+measured again on a later tree, once the data-out abort sweep, the SOFT3
+failures followed by XOR and the accumulator counts had been added, with
+the testbench of ``make tb-top-build`` run with the arguments that
+``make tb-top`` gives it, two or three runs side by side. ``abort`` fails seven checks
+there, each the ones disparity of a job aborted in data out, as listed in
+the known issues. On the same tree at Z = 512, ``abort`` used 164,400
+cycles of 375,000 (12,076 checks passed, 8 failed for the same reason, 113
+s), ``watchdog`` 238,632 of 500,000 (22,499 passed, 165 s), ``memory``
+87,978 of 293,750 (3,193 passed, 44 s) and ``soft_errors`` 57,541 of
+118,750 (5,815 passed, 31 s).
 
 On main's RTL (e810e19) ``memory`` fails three checks: the APP error
 armed for the last iteration and the LLR error armed before a staged retry

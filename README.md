@@ -201,7 +201,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 
 | item | reason |
 |---|---|
-| `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before the scheduler split and the memory and engine changes that came with it, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
+| `abort` fails (listed in `TB_TOP_KNOWN_FAIL`) | in its data-out sweep, every job aborted after its HARD input was loaded completes ABORTED with ones disparity 0, while the model gives that input's disparity (7 of 10,830 checks at Z = 256 and 8 of 12,084 at Z = 512, seed 1, `make tb-top TB_TOP_TESTS=abort:1`). The Interface page defines the field as the disparity of the last hard read loaded, and the Ladder page (Errors and abort) keeps every field of an aborted job as it stood when the abort was taken, so the test keeps the model's value. Every other field and every data-out burst of those jobs is as the interface allows. The case "abort while waiting for ring room" (R2), which failed at Z = 512 before, aborted as soon as `DECODES` counted the decode and the buffer was idle. That also holds before the first data-out burst and between two bursts (the failing job had 16 of its 130 beats written), where the interface lets the job end ABORTED, so the case now waits for the whole payload and its responses, and it passes at Z = 256 and Z = 512 |
 | `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
@@ -209,5 +209,5 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | layout not run | `make pnr` is not written yet |
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
-| XOR accumulator errors counted twice | `MEM_CORRECTED` and `MEM_UNCORRECTED` count a faulty word once for every other memory, but cl_xor reads a rebuilt word in its check pass and again in its stream pass, so a faulty accumulator word counts twice (`doc/interface.rst` says so) |
+| accumulator count differs between two pages | the Interface page (Counters) says a faulty accumulator word read by the rebuild counts twice, once in its check pass and once in its stream pass, but the Architecture page (XOR rebuild engine) says the stream pass counts only double-bit errors. The `memory` test plants a single-bit and a double-bit error in the accumulator of a one-member stripe and requires exactly one count each, and it passes at Z = 256 and Z = 512, so the block follows the Architecture page |
 | repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself, the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
