@@ -169,7 +169,8 @@ Tests
        and in a 20-iteration decode. Expiry with the job's bank queued
        behind two 20-iteration decodes, while staging (write responses
        held), loading (read data held), in data out (write responses held
-       after the first burst) and while waiting for ring room, each followed
+       after the first burst) and while waiting for ring room with the whole
+       payload written and answered, each followed
        by a new job. For staging, loading and data out the other 63
        contexts are held in quarantine by aborted jobs with a withheld
        sense, so the new job must take the expired job's context. Then
