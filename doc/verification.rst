@@ -110,7 +110,10 @@ Tests
        without SOFT3 after it, SOFT3 into a fresh slot, SOFT3 added to the
        SOFT2 slot), failures at the first and last beat, a short and a long
        response, staging write errors on soft senses, and a sweep sense that
-       fails or hits a staging write error with SOFT2 after it
+       fails or hits a staging write error with SOFT2 after it. A SOFT3
+       sense that fails in mid-stream is also followed by XOR, once in a
+       fresh slot (SOFT3 alone, a random role) and once in the SOFT2 slot
+       (role -2), and the rebuild must deliver with the model's completion
    * - top ``soft_slots``
      - twelve soft jobs on long senses, more than the four slots, and a
        stale copy of a finished job's soft response sent while its slot
@@ -147,8 +150,18 @@ Tests
        loaded, with its bank queued behind two 20-iteration decodes, inside
        an engine (300 to 1,500 cycles after the engine start), and eight
        times near the end of a decode and in data out; each followed at once
-       by a new job. A delivered job waiting for ring room is aborted and
-       its watchdog expires, and it still completes DELIVERED (R2)
+       by a new job. Ten HARD jobs are then aborted at offsets spread from
+       96 cycles before the first data-out burst of an undisturbed job to
+       64 cycles past its last data-out response, timed from the start of
+       the engine's output pass, with the other 63 contexts quarantined so
+       that the new job posted at once must take the aborted job's
+       context. Each must complete DELIVERED as the model
+       says, or ABORTED with every field as it stood before the decode
+       result and only whole bursts of the correct payload written, and the
+       run prints how many ended each way. A delivered job waiting for ring
+       room, with its decode counted and its whole payload written and
+       answered, is aborted and its watchdog expires, and it still completes
+       DELIVERED (R2)
    * - top ``watchdog``
      - ``WATCHDOG`` = 1 with the job queued (its request shown on the port
        is taken once the port opens after the expiry), with a sense withheld
@@ -156,7 +169,8 @@ Tests
        and in a 20-iteration decode. Expiry with the job's bank queued
        behind two 20-iteration decodes, while staging (write responses
        held), loading (read data held), in data out (write responses held
-       after the first burst) and while waiting for ring room, each followed
+       after the first burst) and while waiting for ring room with the whole
+       payload written and answered, each followed
        by a new job. For staging, loading and data out the other 63
        contexts are held in quarantine by aborted jobs with a withheld
        sense, so the new job must take the expired job's context. Then
@@ -174,7 +188,10 @@ Tests
        buffer, armed 20 columns into the engine's output pass, stops data
        out after some bursts were written; the job must still deliver the
        clean payload with one restart and more than one payload's worth of
-       data-out beats
+       data-out beats. A single-bit and a double-bit error in the
+       accumulator of a one-member stripe, which the rebuild reads in its
+       check pass and again in its stream pass, must each add exactly 1 to
+       ``MEM_CORRECTED`` or ``MEM_UNCORRECTED`` of the XOR accumulators
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and
@@ -290,10 +307,17 @@ expiry lands while a given sense or decode of the job is pending
 (``abort_at`` in ``cl_ladder_faults_t``), and the completion keeps the step
 reached and the reason of the last failure so far. Where a stop lands is
 set by the testbench, not measured, so an aborted completion is checked for
-its status, step, reason, restarts and miscorrections, at most the model's
-senses and no complete payload. The offsets, ones disparity and iteration
-fields are left out because they change at points inside a step that the
-ports do not show.
+its status, step, reason, restarts and miscorrections and at most the model's
+senses. The offsets, ones disparity and iteration fields are left out
+because they change at points inside a step that the ports do not show,
+except in the data-out sweep of ``abort``, where the job has no result yet
+and every field must be as the model's stopped run leaves it.
+
+Data out writes a burst only once its beats were read out and checked, so
+every data-out burst that is answered OKAY must carry the payload's bytes,
+whatever the job's outcome, and no data-out burst of a job may be open
+when its completion is read. An ABORTED or TIMEOUT job may have written any
+number of whole bursts, up to the whole payload.
 
 Where an abort or expiry can come just before or just after the outcome is
 decided, the job carries both model runs and the completion must match one
@@ -394,20 +418,20 @@ The budgets are those set in the tests from these cycle counts.
      - 5,367
      - 156
    * - ``watchdog``, 1
-     - 223,218
+     - 220,099
      - 400,000
-     - 18,871
-     - 116
+     - 20,557
+     - 151
    * - ``valley``, 1
      - 104,636
      - 210,000
      - 5,809
      - 62
    * - ``abort``, 1
-     - 88,510
-     - 180,000
-     - 5,203
-     - 41
+     - 143,449
+     - 300,000
+     - 10,823 (7 failed)
+     - 37
    * - ``soft``, 1
      - 70,118
      - 140,000
@@ -439,19 +463,19 @@ The budgets are those set in the tests from these cycle counts.
      - 3,641
      - 25
    * - ``memory``, 1
-     - 74,972
+     - 83,113
      - 235,000
-     - 2,592
-     - 22
+     - 2,956
+     - 23
    * - ``soft_slots``, 1
      - 52,035
      - 105,000
      - 2,753
      - 22
    * - ``soft_errors``, 1
-     - 38,665
-     - 80,000
-     - 4,210
+     - 47,037
+     - 95,000
+     - 4,834
      - 16
    * - ``soft_wrong``, 1
      - 25,292
@@ -479,6 +503,18 @@ The budgets are those set in the tests from these cycle counts.
      - 187
      - 1
 
+The rows of ``watchdog``, ``abort``, ``memory`` and ``soft_errors`` were
+measured again on a later tree, once the data-out abort sweep, the SOFT3
+failures followed by XOR and the accumulator counts had been added, with
+the testbench of ``make tb-top-build`` run with the arguments that
+``make tb-top`` gives it, two or three runs side by side. ``abort`` fails seven checks
+there, each the ones disparity of a job aborted in data out, as listed in
+the known issues. On the same tree at Z = 512, ``abort`` used 164,400
+cycles of 375,000 (12,076 checks passed, 8 failed for the same reason, 113
+s), ``watchdog`` 238,632 of 500,000 (22,499 passed, 165 s), ``memory``
+87,978 of 293,750 (3,193 passed, 44 s) and ``soft_errors`` 57,541 of
+118,750 (5,815 passed, 31 s).
+
 On main's RTL (e810e19) ``memory`` fails three checks: the APP error
 armed for the last iteration and the LLR error armed before a staged retry
 read are never taken, so the staging-slot reload (design review S3) is not
@@ -494,10 +530,11 @@ testbench.
 Known gaps
 ----------
 
-The ``abort`` test does not force the new job into the aborted job's
-context. It counts how often it lands there and prints the count, because
-the block's free list decides. The ``watchdog`` test forces it for three
-of its five stages by quarantining the other 63 contexts. An expiry on
+The ``abort`` test forces the new job into the aborted job's context only
+in its data-out sweep, where the other 63 contexts are quarantined. In its
+other cases it counts how often the new job lands there, because the
+block's free list decides. The ``watchdog`` test forces it for three
+of its five stages in the same way. An expiry on
 exactly the cycle of a decode result, a sense result or an abort cannot be
 placed from the ports. The ``watchdog`` test sweeps the expiry across those
 events, accepts either outcome the interface allows, and prints how many
