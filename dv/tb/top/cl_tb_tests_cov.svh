@@ -254,12 +254,83 @@
     check_counters(1'b1);
   endtask
 
+  // The staging monitor against a planted buffer fault: one slot of an aborted stripe,
+  // staged while its context is quarantined, is overwritten with the sense data of an
+  // earlier job. The run passes only when the monitor flags that slot, once, and nothing
+  // else fails; that one failure is then taken back.
+  task automatic test_staging_wrong_job();
+    /* verilator no_inline_task */
+    tb_job job;
+    int failed_before;
+    int mismatches_before;
+    int members_out;
+    cycle_budget = 1_500_000;
+    reset_dut();
+    configure(8);
+    start_reader();
+    if (!CL_XOR_EN) $fatal(1, "test staging_wrong_job needs a build with XOR");
+    log_internal_free = 1'b1;
+    if (fail_fast) $fatal(1, "test staging_wrong_job expects one failed check and cannot run with +fail_fast");
+
+    // Donor: a stripe delivered as usual, whose last checked member read is planted later
+    xor_job(job, MaskXor, 1'b0, 3);
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "staging_wrong_job donor stripe");
+    wait_done("staging_wrong_job donor stripe");
+    void'(tb_check(staged_slots > 0, "staging_wrong_job donor slots staged and checked"));
+    stage_fault_donor = stage_last_checked.request;
+
+    // Slow senses, so the members out at the abort are all staged after it
+    u_sense.sense_min = 3000;
+    u_sense.sense_max = 5000;
+    xor_job(job, MaskXor, 1'b0, 12);
+    stop_anywhere(job, CL_STATUS_ABORTED);
+    launch(job);
+    while (job.senses_seen < 6) @(posedge clk);
+    members_out = job.senses_seen;
+    failed_before = int'(checks_failed);
+    mismatches_before = stage_mismatches;
+    stage_fault_slot = -1;
+    stage_fault_done = 1'b0;
+    stage_fault_ctx = job.ctx_index;
+    abort_tag(job);
+    await_completion(job);
+    wait_done("staging_wrong_job aborted stripe");
+    while (u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1500;
+    $display("staging_wrong_job: %0d member senses out at the abort, planted slot %0d of context %0d",
+             members_out, stage_fault_slot % CL_SLOTS_PER_JOB, stage_fault_slot / CL_SLOTS_PER_JOB);
+
+    if (tb_check(
+            stage_fault_done &&
+            stage_mismatches == mismatches_before + 1 &&
+            stage_mismatch_slot == stage_fault_slot &&
+            int'(checks_failed) == failed_before + 1,
+            $sformatf(
+                "staging monitor on the planted slot: fault written %0b, %0d mismatches flagged (slot %0d, planted %0d), %0d checks failed",
+                stage_fault_done,
+                stage_mismatches - mismatches_before,
+                stage_mismatch_slot,
+                stage_fault_slot,
+                int'(checks_failed) - failed_before)
+        )) begin
+      checks_failed = failed_before;
+      $display("staging_wrong_job: the monitor flagged the planted slot and nothing else");
+    end
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_cov_test(string name);
     /* verilator no_inline_task */
     case (name)
       "cov_xor": test_cov_xor();
       "cov_stops": test_cov_stops();
       "cov_memory": test_cov_memory();
+      "staging_wrong_job": test_staging_wrong_job();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -295,15 +295,38 @@ module cl_tb_top;
     SLOT_UNTRACKED
   } slot_state_e;
 
+  // One sense response as the staging monitor tracks it: its request, the job and stripe
+  // member it was sensed for (or -1), and whether it was sent with a fault
+  typedef struct {
+    sense_request_t request;
+    int             job;
+    int             member;
+    bit             faulted;
+  } stage_source_t;
+
   slot_state_e                      slot_state                      [    SlotCount];
-  sense_request_t                   slot_request                    [    SlotCount];
+  stage_source_t                    slot_source                     [    SlotCount];
+  bit                               slot_sourced                    [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_written                    [    SlotCount];
   bit             [CL_CW_BEATS-1:0] slot_read                       [    SlotCount];
   int                               ctx_gen                         [      CL_JOBS];
-  int                               ctx_job                         [      CL_JOBS];
-  bit                               ctx_faulted                     [      CL_JOBS];
-  sense_request_t                   ctx_request                     [      CL_JOBS];
   int                               ctx_scratch                     [      CL_JOBS];
+
+  // Responses that have started on the sense stream and not yet begun their staging fill,
+  // oldest first. The block stages responses in stream order, so the next fill of a
+  // context belongs to its oldest pending response.
+  stage_source_t                    stage_pending                   [            $];
+  int                               stage_unsure                    [      CL_JOBS];
+  int                               stage_mismatches = 0;
+  int                               stage_mismatch_slot = -1;
+  stage_source_t                    stage_last_checked;
+
+  // Planted buffer fault of the staging_wrong_job test: the next fill of the context is
+  // overwritten with the donor's sense data as it arrives
+  int                               stage_fault_ctx = -1;
+  int                               stage_fault_slot = -1;
+  bit                               stage_fault_done = 1'b0;
+  sense_request_t                   stage_fault_donor;
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
   int                               loaded_slots = 0;
@@ -567,26 +590,38 @@ module cl_tb_top;
     longint unsigned lo;
     int ctx;
     tb_job job;
+    stage_source_t source;
     ctx = int'(request.req.tag.job);
     key = addr_key(request.address);
+    // A new generation starts only once every response of the last one has been staged,
+    // so what is still pending of an older one (a failed sense) staged nothing
     if (ctx_gen[ctx] != int'(request.req.tag.gen)) begin
       ctx_gen[ctx] = int'(request.req.tag.gen);
       ctx_scratch[ctx] = -1;
+      stage_unsure[ctx] = 0;
       /* verilator unroll_disable */
       for (int s = 0; s < CL_SLOTS_PER_JOB; s++) begin
         slot_state[ctx*CL_SLOTS_PER_JOB+s] = SLOT_FREE;
+        slot_sourced[ctx*CL_SLOTS_PER_JOB+s] = 1'b0;
         slot_written[ctx*CL_SLOTS_PER_JOB+s] = '0;
         slot_read[ctx*CL_SLOTS_PER_JOB+s] = '0;
       end
+      /* verilator unroll_disable */
+      for (int i = stage_pending.size() - 1; i >= 0; i--)
+      if (int'(stage_pending[i].request.req.tag.job) == ctx) stage_pending.delete(i);
     end
-    ctx_request[ctx] = request;
-    ctx_faulted[ctx] = !(request.fault inside {SENSE_GOOD, SENSE_DUPLICATE});
-    ctx_job[ctx] = live_by_addr.exists(key) ? live_by_addr[key] : -1;
+
+    source.request = request;
+    source.faulted = !(request.fault inside {SENSE_GOOD, SENSE_DUPLICATE});
+    source.job = live_by_addr.exists(key) ? live_by_addr[key] :
+        member_owner.exists(key) ? member_owner[key] : -1;
+    source.member = member_owner.exists(key) ? member_index[key] : -1;
+    stage_pending.push_back(source);
+
     lo = longint'(cfg_staging_base) + longint'(ctx) * JOB_STAGING_BYTES;
-    if (ctx_job[ctx] < 0 && member_owner.exists(key)) begin
+    if (!live_by_addr.exists(key) && member_owner.exists(key)) begin
       int member;
-      ctx_job[ctx] = member_owner[key];
-      job = jobs[ctx_job[ctx]];
+      job = jobs[source.job];
       member = member_index[key];
       // Members of one job are staged side by side and decoded in list order, so a member's
       // staging error is tied to its own data and its load error to its own slot (armed
@@ -609,8 +644,8 @@ module cl_tb_top;
       end
       return;
     end
-    if (ctx_job[ctx] < 0) return;
-    job = jobs[ctx_job[ctx]];
+    if (source.job < 0) return;
+    job = jobs[source.job];
     if (request.index < 64 && job.stage_error_mask[request.index])
       u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
     // Only a read to be decoded has a decode input read of its staged copy
@@ -620,25 +655,16 @@ module cl_tb_top;
                      50));
   endtask
 
-  function automatic bit staged_matches(longint unsigned addr);
-    for (int b = 0; b < CL_CW_BEATS; b++)
+  function automatic bit staged_matches(longint unsigned addr, int beats = CL_CW_BEATS);
+    for (int b = 0; b < beats; b++)
     if (u_mem.read_beat(addr + 32 * b) != bytes_beat(scratch_cw, b)) return 1'b0;
     return 1'b1;
   endfunction
 
-  // Compare a fully staged slot with the sense data it came from; member is the stripe member
-  // whose read the slot holds, or -1
-  task automatic check_staged(input int slot_index, output int member);
+  // Sense data of a response into scratch_cw
+  task automatic read_source(sense_request_t request);
     /* verilator no_inline_task */
-    int ctx;
-    longint unsigned addr;
-    longint unsigned key;
-    sense_request_t request;
     byte offsets[CL_LEVELS];
-    ctx = slot_index / CL_SLOTS_PER_JOB;
-    request = slot_request[slot_index];
-    key = addr_key(request.address);
-    member = member_owner.exists(key) ? member_index[key] : -1;
     for (int l = 0; l < CL_LEVELS; l++) offsets[l] = request.req.offsets[l];
     void'(cl_tb_sense_read(
         int'(request.address.die),
@@ -649,29 +675,69 @@ module cl_tb_top;
         offsets,
         scratch_cw
     ));
+  endtask
+
+  // A burst at beat 0 starts the fill of the context's oldest pending response. A failed
+  // response may stage nothing, so when the oldest one failed, the fill goes to the first
+  // later good response whose data the burst holds. After a failed first burst behind a
+  // failed response that cannot be told, so one good response may be passed over next.
+  task automatic take_stage_source(int slot_index, axi_burst_t burst);
+    /* verilator no_inline_task */
+    int ctx;
+    int candidates[$];
+    int pick;
+    int passed_good;
+    longint unsigned addr;
+    ctx = slot_index / CL_SLOTS_PER_JOB;
     addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
-    // Members of a stripe stream one after another into slots of one context, so the slot
-    // is matched against every member read of the job
-    if (!staged_matches(addr) && ctx_job[ctx] >= 0) begin
-      tb_job owner;
-      owner = jobs[ctx_job[ctx]];
-      foreach (owner.members[m]) begin
-        foreach (offsets[l]) offsets[l] = 0;
-        void'(cl_tb_sense_read(
-            int'(owner.members[m].die),
-            int'(owner.members[m].block),
-            int'(owner.members[m].page),
-            int'(owner.members[m].page_type),
-            int'(owner.members[m].codeword),
-            offsets,
-            scratch_cw
-        ));
-        if (staged_matches(addr)) begin
-          member = m;
+    slot_sourced[slot_index] = 1'b0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < stage_pending.size(); i++)
+    if (int'(stage_pending[i].request.req.tag.job) == ctx) candidates.push_back(i);
+    if (candidates.size() == 0) begin
+      tb_fail($sformatf(
+              "staging write 0x%08h to slot %0d of context %0d with no sense response of the context pending",
+              burst.addr,
+              slot_index % CL_SLOTS_PER_JOB,
+              ctx
+              ));
+      return;
+    end
+
+    pick = 0;
+    if ((stage_pending[candidates[0]].faulted || stage_unsure[ctx] > 0) && !burst.fail) begin
+      passed_good = 0;
+      /* verilator unroll_disable */
+      for (int c = 0; c < candidates.size(); c++) begin
+        if (stage_pending[candidates[c]].faulted) continue;
+        read_source(stage_pending[candidates[c]].request);
+        if (staged_matches(addr, burst.len + 1)) begin
+          pick = c;
           break;
         end
+        if (++passed_good > stage_unsure[ctx]) break;
       end
     end
+    stage_unsure[ctx] = (burst.fail && stage_pending[candidates[0]].faulted) ? 1 : 0;
+
+    slot_source[slot_index]  = stage_pending[candidates[pick]];
+    slot_sourced[slot_index] = 1'b1;
+    /* verilator unroll_disable */
+    for (int c = pick; c >= 0; c--) stage_pending.delete(candidates[c]);
+  endtask
+
+  // Compare a fully staged slot with the sense data of the response it was staged from;
+  // member is the stripe member whose read the slot holds, or -1
+  task automatic check_staged(input int slot_index, output int member);
+    /* verilator no_inline_task */
+    int ctx;
+    longint unsigned addr;
+    stage_source_t source;
+    ctx = slot_index / CL_SLOTS_PER_JOB;
+    source = slot_source[slot_index];
+    member = source.member;
+    read_source(source.request);
+    addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
     /* verilator unroll_disable */
     for (int b = 0; b < CL_CW_BEATS; b++) begin
       logic [255:0] seen;
@@ -679,17 +745,45 @@ module cl_tb_top;
       seen = u_mem.read_beat(addr + 32 * b);
       expected = bytes_beat(scratch_cw, b);
       if (seen != expected) begin
+        stage_mismatches++;
+        stage_mismatch_slot = slot_index;
         tb_fail($sformatf(
                 "staging slot %0d of context %0d beat %0d differs from the sense data of tag %h",
                 slot_index % CL_SLOTS_PER_JOB,
                 ctx,
                 b,
-                request.req.tag
+                source.request.req.tag
                 ));
         return;
       end
     end
+    stage_last_checked = source;
     checks_passed++;
+  endtask
+
+  // The planted fault: every burst of the fill overwritten with the donor's beats
+  task automatic plant_stage_fault(axi_burst_t burst);
+    /* verilator no_inline_task */
+    longint unsigned offset;
+    int slot_index;
+    int beat0;
+    if (!burst.write || burst.id != int'(CL_WR_CLIENT_SENSE) || burst.fail) return;
+    if (burst.addr < longint'(cfg_staging_base) || burst.addr >= staging_end()) return;
+    offset = burst.addr - longint'(cfg_staging_base);
+    slot_index = int'(offset / CW_BYTES);
+    beat0 = int'((offset % CW_BYTES) / 32);
+    if (stage_fault_slot < 0 && beat0 == 0 && slot_index / CL_SLOTS_PER_JOB == stage_fault_ctx &&
+        slot_index % CL_SLOTS_PER_JOB != ScratchSlot)
+      stage_fault_slot = slot_index;
+    if (slot_index != stage_fault_slot) return;
+    read_source(stage_fault_donor);
+    for (int b = beat0; b <= beat0 + burst.len && b < CL_CW_BEATS; b++)
+    u_mem.write_beat(longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES + 32 * b,
+                     bytes_beat(scratch_cw, b));
+    if (beat0 + burst.len + 1 >= CL_CW_BEATS) begin
+      stage_fault_ctx  = -1;
+      stage_fault_done = 1'b1;
+    end
   endtask
 
   // Every burst the buffer saw, checked against the live jobs and the staging slots
@@ -708,6 +802,7 @@ module cl_tb_top;
       int beat0;
       int ctx;
       int member;
+      stage_source_t source;
       if (first < longint'(cfg_staging_base) || last > staging_end()) begin
         tb_fail($sformatf(
                 "staging write 0x%08h len %0d outside the staging region", burst.addr, burst.len));
@@ -730,9 +825,24 @@ module cl_tb_top;
                 burst.addr
                 ));
       end
+      // A fill writes its slot in order from beat 0, so a burst at beat 0 starts a new fill
+      // and drops what is left of an unfinished one (a member given back on a failure, or
+      // the response of a stopped job)
+      if (beat0 == 0) begin
+        take_stage_source(slot_index, burst);
+        slot_state[slot_index] = SLOT_FILLING;
+        slot_written[slot_index] = '0;
+        slot_read[slot_index] = '0;
+      end
+      if (!slot_sourced[slot_index]) begin
+        slot_state[slot_index] = SLOT_UNTRACKED;
+        return;
+      end
+      source = slot_source[slot_index];
+
       // Sweep and soft senses are only counted and tapped, and share the job's scratch slot
-      if (ctx_request[ctx].req.tag.role != CL_ROLE_READ &&
-          ctx_request[ctx].req.tag.role < CL_ROLE_XOR_BASE) begin
+      if (source.request.req.tag.role != CL_ROLE_READ &&
+          source.request.req.tag.role < CL_ROLE_XOR_BASE) begin
         int scratch;
         scratch = slot_index % CL_SLOTS_PER_JOB;
         ctx_scratch[ctx] = scratch;
@@ -741,7 +851,7 @@ module cl_tb_top;
             $sformatf(
                 "context %0d stages role %0d into slot %0d, not the scratch slot %0d",
                 ctx,
-                ctx_request[ctx].req.tag.role,
+                source.request.req.tag.role,
                 scratch,
                 ScratchSlot)
         ));
@@ -756,27 +866,16 @@ module cl_tb_top;
               ctx,
               burst.addr)
       ));
-      if (burst.fail || ctx_faulted[ctx]) begin
-        slot_state[slot_index] = SLOT_UNTRACKED;
-        return;
-      end
-      if (ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].stage_cycle == 0)
-        jobs[ctx_job[ctx]].stage_cycle = cycle;
-      // A fill writes its slot in order from beat 0, so a burst at beat 0 starts a new fill
-      // and drops what is left of an unfinished one (a member given back on a failure, or
-      // the response of a stopped job)
-      if (slot_state[slot_index] != SLOT_FILLING || beat0 == 0) begin
-        slot_state[slot_index] = SLOT_FILLING;
-        slot_written[slot_index] = '0;
-        slot_read[slot_index] = '0;
-      end
+      if (burst.fail || source.faulted) slot_state[slot_index] = SLOT_UNTRACKED;
+      if (slot_state[slot_index] != SLOT_FILLING) return;
+      if (source.job >= 0 && jobs[source.job].stage_cycle == 0) jobs[source.job].stage_cycle = cycle;
+
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
-        slot_state[slot_index]   = SLOT_STAGED;
-        slot_request[slot_index] = ctx_request[ctx];
+        slot_state[slot_index] = SLOT_STAGED;
         staged_slots++;
         check_staged(slot_index, member);
-        if (member >= 0 && ctx_job[ctx] >= 0 && jobs[ctx_job[ctx]].member_load_error[member]) begin
+        if (member >= 0 && source.job >= 0 && jobs[source.job].member_load_error[member]) begin
           longint unsigned slot_addr;
           slot_addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
           u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_LOAD), slot_addr, slot_addr + CW_BYTES, rng.range(
@@ -946,7 +1045,12 @@ module cl_tb_top;
     end
     while (u_sense.start_log.size() != 0) handle_sense_start(u_sense.start_log.pop_front());
     while (u_sense.end_log.size() != 0) note_response_end(u_sense.end_log.pop_front());
-    while (u_mem.burst_log.size() != 0) handle_burst(u_mem.burst_log.pop_front());
+    while (u_mem.burst_log.size() != 0) begin
+      axi_burst_t burst;
+      burst = u_mem.burst_log.pop_front();
+      if (stage_fault_ctx >= 0) plant_stage_fault(burst);
+      handle_burst(burst);
+    end
   end
 
   // Decoder start is taken at cl_top's own engine start handshake (a hierarchical reference,
@@ -1084,17 +1188,18 @@ module cl_tb_top;
     /* verilator unroll_disable */
     for (int s = 0; s < SlotCount; s++) begin
       slot_state[s] = SLOT_FREE;
+      slot_sourced[s] = 1'b0;
       slot_written[s] = '0;
       slot_read[s] = '0;
     end
     /* verilator unroll_disable */
     for (int c = 0; c < CL_JOBS; c++) begin
       ctx_gen[c] = -1;
-      ctx_job[c] = -1;
-      ctx_faulted[c] = 1'b0;
+      stage_unsure[c] = 0;
       ctx_scratch[c] = -1;
     end
     soft_pending.delete();
+    stage_pending.delete();
     foreach (expect_log[i]) expect_log[i] = 0;
     expect_miscorrections = 0;
     expect_decodes = 0;
