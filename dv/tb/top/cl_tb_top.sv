@@ -693,7 +693,7 @@ module cl_tb_top;
     slot_sourced[slot_index] = 1'b0;
     /* verilator unroll_disable */
     for (int i = 0; i < stage_pending.size(); i++)
-    if (int'(stage_pending[i].request.req.tag.job) == ctx) candidates.push_back(i);
+      if (int'(stage_pending[i].request.req.tag.job) == ctx) candidates.push_back(i);
     if (candidates.size() == 0) begin
       tb_fail($sformatf(
               "staging write 0x%08h to slot %0d of context %0d with no sense response of the context pending",
@@ -720,7 +720,7 @@ module cl_tb_top;
     end
     stage_unsure[ctx] = (burst.fail && stage_pending[candidates[0]].faulted) ? 1 : 0;
 
-    slot_source[slot_index]  = stage_pending[candidates[pick]];
+    slot_source[slot_index] = stage_pending[candidates[pick]];
     slot_sourced[slot_index] = 1'b1;
     /* verilator unroll_disable */
     for (int c = pick; c >= 0; c--) stage_pending.delete(candidates[c]);
@@ -778,8 +778,8 @@ module cl_tb_top;
     if (slot_index != stage_fault_slot) return;
     read_source(stage_fault_donor);
     for (int b = beat0; b <= beat0 + burst.len && b < CL_CW_BEATS; b++)
-    u_mem.write_beat(longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES + 32 * b,
-                     bytes_beat(scratch_cw, b));
+      u_mem.write_beat(longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES + 32 * b,
+                       bytes_beat(scratch_cw, b));
     if (beat0 + burst.len + 1 >= CL_CW_BEATS) begin
       stage_fault_ctx  = -1;
       stage_fault_done = 1'b1;
@@ -868,7 +868,8 @@ module cl_tb_top;
       ));
       if (burst.fail || source.faulted) slot_state[slot_index] = SLOT_UNTRACKED;
       if (slot_state[slot_index] != SLOT_FILLING) return;
-      if (source.job >= 0 && jobs[source.job].stage_cycle == 0) jobs[source.job].stage_cycle = cycle;
+      if (source.job >= 0 && jobs[source.job].stage_cycle == 0)
+        jobs[source.job].stage_cycle = cycle;
 
       for (int b = 0; b < beats; b++) slot_written[slot_index][beat0+b] = 1'b1;
       if (&slot_written[slot_index]) begin
