@@ -111,8 +111,9 @@ MUTANT_JOBS_CI = $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),2)
 MUTANT_TIMEOUT_CI := 600
 
 # make -j starts the longest chains first: the Z = 512 top-level build and its
-# runs, the Z = 512 engine testbench build and its runs, and elab
-ci: tb-top tb-engine elab lint test formal
+# runs, the Z = 512 engine testbench build and its runs, the coverage build and
+# its runs, and elab
+ci: tb-top tb-engine coverage elab lint test formal
 	$(MAKE) mutants MUTANT_UNITS="$(MUTANT_UNITS_CI)" MUTANT_JOBS=$(MUTANT_JOBS_CI) \
 	  MUTANT_TIMEOUT=$(MUTANT_TIMEOUT_CI)
 

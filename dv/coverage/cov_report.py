@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from a merged Verilator coverage file."""
+"""Line and branch coverage of the RTL from verilator_coverage's lcov records."""
 
 import argparse
 import fnmatch
@@ -8,7 +8,7 @@ import re
 import sys
 from collections import defaultdict
 
-KIND_PAGES = {"v_line": "line", "v_branch": "branch"}
+errors = []
 
 
 def fail(message):
@@ -16,379 +16,243 @@ def fail(message):
     sys.exit(1)
 
 
-def parse_lines(spec, first):
+def read_info(path, record):
+    """DA records (line, count) or BRDA records (line, label, count) by source file."""
+    found = defaultdict(list)
+    name = None
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, start=1):
+            key, _, value = text.rstrip("\n").partition(":")
+            fields = value.split(",")
+            if key == "SF":
+                name = os.path.normpath(value)
+            elif key == "DA" and name and re.fullmatch(r"\d+,\d+", value):
+                if record == "DA":
+                    found[name].append((int(fields[0]), int(fields[1])))
+            elif key == "BRDA" and name and re.fullmatch(r"\d+,\d+,\w+,\d+", value):
+                if record == "BRDA":
+                    found[name].append((int(fields[0]), fields[2], int(fields[3])))
+            elif key not in ("TN", "BRF", "BRH", "LF", "LH", "end_of_record"):
+                fail(f"{path}:{number}: unparsed line")
+    if not found:
+        fail(f"{path} holds no {record} records")
+    return found
+
+
+def read_table(path, fields, layout):
+    rows = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, start=1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            row = [field.strip() for field in text.split(" | ")]
+            if len(row) != fields or not all(row):
+                fail(f"{path}:{number}: expected '{layout}'")
+            rows.append((f"{path}:{number}", row))
+    return rows
+
+
+def block_lines(source, line):
+    """The begin line, body and end line of the innermost begin ... end holding a line."""
+
+    def words(number):
+        return re.findall(r"\b(begin|end)\b", source[number - 1].split("//")[0])
+
+    depth = 0
+    for first in range(line, 0, -1):
+        found = words(first)
+        for position in range(len(found) - 1, -1, -1):
+            depth += 1 if found[position] == "end" else -1
+            if depth < 0:
+                break
+        if depth < 0:
+            break
+    else:
+        return set()
+    depth = 0
+    for last in range(first, len(source) + 1):
+        for word in words(last)[position:] if last == first else words(last):
+            depth += 1 if word == "begin" else -1
+            if depth == 0:
+                return set(range(first, last + 1))
+    return set()
+
+
+def region_lines(source, pattern):
+    """From each line matching the pattern to its `endif, or to the endfunction when the
+    line opens a function."""
     lines = set()
-    if not spec:
-        return {first}
-    for part in spec.split(","):
-        if "-" in part:
-            low, high = part.split("-")
-            lines.update(range(int(low), int(high) + 1))
-        else:
-            lines.add(int(part))
+    inside = False
+    for number, text in enumerate(source, start=1):
+        if not inside and pattern.search(text):
+            inside, depth = True, 0
+            function = re.search(r"\bfunction\b", text) is not None
+        elif inside and function and re.match(r"\s*endfunction\b", text):
+            inside = False
+        elif inside and not function and re.match(r"\s*`if(n?def)?\b", text):
+            depth += 1
+        elif inside and not function and re.match(r"\s*`endif\b", text):
+            inside = depth > 0
+            depth -= 1
+        elif not inside:
+            continue
+        lines.add(number)
     return lines
 
 
-def read_dat(path):
-    if not os.path.isfile(path) or os.path.getsize(path) == 0:
-        fail(f"{path} is missing or empty")
-    points = []
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        header = handle.readline()
-        if not header.startswith("# SystemC::Coverage"):
-            fail(f"{path}: not a coverage file")
-        for number, text in enumerate(handle, start=2):
-            match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
-            if not match:
-                fail(f"{path}:{number}: unparsed line")
-            keys = {}
-            for field in match.group(1).split("\001")[1:]:
-                if "\002" not in field:
-                    fail(f"{path}:{number}: unparsed field")
-                key, value = field.split("\002", 1)
-                keys[key] = value
-            for key in ("f", "l", "page"):
-                if key not in keys:
-                    fail(f"{path}:{number}: no '{key}' key")
-            points.append((keys, int(match.group(2))))
-    if not points:
-        fail(f"{path} holds no points")
-    return points
+def exclusion(where, row):
+    glob, pattern, reason = row
+    rule = {"where": where, "text": f"{glob} | {pattern}", "glob": glob, "reason": reason,
+            "form": "line", "kind": None, "label": None, "records": 0}
+    for form in ("region", "span"):
+        if pattern.startswith(form + " "):
+            rule["form"], pattern = form, pattern[len(form) + 1:]
+    if pattern.startswith("only line "):
+        rule["kind"], pattern = "line", pattern[len("only line "):]
+    elif pattern.startswith("only branch "):
+        parts = pattern.split(" ", 3)
+        if len(parts) != 4:
+            fail(f"{where}: expected 'only branch LABEL RE'")
+        rule["kind"], rule["label"], pattern = "branch", parts[2], parts[3]
+    rule["pattern"] = re.compile(pattern)
+    return rule
 
 
-def read_exclusions(path):
-    rules = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, start=1):
-            text = text.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = [field.strip() for field in text.split(" | ")]
-            if len(fields) != 3 or not all(fields):
-                fail(f"{path}:{number}: expected 'file | pattern | reason'")
-            pattern = fields[1]
-            region = pattern.startswith("region ")
-            if region:
-                pattern = pattern[len("region "):]
-            # "span RE" takes a point when any line of its block matches
-            span = pattern.startswith("span ")
-            if span:
-                pattern = pattern[len("span "):]
-            # "only KIND LABEL RE" takes just the points of that kind and label
-            only = None
-            if pattern.startswith("only "):
-                parts = pattern.split(" ", 3)
-                if len(parts) != 4 or parts[1] not in KIND_PAGES.values():
-                    fail(f"{path}:{number}: expected 'only line|branch LABEL RE'")
-                only = (parts[1], parts[2])
-                pattern = parts[3]
-            rules.append({
-                "where": f"{path}:{number}",
-                "file": fields[0],
-                "region": region,
-                "span": span,
-                "only": only,
-                "pattern": re.compile(pattern),
-                "reason": fields[2],
-                "points": 0,
-            })
-    return rules
+def rule_lines(rule, source):
+    if rule["form"] == "region":
+        return region_lines(source, rule["pattern"])
+    lines = {number for number, text in enumerate(source, start=1) if rule["pattern"].search(text)}
+    if rule["form"] == "span":
+        return set().union(set(), *(block_lines(source, line) for line in lines))
+    return lines
 
 
-def read_cover_points(path):
-    items = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, start=1):
-            text = text.rstrip("\n")
-            if not text.strip() or text.startswith("#"):
-                continue
-            fields = [field.strip() for field in text.split(" | ")]
-            if len(fields) != 4 or not all(fields):
-                fail(f"{path}:{number}: expected 'test | file | pattern | point'")
-            items.append({
-                "where": f"{path}:{number}",
-                "test": fields[0],
-                "file": fields[1],
-                "pattern": re.compile(fields[2]),
-                "point": fields[3],
-            })
-    return items
-
-
-def rtl_files(path):
-    files = []
-    with open(path, encoding="utf-8") as handle:
-        for text in handle:
-            text = text.strip()
-            if text.endswith(".sv"):
-                files.append(os.path.normpath(text))
-    return files
-
-
-class Tally:
-    def __init__(self):
-        self.hit = {"line": 0, "branch": 0}
-        self.total = {"line": 0, "branch": 0}
-        self.excluded = 0
-
-    def add(self, other):
-        for kind in self.hit:
-            self.hit[kind] += other.hit[kind]
-            self.total[kind] += other.total[kind]
-        self.excluded += other.excluded
-
-    def percent(self, kind):
-        if self.total[kind] == 0:
-            return None
-        return 100.0 * self.hit[kind] / self.total[kind]
-
-    def cells(self):
-        out = []
-        for kind in ("line", "branch"):
-            value = self.percent(kind)
-            text = "-" if value is None else f"{value:6.2f}%"
-            out.append(f"{text:>8} {self.hit[kind]:>6}/{self.total[kind]:<6}")
-        return "  ".join(out) + f"  {self.excluded:>5}"
-
-
-def report(args):
-    points = read_dat(args.dat)
-    rules = read_exclusions(args.exclusions)
-    listed = rtl_files(args.rtl_f)
-    root = os.getcwd()
-    sources = {}
-
-    def source_line(name, number):
-        if name not in sources:
-            with open(name, encoding="utf-8", errors="replace") as handle:
-                sources[name] = handle.read().split("\n")
-        lines = sources[name]
-        return lines[number - 1] if 0 < number <= len(lines) else ""
-
-    # A region runs from its opening line to the matching `endif, or to the
-    # endfunction when it opens a function
-    def in_region(name, number, pattern):
-        source_line(name, 1)
-        depth = 0
-        inside = False
-        function = False
-        for index, text in enumerate(sources[name][:number], start=1):
-            if not inside and pattern.search(text):
-                inside, depth = True, 0
-                function = re.search(r"\bfunction\b", text) is not None
-                if index == number:
-                    return function
-                continue
-            if inside and function:
-                if re.match(r"\s*endfunction\b", text):
-                    inside = False
-                    if index == number:
-                        return True
-                if index == number:
-                    return inside
-                continue
-            if inside and re.match(r"\s*`if(n?def)?\b", text):
-                depth += 1
-            elif inside and re.match(r"\s*`endif\b", text):
-                if depth == 0:
-                    inside = False
-                else:
-                    depth -= 1
-            if index == number:
-                return inside
-        return inside
-
-    def matches(rule, name, line, kind, label, lines):
-        if not fnmatch.fnmatch(name, rule["file"]):
-            return False
-        if rule["only"] and rule["only"] != (kind, label):
-            return False
-        if rule["span"]:
-            return any(rule["pattern"].search(source_line(name, number)) for number in lines)
-        if rule["region"]:
-            return in_region(name, line, rule["pattern"])
-        return bool(rule["pattern"].search(source_line(name, line)))
-
-    # Instances of one module are already summed; parameter sets of one
-    # module share the source, so their points are summed by position
-    merged = {}
-    outside = 0
-    for keys, count in points:
-        page = keys["page"].split("/")[0]
-        if page not in KIND_PAGES:
-            fail(f"unexpected coverage page {keys['page']}")
-        name = os.path.normpath(os.path.relpath(keys["f"], root))
-        if name not in listed:
-            if name.startswith("rtl/"):
-                fail(f"{name} has coverage points but is not in {args.rtl_f}")
-            outside += 1
-            continue
-        line = int(keys["l"])
-        key = (name, line, int(keys.get("n", 0)), KIND_PAGES[page], keys.get("o", ""))
-        entry = merged.setdefault(key, {"count": 0, "lines": set()})
-        entry["count"] += count
-        entry["lines"] |= parse_lines(keys.get("S", ""), line)
-
-    tallies = defaultdict(Tally)
-    uncovered = defaultdict(list)
-    excluded = []
-    for (name, line, column, kind, label), entry in sorted(merged.items()):
-        rule = next((r for r in rules if matches(r, name, line, kind, label, entry["lines"])),
-                    None)
-        tally = tallies[name]
-        if rule:
-            rule["points"] += 1
-            tally.excluded += 1
-            excluded.append(f"{name}:{line} {kind} {label}: {rule['reason']}")
-            continue
-        tally.total[kind] += 1
-        if entry["count"] > 0:
-            tally.hit[kind] += 1
-        else:
-            uncovered[name].append((min(entry["lines"]), max(entry["lines"]), kind, label,
-                                    entry["lines"]))
-
-    # Cover points of the test plan: the first line of the file matching the
-    # pattern, and on it every point of the given kind and label ("*" for all)
-    cover_lines = []
-    cover_missed = 0
-    for item in read_cover_points(args.cover_points) if args.cover_points else []:
-        name = item["file"]
-        if not os.path.isfile(name):
-            fail(f"{item['where']}: no file {name}")
-        source_line(name, 1)
-        line = next((index for index, text in enumerate(sources[name], start=1)
-                     if item["pattern"].search(text)), None)
-        # Points of that line, or else the block that holds it
-        here = [(key, entry) for key, entry in merged.items()
-                if line and key[0] == name and key[1] == line]
-        if not here:
-            around = [(key, entry) for key, entry in merged.items()
-                      if line and key[0] == name and line in entry["lines"]]
-            least = min((len(entry["lines"]) for _, entry in around), default=0)
-            here = [(key, entry) for key, entry in around if len(entry["lines"]) == least]
-        found = [(key, entry) for key, entry in here
-                 if item["point"] == "*" or f"{key[3]} {key[4]}" == item["point"]]
-        if not found:
-            state = "NO POINT"
-        elif all(entry["count"] > 0 for _, entry in found):
-            state = "hit " + ",".join(str(entry["count"]) for _, entry in found)
-        else:
-            state = "MISSED"
-        if not state.startswith("hit"):
-            cover_missed += 1
-        cover_lines.append(f"{state:<16} {item['test']:<52} {name}:{line or '?'} {item['point']}")
-
-    stale = [r for r in rules if r["points"] == 0]
-    for rule in stale:
-        print(f"coverage: {rule['where']}: exclusion matches no point", file=sys.stderr)
-
-    # Per file, per unit (folder under rtl) and in total
-    header = f"{'':<34}{'line':>22}  {'branch':>21}  {'excl':>5}"
-    out = ["Line and branch coverage of the RTL, top-level tests, Z = 256", "",
-           header]
-    units = defaultdict(Tally)
-    total = Tally()
-    no_points = []
-    for name in listed:
-        if name not in tallies:
-            no_points.append(name)
-            continue
-        tally = tallies[name]
-        unit = name.split("/")[1]
-        units[unit].add(tally)
-        total.add(tally)
-        out.append(f"{name:<34}{tally.cells()}")
-    out += ["", header]
-    for unit in sorted(units):
-        out.append(f"{'rtl/' + unit:<34}{units[unit].cells()}")
-    out += ["", f"{'total':<34}{total.cells()}", ""]
-    if no_points:
-        out.append("files without coverage points: " + " ".join(no_points))
-    out.append(f"testbench points left out: {outside}")
-    out.append(f"excluded points: {total.excluded} (listed in {args.uncovered})")
-    line_percent = total.percent("line")
-    branch_percent = total.percent("branch")
-    if line_percent is None or branch_percent is None:
-        fail("no RTL points in the coverage file")
-    if cover_lines:
-        out += ["", "Cover points of the test plan", ""] + cover_lines + [""]
-        out.append(f"cover points missed {cover_missed} of {len(cover_lines)}")
-    out.append(f"total line {line_percent:.2f}% branch {branch_percent:.2f}%")
-
-    # Uncovered areas: runs of uncovered points at most three lines apart
-    areas = []
-    for name, items in uncovered.items():
-        items.sort()
-        current = None
-        for first, last, kind, label, lines in items:
-            if current and first <= current["last"] + 3:
-                current["last"] = max(current["last"], last)
-                current["lines"] |= lines
-                current["points"] += 1
-            else:
-                current = {"file": name, "first": first, "last": last, "lines": set(lines),
-                           "points": 1}
-                areas.append(current)
-    areas.sort(key=lambda a: (-len(a["lines"]), -a["points"], a["file"], a["first"]))
-    listing = ["Uncovered areas, largest first (lines, points, place, first line)", ""]
-    for area in areas:
-        text = source_line(area["file"], area["first"]).strip()
-        listing.append(f"{len(area['lines']):>4} {area['points']:>3}  "
-                       f"{area['file']}:{area['first']}-{area['last']}  {text[:70]}")
-    listing += ["", "Excluded points", ""] + excluded
-    with open(args.uncovered, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(listing) + "\n")
-
-    with open(args.out, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(out) + "\n")
-    if stale:
-        os.remove(args.out)
-        fail("stale exclusions")
-
-
-def check(args):
-    try:
-        with open(args.summary, encoding="utf-8") as handle:
-            text = handle.read()
-    except OSError:
-        fail(f"{args.summary} is missing")
-    match = re.search(r"^total line ([0-9.]+)% branch ([0-9.]+)%$", text, re.M)
-    if not match:
-        fail(f"{args.summary}: no total line")
-    cover = re.search(r"^cover points missed (\d+) of (\d+)$", text, re.M)
-    if not cover:
-        fail(f"{args.summary}: no cover point line")
-    line_percent, branch_percent = float(match.group(1)), float(match.group(2))
-    faults = [f"{kind} {value:.2f}% is under {args.min:g}%" for kind, value in
-              (("line", line_percent), ("branch", branch_percent)) if value < args.min]
-    if int(cover.group(1)):
-        faults.append(f"{cover.group(1)} of {cover.group(2)} cover points missed")
-    if faults:
-        fail(", ".join(faults))
-    print(f"coverage: line {line_percent:.2f}%, branch {branch_percent:.2f}%, "
-          f"all {cover.group(2)} cover points hit")
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--dat")
-    parser.add_argument("--exclusions")
-    parser.add_argument("--rtl-f")
-    parser.add_argument("--uncovered")
-    parser.add_argument("--out")
-    parser.add_argument("--cover-points")
-    parser.add_argument("--check", action="store_true")
-    parser.add_argument("--summary")
+    parser.add_argument("--lines", required=True, help="lcov file of all points")
+    parser.add_argument("--branches", required=True, help="lcov file of the branch points")
+    parser.add_argument("--rtl-f", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--summary", required=True)
+    parser.add_argument("--uncovered", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
-    if args.check:
-        check(args)
-    else:
-        for option in ("dat", "exclusions", "rtl_f", "uncovered", "out"):
-            if getattr(args, option) is None:
-                fail(f"--{option.replace('_', '-')} is needed")
-        report(args)
+
+    with open(args.rtl_f, encoding="utf-8") as handle:
+        files = [os.path.normpath(text.strip()) for text in handle if text.strip().endswith(".sv")]
+    line_records = read_info(args.lines, "DA")
+    branch_records = read_info(args.branches, "BRDA")
+    rules = [exclusion(where, row) for where, row in
+             read_table(args.exclusions, 3, "file glob | pattern | reason")]
+    covers = read_table(args.cover_points, 4, "test | file | pattern | point")
+    for name in set(line_records) - set(files):
+        if name.startswith("rtl/"):
+            errors.append(f"{name} has coverage records but is not in {args.rtl_f}")
+
+    # Records per file: line records, then branch records, each kept, excluded or missed
+    sources = {}
+    tally = defaultdict(lambda: [0] * 5)
+    missed = []
+    excluded = []
+    for name in files:
+        if not os.path.isfile(name):
+            fail(f"{name} in {args.rtl_f} is missing")
+        with open(name, encoding="utf-8") as handle:
+            source = sources[name] = handle.read().split("\n")
+        rules_here = [(rule, rule_lines(rule, source)) for rule in rules
+                      if fnmatch.fnmatch(name, rule["glob"])]
+        records = [(line, "line", "", count) for line, count in line_records.get(name, [])]
+        records += [(line, "branch", label, count) for line, label, count in
+                    branch_records.get(name, [])]
+        for line, kind, label, count in records:
+            rule = next((rule for rule, lines in rules_here if line in lines and
+                         rule["kind"] in (None, kind) and rule["label"] in (None, label)), None)
+            where = f"{name}:{line} {kind} {label}".rstrip()
+            if rule:
+                rule["records"] += 1
+                tally[name][4] += 1
+                excluded.append(f"{where}: {rule['reason']}")
+                continue
+            column = 0 if kind == "line" else 2
+            tally[name][column + 1] += 1
+            tally[name][column] += count > 0
+            if count == 0:
+                missed.append(f"{where}  {source[line - 1].strip()[:70]}")
+
+    # An exclusion that takes nothing names an RTL line that moved or went away
+    for rule in rules:
+        if rule["records"] == 0:
+            errors.append(f"exclusion {rule['where']} ({rule['text']}) matches no coverage "
+                          "record; its RTL line is missing or moved")
+
+    # Cover points: on the first line of the file matching the pattern, its line record
+    # and every branch record ("*"), or one kind and label ("line", "branch if")
+    cover_lines = []
+    for where, (test, name, pattern, point) in covers:
+        if name not in sources:
+            errors.append(f"cover point {where} ({test}): {name} is not in {args.rtl_f}")
+            continue
+        line = next((number for number, text in enumerate(sources[name], start=1)
+                     if re.search(pattern, text)), None)
+        if line is None:
+            errors.append(f"cover point {where} ({test}): no line of {name} matches "
+                          f"'{pattern}'; its RTL line is missing or moved")
+            continue
+        counts = [count for number, count in line_records.get(name, [])
+                  if number == line and point in ("*", "line")]
+        counts += [count for number, label, count in branch_records.get(name, [])
+                   if number == line and point in ("*", f"branch {label}")]
+        if not counts:
+            errors.append(f"cover point {where} ({test}): {name}:{line} has no '{point}' record")
+            continue
+        state = "hit " + ",".join(map(str, counts)) if all(counts) else "MISSED"
+        if not all(counts):
+            errors.append(f"cover point {where} ({test}) is missed at {name}:{line}")
+        cover_lines.append(f"{state:<20} {test:<52} {name}:{line} {point}")
+
+    def cells(counts):
+        return (f"{percent(counts[0], counts[1]):7.2f}% {counts[0]:>6}/{counts[1]:<6}"
+                f"  {percent(counts[2], counts[3]):7.2f}% {counts[2]:>6}/{counts[3]:<6}"
+                f"  {counts[4]:>5}")
+
+    header = f"{'':<34}{'line':>22}  {'branch':>21}  {'excl':>5}"
+    units = defaultdict(lambda: [0] * 5)
+    total = [0] * 5
+    out = ["Line and branch coverage of the RTL, top-level tests, Z = 256", "", header]
+    for name in files:
+        for column, value in enumerate(tally[name]):
+            units[name.split("/")[1]][column] += value
+            total[column] += value
+        out.append(f"{name:<34}{cells(tally[name])}")
+    out += ["", header] + [f"{'rtl/' + unit:<34}{cells(units[unit])}" for unit in sorted(units)]
+    out += ["", f"{'total':<34}{cells(total)}",
+            f"excluded records: {total[4]}, listed in {args.uncovered}", "",
+            "Cover points of the test plan", ""] + cover_lines + [""]
+    line_percent, branch_percent = percent(total[0], total[1]), percent(total[2], total[3])
+    out.append(f"total line {line_percent:.2f}% branch {branch_percent:.2f}%, cover points hit "
+               f"{sum(text.startswith('hit') for text in cover_lines)} of {len(covers)}")
+    with open(args.summary, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(out) + "\n")
+    with open(args.uncovered, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(["Missed records", ""] + missed + ["", "Excluded records", ""]
+                               + excluded) + "\n")
+    print("\n".join(out))
+
+    if total[1] == 0 or total[3] == 0:
+        errors.append("no line or branch records of the RTL")
+    for kind, value in (("line", line_percent), ("branch", branch_percent)):
+        if value < args.min:
+            errors.append(f"{kind} coverage {value:.2f}% is under {args.min:g}%")
+    for message in errors:
+        print(f"coverage: {message}", file=sys.stderr)
+    if errors:
+        sys.exit(1)
 
 
 if __name__ == "__main__":

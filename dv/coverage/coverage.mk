@@ -7,10 +7,15 @@ COV_BIN := $(COV_OUT)/obj/cl_tb_top
 COV_MIN ?= 90
 COV_OPT_FAST ?= -O1
 
-# The CI list of tb-top and the directed tests of cl_tb_tests_cov.svh; run with
-# make -j2, one test a job
-COV_OWN_TESTS := cov_xor:1 cov_stops:1 cov_memory:1
-COV_TESTS ?= $(TB_TOP_TESTS) $(COV_OWN_TESTS)
+# The runs of the CI list that reach a line or branch arm that no other run
+# reaches, the tests that hold cover points, and the directed tests of
+# cl_tb_tests_cov.svh, longest first. The other runs of the CI list were left
+# out because on this tree they add no record to the merged data (make coverage
+# COV_TESTS="$(COV_TESTS_ALL)" runs them all).
+COV_OWN_TESTS := cov_xor:1 cov_stops:1 cov_memory:1 staging_wrong_job:1
+COV_TESTS ?= random:2 random_stops:3 cov_xor:1 xor:1 cov_stops:1 abort:1 memory:1 \
+  soft_errors:1 errors:1 cov_memory:1 staging_wrong_job:1 regs:1
+COV_TESTS_ALL = $(TB_TOP_TESTS) $(COV_OWN_TESTS)
 COV_RUN_TIMEOUT ?= 1200
 COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \
   $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(COV_RTL_F)))),$(wildcard $(d)/*.svh))
@@ -24,10 +29,6 @@ COV_STAMPS := $(foreach t,$(COV_TESTS),$(COV_OUT)/run/$(subst :,_,$(t)).pass)
 
 .PHONY: coverage coverage-build coverage-runs
 
-coverage: $(COV_OUT)/summary.txt
-	@cat $(COV_OUT)/summary.txt
-	PYTHONDONTWRITEBYTECODE=1 python3 $(COV_DIR)/cov_report.py --check --min $(COV_MIN) --summary $(COV_OUT)/summary.txt
-
 coverage-build: $(COV_BIN)
 
 coverage-runs: $(COV_STAMPS)
@@ -35,7 +36,7 @@ coverage-runs: $(COV_STAMPS)
 $(COV_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(COV_RTL_F) $(COV_RTL_SRCS) $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
 	mkdir -p $(COV_OUT)
 	rm -rf $(COV_OUT)/run
-	verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \
+	/usr/bin/time -f "%e %U %S" -o $(COV_OUT)/build.time verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \
 	  $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt -f $(COV_RTL_F) $(TB_TOP_SV) $(TB_TOP_C) \
 	  > $(COV_OUT)/build.log 2>&1 || { tail -n 60 $(COV_OUT)/build.log; exit 1; }
 
@@ -44,21 +45,32 @@ $(COV_OUT)/run/%.pass: $(COV_BIN)
 	mkdir -p $(COV_OUT)/run
 	rm -f $(COV_OUT)/run/$*.dat
 	stem="$*"; test="$${stem%_*}"; seed="$${stem##*_}"; \
-	timeout $(COV_RUN_TIMEOUT) $(COV_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed \
+	/usr/bin/time -f "%e %U %S" -o $(COV_OUT)/run/$*.time timeout $(COV_RUN_TIMEOUT) $(COV_BIN) \
+	  +verilator+rand+reset+2 +verilator+seed+$$seed +test=$$test +seed=$$seed $(COV_ARGS_$*) \
 	  +verilator+coverage+file+$(COV_OUT)/run/$*.dat > $(COV_OUT)/run/$*.log 2>&1 \
 	  || { tail -n 40 $(COV_OUT)/run/$*.log; exit 1; }
 	grep -q " passed, 0 failed" $(COV_OUT)/run/$*.log || { tail -n 20 $(COV_OUT)/run/$*.log; exit 1; }
 	test -s $(COV_OUT)/run/$*.dat || { echo "coverage: no data from $*"; exit 1; }
 	touch $@
 
-$(COV_OUT)/merged.dat: $(COV_STAMPS)
-	verilator_coverage --write $@ $(COV_STAMPS:.pass=.dat)
-
-$(COV_OUT)/summary.txt: $(COV_OUT)/merged.dat $(COV_DIR)/cov_report.py $(COV_DIR)/exclusions.txt \
-  $(COV_DIR)/cover_points.txt
-	rm -rf $(COV_OUT)/annotated
+# The listed runs merged, and from verilator_coverage's lcov files every line
+# under a point (DA records) and every branch arm (BRDA records). The annotated
+# copy is for reading only. Each call merges again, so a changed list counts.
+coverage: $(COV_STAMPS)
+	rm -rf $(COV_OUT)/annotated $(COV_OUT)/summary.txt
+	verilator_coverage --write $(COV_OUT)/merged.dat $(COV_STAMPS:.pass=.dat)
+	verilator_coverage --write-info $(COV_OUT)/lines.info $(COV_OUT)/merged.dat > /dev/null
+	verilator_coverage --write-info $(COV_OUT)/branches.info --filter-type branch \
+	  $(COV_OUT)/merged.dat > /dev/null
 	verilator_coverage --annotate $(COV_OUT)/annotated --annotate-all --annotate-min 1 \
-	  $(COV_OUT)/merged.dat > $(COV_OUT)/annotate.log
-	PYTHONDONTWRITEBYTECODE=1 python3 $(COV_DIR)/cov_report.py --dat $(COV_OUT)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
-	  --cover-points $(COV_DIR)/cover_points.txt --rtl-f $(COV_RTL_F) \
-	  --uncovered $(COV_OUT)/uncovered.txt --out $@
+	  $(COV_OUT)/merged.dat > /dev/null
+	PYTHONDONTWRITEBYTECODE=1 python3 $(COV_DIR)/cov_report.py --min $(COV_MIN) \
+	  --lines $(COV_OUT)/lines.info --branches $(COV_OUT)/branches.info --rtl-f $(COV_RTL_F) \
+	  --exclusions $(COV_DIR)/exclusions.txt --cover-points $(COV_DIR)/cover_points.txt \
+	  --uncovered $(COV_OUT)/uncovered.txt --summary $(COV_OUT)/summary.txt > /dev/null \
+	  || { cat $(COV_OUT)/summary.txt 2>/dev/null; rm -f $(COV_OUT)/summary.txt; exit 1; }
+	awk '{ cpu += $$2 + $$3 } END { printf "CPU time: %.0f s, the build and %d runs\n", cpu, NR - 1 }' \
+	  $(COV_OUT)/build.time $(COV_STAMPS:.pass=.time) >> $(COV_OUT)/summary.txt
+	@grep -q "^total line" $(COV_OUT)/summary.txt && grep -q "^Cover points of the test plan" \
+	  $(COV_OUT)/summary.txt || { echo "coverage: the summary lacks its totals or cover points"; exit 1; }
+	@cat $(COV_OUT)/summary.txt
