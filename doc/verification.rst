@@ -184,6 +184,15 @@ Tests
        double-bit flip by running the model with that flip in each of the
        job's decodes in turn; the run that gives the completion's status,
        step, reason, iterations and corrected bits is then checked in full
+   * - top ``staging_wrong_job`` (``make coverage``)
+     - the staging monitor against a planted fault. After a three-member
+       stripe has delivered, a twelve-member stripe on slow senses is
+       aborted once six member senses are out, so their responses are
+       staged while the context is in quarantine. The testbench overwrites
+       the first slot filled after the abort with the sense data of the
+       first stripe's last member, as it arrives in the buffer model. The
+       run passes only when the monitor flags that slot exactly once and no
+       other check fails, and that one expected failure is then taken back
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
@@ -321,7 +330,19 @@ times), so ``MEM_CORRECTED`` must lie between one and four per flip,
 
 A restarted retry read loads its staging slot a second time. The monitor
 then compares the slot with the sense data it was staged from, so a slot
-reused between the two loads fails the test (design review S3). In a
+reused between the two loads fails the test (design review S3).
+
+The staging monitor ties each slot fill to the sense response it came
+from, not to the newest response of the context. The block stages
+responses in stream order, so the responses of a context that have started
+on the sense stream are queued, and a write at beat 0 of a slot takes the
+oldest of them. The members of an aborted stripe that were already sent
+are staged while the context stays in quarantine, and their staging writes
+often end after the next member's response has started, which is why the
+newest response cannot be used. A failed response may stage nothing, so
+when the oldest queued response failed, the fill goes to the first later
+good response whose data the first burst holds. A fully written slot is
+then compared beat by beat with that response's sense data. In a
 stripe the member decode that takes an LLR flip depends on the engine it
 runs on, so that case is checked for status, step XOR and reason MEMORY
 only.
@@ -548,24 +569,71 @@ scoreboard only, not proved.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench once at Z = 256 with
-Verilator line coverage of the RTL only, runs the CI list against it, and
-reports line and branch coverage per file, per unit and in total, with an
-annotated copy of the sources in ``build/coverage/annotated``. Verilator
-counts statement blocks and case arms as lines and the arms of ``if`` and
-``?:`` as branches. The target requires 90% of each and every cover point in
-``dv/coverage/cover_points.txt``, each a line of the RTL that runs only on
-the event it stands for. ``dv/coverage/exclusions.txt`` leaves out, each
-with its reason, assertion helper code, functions that only compute a
-constant, and default arms of unused state encodings.
+``make coverage`` builds the top-level testbench once more at Z = 256 with
+Verilator line coverage of the RTL (the testbench itself is left out),
+runs a list of tests against it, merges their data and reports line and
+branch coverage per file, per unit and in total. It is part of
+``make ci``. The figures are read from the lcov files that
+``verilator_coverage --write-info`` writes. A line is a source line under
+at least one coverage point (a statement block, a case arm or the body of
+an ``if`` arm), counted once however many points cover it. A branch is an
+arm of an ``if`` or of a ``?:``, counted once per module parameterization.
+An annotated copy of the sources is left in ``build/coverage/annotated``
+for reading.
 
-The target is not part of ``make ci`` and fails today. It stops on the
-failing runs of the CI list, and the 16 runs that passed on the last
-measured tree reach 87.1% of the lines and 86.8% of the branches. The
-largest gaps are the XOR step in cl_sched and cl_xor and the restart paths
-of cl_sched, which only the failing ``xor`` and ``memory`` runs reach. The
-build took 6 minutes on the shared machine and the runs about 22 minutes
-with two jobs.
+The target requires 90% of the lines and 90% of the branches, and every
+cover point of the test plan hit. ``dv/coverage/cover_points.txt`` names
+each cover point by its test and an RTL line that runs only on the event
+it stands for. ``dv/coverage/exclusions.txt`` leaves out, each with its
+reason, assertion helper code, functions that only compute a constant,
+default arms of unused state encodings, the parts of a column that exist
+only at Z = 512, and case arms and ``if`` arms that only return (Verilator
+5.052 places their counter after the return, so they never count). The
+report fails when a run fails, when a figure is short or a cover point is
+missed, when a line of the lcov files cannot be parsed, and when an RTL
+line named by a cover point or an exclusion can no longer be found. The
+last case names the entry and its pattern, so that the entry can be
+pointed at the moved line.
+
+The list holds the runs of the CI list that reach a line or a branch arm
+that no other run reaches, the tests that own cover points, and the
+directed tests of ``cl_tb_tests_cov.svh``: ``random`` (seed 2),
+``random_stops`` (seed 3), ``cov_xor``, ``xor``, ``cov_stops``, ``abort``,
+``memory``, ``soft_errors``, ``errors``, ``cov_memory``,
+``staging_wrong_job`` and ``regs``. On this tree the other runs of the CI
+list add no record to the merged data. They were measured with the whole
+list (``make coverage COV_TESTS="$(COV_TESTS_ALL)"``), which gave exactly
+the same figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured (``make coverage``)
+   * - lines
+     - at least 90%
+     - 98.54% (4,331 of 4,395)
+   * - branches
+     - at least 90%
+     - 97.01% (2,632 of 2,713)
+   * - cover points of the test plan
+     - all
+     - 7 of 7
+   * - records left out by the exclusions
+     -
+     - 394
+   * - CPU time, build and 12 runs
+     -
+     - 1,127 s (build 493 s, runs 634 s)
+   * - CPU time, build and the whole list of 25 runs
+     -
+     - 1,711 s (runs 1,218 s)
+
+The largest of the runs is ``random`` with seed 2 (274 s), which alone
+reaches five records, and ``random_stops`` (133 s). The build and the runs
+were timed with ``/usr/bin/time`` while the shared machine ran about 16
+jobs on 8 cores, so wall times were about twice the CPU times.
 
 Planted faults
 --------------

@@ -48,15 +48,15 @@ architecture in `doc/architecture.rst`. Software sees the block through
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal` and the planted-fault stage. It needs Verilator
+`make test`, `make formal`, `make coverage` and the planted-fault stage. It needs Verilator
 5.052, slang, Yosys with `read_slang`, GCC, zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 `build/venv`. `.ci/run` installs the rest, including ccache, and calls
 `make -j$(nproc) ci` with Verilator's C++ compiles going through ccache
 (`OBJCACHE`).
 
 `make ci` starts its longest chains first (the Z = 512 top-level testbench
-build and its runs, the Z = 512 engine testbench build and its runs, and
-`make elab`), and the top-level runs go longest first for the same reason.
+build and its runs, the Z = 512 engine testbench build and its runs, the
+coverage build and its runs, and `make elab`), and the top-level runs go longest first for the same reason.
 The top-level testbench C++ is compiled at `-O1` (`TB_TOP_OPT_FAST`). The
 planted-fault stage runs last, with as many jobs as make was given.
 
@@ -71,7 +71,7 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound and cl_axi_credit's burst limits, and the same properties as assertions in a Verilator run (part of `make ci`) |
-| `make coverage` | line and branch coverage of the RTL over the CI list and the coverage tests at Z = 256, with the cover points of the test plan (outside CI, fails today) |
+| `make coverage` | line and branch coverage of the RTL at Z = 256 from the runs of the CI list that reach records no other run reaches and the directed coverage tests, with the cover points of the test plan; fails on a short figure, a failed run, a missed cover point or an RTL line it can no longer find (part of `make ci`) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
 
 ### CI time
@@ -81,7 +81,9 @@ have only two cores, so the CPU time of `make ci` is what counts. On this
 tree `.ci/run` on a clean clone took 13 min 3 s of wall time with
 `make -j8 ci` on the shared 8-core machine, and 3,879 s of user and 94 s of
 system CPU time (about 66 minutes), so a two-core machine needs roughly 35
-minutes (not measured). ccache found 219 of its 255 compiles in the cache
+minutes (not measured). That run was before `make coverage` joined `make ci`,
+which adds 1,127 s of CPU time (about 19 minutes, measured alone), so the
+estimate for two cores becomes roughly 45 minutes. ccache found 219 of its 255 compiles in the cache
 that earlier runs of nearly the same tree had filled in the same home folder,
 so a first run on a fresh machine compiles more. The stages were last timed
 one by one on an earlier tree, before the scheduler split, the SECDED group and injection changes and the fitted test budgets:
@@ -95,6 +97,7 @@ one by one on an earlier tree, before the scheduler split, the SECDED group and 
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
+| coverage build at `-O1` and its 12 runs | 1,127 s (build 493 s, runs 634 s) | `make coverage`, 2 build jobs and 2 runs at a time, on this tree |
 
 With `+fail_fast` and the fitted budgets the planted-fault stage of the run
 above took 249 s of wall time with 8 jobs.
@@ -189,6 +192,9 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list pass (`abort` fails as listed in the known issues), with 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.54% (4,331 of 4,395 lines) | `make coverage` |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.01% (2,632 of 2,713 branch arms) | `make coverage` |
+| cover points of the test plan hit | all | 7 of 7 | `make coverage` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
 | cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
 
@@ -202,7 +208,9 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | item | reason |
 |---|---|
 | `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before the scheduler split and the memory and engine changes that came with it, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
-| `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
+| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs it used to run: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
+| `.ci/run` with coverage not timed | the coverage stage adds about 19 minutes of CPU time to `make ci` (1,127 s, measured alone). On 8 cores it runs beside the Z = 512 chains and should end before them, because its longest chain (the build with 2 jobs, then the `random` run) takes about 9 minutes on free cores. On two cores it adds roughly 9 to 10 minutes of wall time. Neither was measured with a whole `.ci/run` |
+| staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
