@@ -20,6 +20,8 @@ def read_info(path, record):
     """DA records (line, count) or BRDA records (line, label, count) by source file."""
     found = defaultdict(list)
     name = None
+    if not os.path.isfile(path):
+        fail(f"{path} is missing")
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, start=1):
             key, _, value = text.rstrip("\n").partition(":")
