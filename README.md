@@ -208,7 +208,7 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | item | reason |
 |---|---|
 | `abort` fails at Z = 512 (listed in `TB_TOP_KNOWN_FAIL`) | 6 of 5,312 checks, in the case "abort while waiting for ring room" (R2). With the completion ring full, job 94 (tag 0xc95e, HARD) is decoded, its payload written (16 data-out beats) and every decode counted, and only then aborted by tag. The interface says a job whose outcome is latched ignores the abort, so the model expects DELIVERED (3 iterations, 20 corrected bits, ones disparity 256), but the completion reads ABORTED with those fields 0. The same test passes at Z = 256 on this tree and passed at Z = 512 with the RTL from before the scheduler split and the memory and engine changes that came with it, so one of those changes (the scheduler's event pick and registered liveness are the first suspects, because the abort unit decides from them whether the outcome is latched) is the cause. It was found by `make ci` at the end of the work and has not been traced |
-| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs it used to run: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
+| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
 | `.ci/run` with coverage not timed | the coverage stage adds about 19 minutes of CPU time to `make ci` (1,127 s, measured alone). On 8 cores it runs beside the Z = 512 chains and should end before them, because its longest chain (the build with 2 jobs, then the `random` run) takes about 9 minutes on free cores. On two cores it adds roughly 9 to 10 minutes of wall time. Neither was measured with a whole `.ci/run` |
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
