@@ -48,15 +48,15 @@ architecture in `doc/architecture.rst`. Software sees the block through
 ## Building and testing
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
-`make test`, `make formal` and the planted-fault stage. It needs Verilator
+`make test`, `make formal`, `make coverage` and the planted-fault stage. It needs Verilator
 5.052, slang, Yosys with `read_slang`, GCC, zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 `build/venv`. `.ci/run` installs the rest, including ccache, and calls
 `make -j$(nproc) ci` with Verilator's C++ compiles going through ccache
 (`OBJCACHE`).
 
 `make ci` starts its longest chains first (the Z = 512 top-level testbench
-build and its runs, the Z = 512 engine testbench build and its runs, and
-`make elab`), and the top-level runs go longest first for the same reason.
+build and its runs, the Z = 512 engine testbench build and its runs, the
+coverage build and its runs, and `make elab`), and the top-level runs go longest first for the same reason.
 The top-level testbench C++ is compiled at `-O1` (`TB_TOP_OPT_FAST`). The
 planted-fault stage runs last, with as many jobs as make was given.
 
@@ -71,7 +71,7 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound, cl_axi_credit's burst limits, the soft slots' ownership, the decode banks, the abort handshake, the engine's abort and the AXI buffers and write responses, the same properties as assertions in two Verilator runs, and `make fv-vref` (part of `make ci`) |
-| `make coverage` | line and branch coverage of the RTL over the CI list and the coverage tests at Z = 256, with the cover points of the test plan (outside CI, fails today) |
+| `make coverage` | line and branch coverage of the RTL at Z = 256 from the runs of the CI list that reach records no other run reaches and the directed coverage tests, with the cover points of the test plan; fails on a short figure, a failed run, a missed cover point or an RTL line it can no longer find (part of `make ci`) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (run by `make formal`) |
 
 ### CI time
@@ -81,7 +81,9 @@ have only two cores, so the CPU time of `make ci` is what counts. On this
 tree `.ci/run` on a clean clone took 13 min 3 s of wall time with
 `make -j8 ci` on the shared 8-core machine, and 3,879 s of user and 94 s of
 system CPU time (about 66 minutes), so a two-core machine needs roughly 35
-minutes (not measured). ccache found 219 of its 255 compiles in the cache
+minutes (not measured). That run was before `make coverage` joined `make ci`,
+which adds 1,127 s of CPU time (about 19 minutes, measured alone), so the
+estimate for two cores becomes roughly 45 minutes. ccache found 219 of its 255 compiles in the cache
 that earlier runs of nearly the same tree had filled in the same home folder,
 so a first run on a fresh machine compiles more. The stages were last timed
 one by one on an earlier tree, before the scheduler split, the SECDED group and injection changes and the fitted test budgets:
@@ -96,6 +98,7 @@ one by one on an earlier tree, before the scheduler split, the SECDED group and 
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
 | `make formal` | 174 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
+| coverage build at `-O1` and its 12 runs | 1,127 s (build 493 s, runs 634 s) | `make coverage`, 2 build jobs and 2 runs at a time, on this tree |
 
 With `+fail_fast` and the fitted budgets the planted-fault stage of the run
 above took 249 s of wall time with 8 jobs.
@@ -200,6 +203,9 @@ requirements.
 | AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 34 s | `make formal` |
 | write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 3 s | `make formal` |
 | valley search handshake and latency (`cl_fv_vref_search`) | proven | BMC, 32 cycles (bounded), 2 s | `make fv-vref` |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.54% (4,331 of 4,395 lines) | `make coverage` |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.01% (2,632 of 2,713 branch arms) | `make coverage` |
+| cover points of the test plan hit | all | 7 of 7 | `make coverage` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
 | cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
 
@@ -213,7 +219,9 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | item | reason |
 |---|---|
 | `abort` fails (listed in `TB_TOP_KNOWN_FAIL`) | in its data-out sweep, every job aborted after its HARD input was loaded completes ABORTED with ones disparity 0, while the model gives that input's disparity (7 of 10,830 checks at Z = 256 and 8 of 12,084 at Z = 512, seed 1, `make tb-top TB_TOP_TESTS=abort:1`). The Interface page defines the field as the disparity of the last hard read loaded, and the Ladder page (Errors and abort) keeps every field of an aborted job as it stood when the abort was taken, so the test keeps the model's value. Every other field and every data-out burst of those jobs is as the interface allows. The case "abort while waiting for ring room" (R2), which failed at Z = 512 before, aborted as soon as `DECODES` counted the decode and the buffer was idle. That also holds before the first data-out burst and between two bursts (the failing job had 16 of its 130 beats written), where the interface lets the job end ABORTED, so the case now waits for the whole payload and its responses, and it passes at Z = 256 and Z = 512 |
-| `make coverage` fails | on its run list, not on its figure. `cov_xor` fails 3 checks of the testbench's staging monitor (seed 1), and the cause is in the monitor: it compares a slot whose last staging write is answered after the next sense response of the same context has started with that newer response instead of its own, which happens when an aborted stripe's members already sent to the channel are staged while the context stays in quarantine. A trace of the RTL showed every slot written only by its own job. The 22 runs that passed on the measured tree reach 98.2% of lines (818 of 833) and 96.2% of branches (1,481 of 1,539) with all 7 cover points hit (target 90%). The run took 27 min 24 s of CPU time with its Z = 256 build, so it is outside `make ci` |
+| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
+| `.ci/run` with coverage not timed | the coverage stage adds about 19 minutes of CPU time to `make ci` (1,127 s, measured alone). On 8 cores it runs beside the Z = 512 chains and should end before them, because its longest chain (the build with 2 jobs, then the `random` run) takes about 9 minutes on free cores. On two cores it adds roughly 9 to 10 minutes of wall time. Neither was measured with a whole `.ci/run` |
+| staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
