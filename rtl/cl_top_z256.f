@@ -37,15 +37,20 @@ rtl/sched/cl_sched_abort.sv
 rtl/sched/cl_sched_cmd.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
+rtl/sched/cl_sched_desc.sv
 rtl/sched/cl_sched_freelist.sv
+rtl/sched/cl_sched_gen.sv
 rtl/sched/cl_sched_in.sv
 rtl/sched/cl_sched_out.sv
 rtl/sched/cl_sched_queues.sv
 rtl/sched/cl_sched_result.sv
+rtl/sched/cl_sched_rules.sv
 rtl/sched/cl_sched_sense_done.sv
 rtl/sched/cl_sched_soft.sv
 rtl/sched/cl_sched_step.sv
 rtl/sched/cl_sched_xor.sv
+rtl/sched/cl_sched_xor_cmd.sv
+rtl/sched/cl_sched_xor_view.sv
 rtl/sense/cl_sense.sv
 rtl/sense/cl_sense_hist.sv
 rtl/sense/cl_sense_ingest.sv

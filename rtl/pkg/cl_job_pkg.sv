@@ -21,6 +21,34 @@ package cl_job_pkg;
 
   typedef logic [CL_BEAT_ADDR_BITS-1:0] cl_beat_addr_t;
   typedef logic [CL_XOR_LANE_BITS-1:0] cl_xor_lane_t;
+  typedef logic [CL_MEMBER_BITS-1:0] cl_member_t;
+  typedef logic [$clog2(CL_XOR_POSITIONS)-1:0] cl_xor_pos_t;
+
+  // Member position of an XOR lane
+  typedef enum logic [2:0] {
+    CL_POS_FREE,
+    CL_POS_RECORD,
+    CL_POS_SENSING,
+    CL_POS_STAGED,
+    CL_POS_DECODING,
+    CL_POS_FAILED
+  } cl_xor_pos_state_e;
+
+  typedef struct packed {
+    cl_die_t       die;
+    cl_block_t     block;
+    cl_page_t      page;
+    cl_page_type_e page_type;
+    logic [1:0]    codeword;
+  } cl_member_addr_t;
+
+  typedef struct packed {
+    cl_xor_pos_state_e state;
+    cl_member_t        member;
+    cl_member_addr_t   addr;
+    cl_slot_t          slot;
+    cl_reason_e        reason;
+  } cl_xor_position_t;
 
   // Info of an internal error log entry for an event dropped by its
   // generation: the flag below and the event kind
@@ -146,6 +174,31 @@ package cl_job_pkg;
     logic         start;
     cl_xor_lane_t lane;
   } cl_xor_verdict_t;
+
+  // Actions of one event in the step stage, all cleared when the event is
+  // dropped
+  typedef struct packed {
+    logic free;
+    logic active_dec;
+    logic quarantine_inc;
+    logic quarantine_dec;
+    logic dec_push;
+    logic sense_push;
+    logic valley_push;
+    logic soft_wait_push;
+    logic cpl_push;
+    logic xor_start_push;
+    logic close;
+    logic abort_take;
+    logic dec_load;
+    logic sense_load;
+    logic valley_load;
+    logic cpl_load;
+    logic soft_claim;
+    logic soft_release;
+    logic slot_free;
+    logic hist_upd;
+  } cl_step_act_t;
 
   // What a load event or decode result does to its job
   typedef struct packed {

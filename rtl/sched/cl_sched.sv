@@ -106,6 +106,7 @@ module cl_sched
   logic                                 e1_soft_took_q;
   cl_xor_evt_t                          xor_head;
   logic                                 inputs_empty;
+  cl_step_act_t                         step_act;
 
   // Free contexts
   logic                                 free_push;
@@ -114,6 +115,7 @@ module cl_sched
   logic                                 free_pop;
   cl_job_t                              free_job;
   logic                                 free_filled;
+  cl_jobref_t                           free_owner;
 
   cl_sched_freelist u_freelist (
       .clk_i       (clk_i),
@@ -125,10 +127,6 @@ module cl_sched
       .pop_job_o   (free_job),
       .filled_o    (free_filled)
   );
-
-  // Generation and allocation per context
-  cl_gen_t    [  CL_JOBS-1:0] gen_q;
-  logic       [  CL_JOBS-1:0] allocated_q;
 
   // Job queues, one entry per job at most
   logic       [CL_QUEUES-1:0] queue_push;
@@ -149,7 +147,6 @@ module cl_sched
   // Side outputs and command registers
   logic                          slot_free_push;
   cl_slot_free_t                 slot_free_push_data;
-  logic                          hist_push;
   cl_hist_update_t               hist_push_data;
   logic                          log_push;
   cl_log_t                       log_push_data;
@@ -160,9 +157,7 @@ module cl_sched
   // Soft slot pool
   logic                          soft_available;
   cl_soft_slot_t                 soft_pick;
-  logic                          soft_claim;
   cl_soft_claim_t                soft_claim_data;
-  logic                          soft_release;
   cl_soft_slot_t                 soft_release_data;
   logic                          soft_return;
 
@@ -170,13 +165,10 @@ module cl_sched
   // queue without taking a soft slot or an XOR lane, so such heads never pile
   // up behind jobs that hold every slot
   logic            [CL_JOBS-1:0] jobs_open;
+  logic                          soft_head_known;
   logic                          soft_head_waits;
+  logic                          xor_head_known;
   logic                          xor_head_waits;
-
-  assign soft_head_waits = jobs_open[queue_head[CL_QUEUE_SOFT].job]
-      && (gen_q[queue_head[CL_QUEUE_SOFT].job] == queue_head[CL_QUEUE_SOFT].gen);
-  assign xor_head_waits = jobs_open[queue_head[CL_QUEUE_XOR].job]
-      && (gen_q[queue_head[CL_QUEUE_XOR].job] == queue_head[CL_QUEUE_XOR].gen);
 
   cl_sched_soft u_soft_pool (
       .clk_i          (clk_i),
@@ -186,24 +178,27 @@ module cl_sched
       .take_i         (grant[CL_EVT_SOFT_GRANT] && soft_available),
       .return_valid_i (soft_return),
       .return_i       (e1_soft_q),
-      .claim_valid_i  (soft_claim),
+      .claim_valid_i  (step_act.soft_claim),
       .claim_i        (soft_claim_data),
-      .release_valid_i(soft_release),
-      .release_i      (soft_release_data)
+      .release_valid_i(step_act.soft_release),
+      .release_i      (soft_release_data),
+      .claim_valid_o  (soft_claim_valid_o),
+      .claim_o        (soft_claim_o),
+      .release_valid_o(soft_release_valid_o),
+      .release_o      (soft_release_o)
   );
 
   // Aborts and the watchdog
   logic       abort_request;
   cl_job_t    abort_job;
   logic       abort_timeout;
-  logic       abort_take;
   logic       abort_drop;
   logic       abort_hold;
   logic       abort_sent;
   cl_jobref_t abort_owner;
+  cl_jobref_t abort_request_owner;
   logic       abort_done_request;
   logic       job_open;
-  logic       job_close;
 
   // XOR member sequencing
   logic       xor_take;
@@ -238,24 +233,26 @@ module cl_sched
       .desc_ready_o        (desc_ready_o),
       .desc_i              (desc_i),
       .free_valid_i        (free_valid),
-      .free_owner_i        ('{job: free_job, gen: gen_q[free_job] + 1'b1}),
+      .free_owner_i        (free_owner),
       .written_valid_i     (written_valid),
       .written_owner_i     (written_owner),
       .abort_done_request_i(abort_done_request),
       .abort_done_owner_i  (abort_owner),
       .abort_request_i     (abort_request),
-      .abort_owner_i       ('{job: abort_job, gen: gen_q[abort_job]}),
+      .abort_owner_i       (abort_request_owner),
       .side_room_i         (side_room),
       .xor_take_i          (xor_take),
       .queue_valid_i       (queue_valid),
       .queue_head_i        (queue_head),
       .queue_pop_o         (queue_pop),
       .soft_available_i    (soft_available),
+      .soft_head_known_i   (soft_head_known),
       .soft_head_waits_i   (soft_head_waits),
       .soft_pick_i         (soft_pick),
       .lane_request_i      (xor_lane_request),
       .lane_owner_i        (xor_lane_owner),
       .lane_free_i         (xor_lane_free),
+      .xor_head_known_i    (xor_head_known),
       .xor_head_waits_i    (xor_head_waits),
       .cpl_busy_i          (cpl_valid_o),
       .dec_busy_i          (dec_req_valid_o),
@@ -306,53 +303,48 @@ module cl_sched
   // Step stage
   logic           live;
   logic           alloc;
-  logic           active_dec;
-  logic           quarantine_inc;
-  logic           quarantine_dec;
   logic           dec_load;
   cl_dec_req_t    dec_load_data;
   logic           sense_load;
   cl_sense_cmd_t  sense_load_data;
-  logic           valley_load;
   cl_valley_req_t valley_load_data;
-  logic           cpl_load;
   cl_cpl_t        cpl_load_data;
   cl_job_t        e1_job;
 
   assign e1_job = e1_evt_q.owner.job;
 
-  // Whether the event is of the job that holds its context, found as it is
-  // picked and registered with it, because the generation compare behind a
-  // 64-way select is too slow for the step stage. The allocation or free made
-  // by the event in the step stage is forwarded.
-  logic live_d;
-  logic live_q;
-
-  always_comb begin
-    live_d = allocated_q[e0_owner.job] && (gen_q[e0_owner.job] == e0_owner.gen);
-    if (alloc && (e1_job == e0_owner.job)) begin
-      live_d = (e1_evt_q.owner.gen == e0_owner.gen);
-    end else if (free_push && (e1_job == e0_owner.job)) begin
-      live_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      live_q <= 1'b0;
-    end else if (grant_any) begin
-      live_q <= live_d;
-    end
-  end
-
-  assign live = live_q;
+  cl_sched_gen u_gen (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .step_valid_i     (e1_valid_q),
+      .alloc_i          (alloc),
+      .free_i           (step_act.free),
+      .active_dec_i     (step_act.active_dec),
+      .quarantine_inc_i (step_act.quarantine_inc),
+      .quarantine_dec_i (step_act.quarantine_dec),
+      .active_o         (active_jobs_o),
+      .quarantined_o    (quarantined_o),
+      .step_owner_i     (e1_evt_q.owner),
+      .read_i           (grant_any),
+      .read_owner_i     (e0_owner),
+      .live_o           (live),
+      .free_job_i       (free_job),
+      .free_owner_o     (free_owner),
+      .abort_job_i      (abort_job),
+      .abort_owner_o    (abort_request_owner),
+      .jobs_open_i      (jobs_open),
+      .queue_valid_i    (queue_valid),
+      .queue_pop_i      (queue_pop),
+      .queue_head_i     (queue_head),
+      .soft_head_known_o(soft_head_known),
+      .soft_head_waits_o(soft_head_waits),
+      .xor_head_known_o (xor_head_known),
+      .xor_head_waits_o (xor_head_waits)
+  );
 
   // Commands and side outputs of the step stage and of the member sequencing
-  logic            step_dec_load;
   cl_dec_req_t     step_dec_req;
-  logic            step_sense_load;
   cl_sense_cmd_t   step_sense_cmd;
-  logic            step_slot_free;
   cl_slot_free_t   step_slot_free_data;
   logic            step_log;
   cl_log_t         step_log_data;
@@ -408,71 +400,59 @@ module cl_sched
       .log_o            (xor_log_data)
   );
 
-  assign dec_load = step_dec_load || xor_dec_load;
+  assign dec_load = step_act.dec_load || xor_dec_load;
   assign dec_load_data = xor_dec_load ? xor_dec_req : step_dec_req;
-  assign sense_load = step_sense_load || xor_sense_load;
+  assign sense_load = step_act.sense_load || xor_sense_load;
   assign sense_load_data = xor_sense_load ? xor_sense_cmd : step_sense_cmd;
-  assign slot_free_push = step_slot_free || xor_slot_free;
+  assign slot_free_push = step_act.slot_free || xor_slot_free;
   assign slot_free_push_data = xor_slot_free ? xor_slot_free_data : step_slot_free_data;
   assign log_push = step_log || xor_log;
   assign log_push_data = xor_log ? xor_log_data : step_log_data;
 
   cl_sched_step u_step (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
-      .evt_valid_i         (e1_valid_q),
-      .evt_i               (e1_evt_q),
-      .live_i              (live),
-      .desc_i              (e1_desc_q),
-      .sense_done_i        (e1_sense_q),
-      .dmem_evt_i          (e1_dmem_q),
-      .post_result_i       (e1_post_q),
-      .valley_rsp_i        (e1_valley_q),
-      .xor_evt_i           (e1_xor_q),
-      .soft_grant_i        (e1_soft_q),
-      .abort_timeout_i     (abort_timeout),
-      .xor_verdict_i       (xor_verdict),
-      .xor_has_lane_i      (xor_has_lane),
-      .ctx_i               (ctx_rd),
-      .ctx_we_o            (ctx_we),
-      .ctx_o               (ctx_wr),
-      .alloc_o             (alloc),
-      .free_o              (free_push),
-      .active_dec_o        (active_dec),
-      .quarantine_inc_o    (quarantine_inc),
-      .quarantine_dec_o    (quarantine_dec),
-      .dec_push_o          (queue_push[CL_QUEUE_DECODE]),
-      .sense_push_o        (queue_push[CL_QUEUE_SENSE]),
-      .valley_push_o       (queue_push[CL_QUEUE_VALLEY]),
-      .soft_wait_push_o    (queue_push[CL_QUEUE_SOFT]),
-      .cpl_push_o          (queue_push[CL_QUEUE_CPL]),
-      .xor_start_push_o    (queue_push[CL_QUEUE_XOR]),
-      .open_o              (job_open),
-      .close_o             (job_close),
-      .abort_take_o        (abort_take),
-      .abort_drop_o        (abort_drop),
-      .dec_load_o          (step_dec_load),
-      .dec_req_o           (step_dec_req),
-      .sense_load_o        (step_sense_load),
-      .sense_cmd_o         (step_sense_cmd),
-      .valley_load_o       (valley_load),
-      .valley_req_o        (valley_load_data),
-      .cpl_load_o          (cpl_load),
-      .cpl_o               (cpl_load_data),
-      .soft_claim_valid_o  (soft_claim),
-      .soft_claim_o        (soft_claim_data),
-      .soft_release_valid_o(soft_release),
-      .soft_release_o      (soft_release_data),
-      .slot_free_valid_o   (step_slot_free),
-      .slot_free_o         (step_slot_free_data),
-      .hist_upd_valid_o    (hist_push),
-      .hist_upd_o          (hist_push_data),
-      .log_valid_o         (step_log),
-      .log_o               (step_log_data)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .evt_valid_i    (e1_valid_q),
+      .evt_i          (e1_evt_q),
+      .live_i         (live),
+      .desc_i         (e1_desc_q),
+      .sense_done_i   (e1_sense_q),
+      .dmem_evt_i     (e1_dmem_q),
+      .post_result_i  (e1_post_q),
+      .valley_rsp_i   (e1_valley_q),
+      .xor_evt_i      (e1_xor_q),
+      .soft_grant_i   (e1_soft_q),
+      .abort_timeout_i(abort_timeout),
+      .xor_verdict_i  (xor_verdict),
+      .xor_has_lane_i (xor_has_lane),
+      .ctx_i          (ctx_rd),
+      .ctx_we_o       (ctx_we),
+      .ctx_o          (ctx_wr),
+      .act_o          (step_act),
+      .alloc_o        (alloc),
+      .open_o         (job_open),
+      .abort_drop_o   (abort_drop),
+      .dec_req_o      (step_dec_req),
+      .sense_cmd_o    (step_sense_cmd),
+      .valley_req_o   (valley_load_data),
+      .cpl_o          (cpl_load_data),
+      .soft_claim_o   (soft_claim_data),
+      .soft_release_o (soft_release_data),
+      .slot_free_o    (step_slot_free_data),
+      .hist_upd_o     (hist_push_data),
+      .log_valid_o    (step_log),
+      .log_o          (step_log_data)
   );
 
+  assign free_push = step_act.free;
   assign free_push_job = e1_job;
+  assign queue_push[CL_QUEUE_DECODE] = step_act.dec_push;
+  assign queue_push[CL_QUEUE_SENSE] = step_act.sense_push;
+  assign queue_push[CL_QUEUE_VALLEY] = step_act.valley_push;
+  assign queue_push[CL_QUEUE_SOFT] = step_act.soft_wait_push;
+  assign queue_push[CL_QUEUE_CPL] = step_act.cpl_push;
+  assign queue_push[CL_QUEUE_XOR] = step_act.xor_start_push;
 
   // The abort goes out only once no output register holds a command of the job
   assign abort_hold = (dec_req_valid_o && (dec_req_o.ctx.owner == abort_owner))
@@ -489,13 +469,13 @@ module cl_sched
       .open_valid_i     (job_open),
       .open_job_i       (e1_job),
       .open_tag_i       (e1_desc_q.desc_tag),
-      .close_valid_i    (job_close),
+      .close_valid_i    (step_act.close),
       .close_job_i      (e1_job),
       .request_o        (abort_request),
       .request_job_o    (abort_job),
       .grant_i          (grant[CL_EVT_ABORT]),
       .timeout_o        (abort_timeout),
-      .take_i           (abort_take),
+      .take_i           (step_act.abort_take),
       .take_owner_i     (e1_evt_q.owner),
       .open_o           (jobs_open),
       .drop_i           (abort_drop),
@@ -511,57 +491,14 @@ module cl_sched
 
   // A grant the job no longer takes goes back to the pool
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q
-      && !soft_claim;
-
-  // Claims and releases reach cl_soft a cycle later, through registers, to
-  // keep the step stage off the output ports. The pool above sees them at
-  // once, and a released slot is claimed again at the earliest two cycles
-  // after its release, so cl_soft still sees them in order.
-  logic           soft_claim_valid_q;
-  cl_soft_claim_t soft_claim_q;
-  logic           soft_release_valid_q;
-  cl_soft_slot_t  soft_release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      soft_claim_valid_q <= 1'b0;
-      soft_claim_q <= '0;
-      soft_release_valid_q <= 1'b0;
-      soft_release_q <= '0;
-    end else begin
-      soft_claim_valid_q   <= soft_claim;
-      soft_release_valid_q <= soft_release;
-      if (soft_claim) soft_claim_q <= soft_claim_data;
-      if (soft_release) soft_release_q <= soft_release_data;
-    end
-  end
-
-  assign soft_claim_valid_o = soft_claim_valid_q;
-  assign soft_claim_o = soft_claim_q;
-  assign soft_release_valid_o = soft_release_valid_q;
-  assign soft_release_o = soft_release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-      allocated_q <= '0;
-    end else begin
-      if (alloc) begin
-        gen_q[e1_job] <= e1_evt_q.owner.gen;
-        allocated_q[e1_job] <= 1'b1;
-      end
-      if (free_push) begin
-        allocated_q[e1_job] <= 1'b0;
-      end
-    end
-  end
+      && !step_act.soft_claim;
 
   cl_sched_out u_out (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .slot_free_push_i     (slot_free_push),
       .slot_free_push_data_i(slot_free_push_data),
-      .hist_push_i          (hist_push),
+      .hist_push_i          (step_act.hist_upd),
       .hist_push_data_i     (hist_push_data),
       .log_push_i           (log_push),
       .log_push_data_i      (log_push_data),
@@ -579,11 +516,11 @@ module cl_sched
       .dec_load_data_i      (dec_load_data),
       .sense_load_i         (sense_load),
       .sense_load_data_i    (sense_load_data),
-      .valley_load_i        (valley_load),
+      .valley_load_i        (step_act.valley_load),
       .valley_load_data_i   (valley_load_data),
       .xor_load_i           (xor_cmd_load),
       .xor_load_data_i      (xor_cmd),
-      .cpl_load_i           (cpl_load),
+      .cpl_load_i           (step_act.cpl_load),
       .cpl_load_data_i      (cpl_load_data),
       .cpl_gen_i            (e1_evt_q.owner.gen),
       .dec_req_valid_o      (dec_req_valid_o),
@@ -605,25 +542,8 @@ module cl_sched
       .written_owner_o      (written_owner)
   );
 
-  // Job counts
-  logic [CL_JOB_COUNT_BITS-1:0] active_q;
-  logic [CL_JOB_COUNT_BITS-1:0] quarantined_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= '0;
-      quarantined_q <= '0;
-    end else begin
-      active_q <= active_q + CL_JOB_COUNT_BITS'(alloc) - CL_JOB_COUNT_BITS'(active_dec);
-      quarantined_q <= quarantined_q + CL_JOB_COUNT_BITS'(quarantine_inc)
-          - CL_JOB_COUNT_BITS'(quarantine_dec);
-    end
-  end
-
-  assign active_jobs_o = active_q;
-  assign quarantined_o = quarantined_q;
-  assign idle_o = up_q && free_filled && (active_q == '0) && (quarantined_q == '0) && !e1_valid_q
-      && inputs_empty;
+  assign idle_o = up_q && free_filled && (active_jobs_o == '0) && (quarantined_o == '0)
+      && !e1_valid_q && inputs_empty;
 
   // Handshakes
   `CL_ASSERT_KNOWN(cl_sched_valids_known, {
@@ -637,12 +557,12 @@ module cl_sched
                          || post_result_ready_o || valley_rsp_ready_o))
   // verilog_format: on
 
-  `CL_ASSERT(cl_sched_soft_claim_took, soft_claim |-> e1_soft_took_q)
+  `CL_ASSERT(cl_sched_soft_claim_took, step_act.soft_claim |-> e1_soft_took_q)
 
   // One loader of each register and side output a cycle
-  `CL_ASSERT(cl_sched_one_dec_load, !(step_dec_load && xor_dec_load))
-  `CL_ASSERT(cl_sched_one_sense_load, !(step_sense_load && xor_sense_load))
-  `CL_ASSERT(cl_sched_one_slot_free, !(step_slot_free && xor_slot_free))
+  `CL_ASSERT(cl_sched_one_dec_load, !(step_act.dec_load && xor_dec_load))
+  `CL_ASSERT(cl_sched_one_sense_load, !(step_act.sense_load && xor_sense_load))
+  `CL_ASSERT(cl_sched_one_slot_free, !(step_act.slot_free && xor_slot_free))
   `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
 
   // Nothing new reaches the units for a job whose abort went out
@@ -655,87 +575,30 @@ module cl_sched
              |-> (sense_cmd_o.owner != abort_owner))
   // verilog_format: on
 
-  // Context bookkeeping
-  `CL_ASSERT(
-      cl_sched_live_forwarded,
-      e1_valid_q |-> (live == (allocated_q[e1_job] && (gen_q[e1_job] == e1_evt_q.owner.gen))))
-  `CL_ASSERT(cl_sched_alloc_free_context, alloc |-> !allocated_q[e1_job])
-  `CL_ASSERT(cl_sched_free_allocated_context, free_push |-> allocated_q[e1_job])
-  `CL_ASSERT(cl_sched_job_count_range, (32'(active_q) + 32'(quarantined_q)) <= CL_JOBS)
-  `CL_ASSERT(cl_sched_active_no_underflow, active_dec |-> (active_q != '0))
-  `CL_ASSERT(cl_sched_quarantine_no_underflow, quarantine_dec |-> (quarantined_q != '0))
-
 `ifndef CL_NO_ASSERT
-  // Stop rules. Every accepted job is completed exactly once, an outcome is
-  // latched once and reaches the completion unchanged, and an aborted job
-  // completes only after every unit has acknowledged its abort.
-  logic          [CL_JOBS-1:0] accepted_q;
-  logic          [CL_JOBS-1:0] decided_q;
-  cl_status_e    [CL_JOBS-1:0] decided_status_q;
-  logic          [CL_JOBS-1:0] stopping_q;
-  cl_abort_ack_t               acks_seen_q;
-  logic                        cpl_taken;
-  logic                        outcome_latch;
-
-  assign cpl_taken = cpl_valid_o && cpl_ready_i;
-  assign outcome_latch = queue_push[CL_QUEUE_CPL] || abort_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accepted_q <= '0;
-      decided_q <= '0;
-      decided_status_q <= '0;
-      stopping_q <= '0;
-      acks_seen_q <= '0;
-    end else begin
-      if (alloc) begin
-        accepted_q[e1_job] <= 1'b1;
-        decided_q[e1_job]  <= 1'b0;
-      end
-      if (cpl_taken) accepted_q[cpl_o.job] <= 1'b0;
-      if (outcome_latch && (alloc || !decided_q[e1_job])) begin
-        decided_q[e1_job] <= 1'b1;
-        decided_status_q[e1_job] <= ctx_wr.status;
-      end
-      if (abort_take) stopping_q[e1_job] <= 1'b1;
-      if (grant[CL_EVT_ABORT_DONE]) stopping_q[abort_owner.job] <= 1'b0;
-      if (abort_o.valid) begin
-        acks_seen_q <= '0;
-      end else begin
-        acks_seen_q <= acks_seen_q | abort_ack_i;
-      end
-    end
-  end
-
-  // verilog_format: off
-  `CL_ASSERT(cl_sched_completion_accepted, cpl_taken |-> accepted_q[cpl_o.job])
-  `CL_ASSERT(cl_sched_completion_before_reuse,
-             (alloc || free_push) |-> !accepted_q[e1_job])
-  `CL_ASSERT(cl_sched_completion_all_written, idle_o |-> (accepted_q == '0))
-  `CL_ASSERT(cl_sched_outcome_latched_once, (outcome_latch && !alloc && decided_q[e1_job])
-                                            |-> (queue_push[CL_QUEUE_CPL] && !abort_take))
-  `CL_ASSERT(cl_sched_outcome_kept,
-             (ctx_we && !alloc && decided_q[e1_job])
-             |-> (ctx_wr.status == decided_status_q[e1_job]))
-  `CL_ASSERT(cl_sched_outcome_in_completion,
-             cpl_taken |-> (decided_q[cpl_o.job] && (cpl_o.status == decided_status_q[cpl_o.job])))
-  `CL_ASSERT(cl_sched_completion_after_acks,
-             (queue_push[CL_QUEUE_CPL] || cpl_load) |-> !stopping_q[e1_job])
-  `CL_ASSERT(cl_sched_abort_done_after_acks,
-             grant[CL_EVT_ABORT_DONE] |-> (stopping_q[abort_owner.job] && (acks_seen_q == '1)))
-  // verilog_format: on
-
-  // A decode from a slot finds the planes of its mode valid in cl_soft
-  cl_soft_valid_t dec_planes;
-
-  assign dec_planes = (dec_req_o.mode == CL_MODE_SOFT3) ? cl_soft_valid_t'(5'b11111)
-                                                        : cl_soft_valid_t'(5'b00111);
-
-  // verilog_format: off
-  `CL_ASSERT(cl_sched_soft_decode_planes_valid,
-             (dec_req_valid_o && (dec_req_o.src == CL_SRC_SLOT))
-             |-> ((soft_valid_i[dec_req_o.soft_slot] & dec_planes) == dec_planes))
-  // verilog_format: on
+  cl_sched_rules u_rules (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (alloc),
+      .free_i         (step_act.free),
+      .step_job_i     (e1_job),
+      .ctx_we_i       (ctx_we),
+      .ctx_status_i   (ctx_wr.status),
+      .cpl_push_i     (step_act.cpl_push),
+      .cpl_load_i     (step_act.cpl_load),
+      .abort_take_i   (step_act.abort_take),
+      .abort_done_i   (grant[CL_EVT_ABORT_DONE]),
+      .abort_job_i    (abort_owner.job),
+      .abort_valid_i  (abort_o.valid),
+      .abort_ack_i    (abort_ack_i),
+      .cpl_valid_i    (cpl_valid_o),
+      .cpl_ready_i    (cpl_ready_i),
+      .cpl_i          (cpl_o),
+      .dec_req_i      (dec_req_o),
+      .soft_valid_i   (soft_valid_i),
+      .dec_req_valid_i(dec_req_valid_o),
+      .idle_i         (idle_o)
+  );
 `endif
 
 endmodule

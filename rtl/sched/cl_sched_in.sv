@@ -47,11 +47,13 @@ module cl_sched_in
     input  cl_jobref_t      [     CL_QUEUES-1:0] queue_head_i,
     output logic            [     CL_QUEUES-1:0] queue_pop_o,
     input  logic                                 soft_available_i,
+    input  logic                                 soft_head_known_i,
     input  logic                                 soft_head_waits_i,
     input  cl_soft_slot_t                        soft_pick_i,
     input  logic                                 lane_request_i,
     input  cl_jobref_t                           lane_owner_i,
     input  logic                                 lane_free_i,
+    input  logic                                 xor_head_known_i,
     input  logic                                 xor_head_waits_i,
     input  logic                                 cpl_busy_i,
     input  logic                                 dec_busy_i,
@@ -222,12 +224,12 @@ module cl_sched_in
     request[CL_EVT_XOR] = xor_head_valid && xor_take_i && side_room_i && !xor_evt;
     request[CL_EVT_VALLEY] = valley_head_valid && side_room_i;
     request[CL_EVT_SENSE] = sense_head_valid && side_room_i;
-    request[CL_EVT_SOFT_GRANT] = queue_valid_i[CL_QUEUE_SOFT]
+    request[CL_EVT_SOFT_GRANT] = queue_valid_i[CL_QUEUE_SOFT] && soft_head_known_i
         && (soft_available_i || !soft_head_waits_i);
     request[CL_EVT_ISSUE_CPL] = queue_valid_i[CL_QUEUE_CPL] && !cpl_busy_i && !issue_cpl;
     request[CL_EVT_XOR_LANE] = lane_request_i && side_room_i && !xor_lane;
-    request[CL_EVT_XOR_START] = queue_valid_i[CL_QUEUE_XOR] && (lane_free_i || !xor_head_waits_i)
-        && cmd_room_o && !xor_lane;
+    request[CL_EVT_XOR_START] = queue_valid_i[CL_QUEUE_XOR] && xor_head_known_i
+        && (lane_free_i || !xor_head_waits_i) && cmd_room_o && !xor_lane;
     request[CL_EVT_ISSUE_DECODE] = queue_valid_i[CL_QUEUE_DECODE] && !dec_busy_i && !issue_decode;
     request[CL_EVT_ISSUE_VALLEY] = queue_valid_i[CL_QUEUE_VALLEY] && !valley_busy_i
         && !issue_valley;

@@ -1,4 +1,9 @@
 // Soft slot pool: the free slots and the lowest one a waiting job gets next
+//
+// Claims and releases reach cl_soft a cycle later, through registers, to
+// keep the step stage off the output ports. The pool sees them at once, and a
+// released slot is claimed again at the earliest two cycles after its
+// release, so cl_soft still sees them in order.
 `include "cl_assert.svh"
 
 module cl_sched_soft
@@ -14,7 +19,11 @@ module cl_sched_soft
     input  logic           claim_valid_i,
     input  cl_soft_claim_t claim_i,
     input  logic           release_valid_i,
-    input  cl_soft_slot_t  release_i
+    input  cl_soft_slot_t  release_i,
+    output logic           claim_valid_o,
+    output cl_soft_claim_t claim_o,
+    output logic           release_valid_o,
+    output cl_soft_slot_t  release_o
 );
 
   logic [CL_SOFT_SLOTS-1:0] free_q;
@@ -39,6 +48,31 @@ module cl_sched_soft
       if (release_valid_i) free_q[release_i] <= 1'b1;
     end
   end
+
+  // Claims and releases to cl_soft
+  logic           claim_valid_q;
+  cl_soft_claim_t claim_q;
+  logic           release_valid_q;
+  cl_soft_slot_t  release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_valid_q <= 1'b0;
+      claim_q <= '0;
+      release_valid_q <= 1'b0;
+      release_q <= '0;
+    end else begin
+      claim_valid_q   <= claim_valid_i;
+      release_valid_q <= release_valid_i;
+      if (claim_valid_i) claim_q <= claim_i;
+      if (release_valid_i) release_q <= release_i;
+    end
+  end
+
+  assign claim_valid_o = claim_valid_q;
+  assign claim_o = claim_q;
+  assign release_valid_o = release_valid_q;
+  assign release_o = release_q;
 
   `CL_ASSERT(cl_sched_soft_take_free, take_i |-> available_o)
   `CL_ASSERT(cl_sched_soft_return_taken, return_valid_i |-> !free_q[return_i])

@@ -37,51 +37,22 @@ module cl_sched_step
     input  cl_job_ctx_t     ctx_i,
     output logic            ctx_we_o,
     output cl_job_ctx_t     ctx_o,
+    output cl_step_act_t    act_o,
     output logic            alloc_o,
-    output logic            free_o,
-    output logic            active_dec_o,
-    output logic            quarantine_inc_o,
-    output logic            quarantine_dec_o,
-    output logic            dec_push_o,
-    output logic            sense_push_o,
-    output logic            valley_push_o,
-    output logic            soft_wait_push_o,
-    output logic            cpl_push_o,
-    output logic            xor_start_push_o,
     output logic            open_o,
-    output logic            close_o,
-    output logic            abort_take_o,
     output logic            abort_drop_o,
-    output logic            dec_load_o,
     output cl_dec_req_t     dec_req_o,
-    output logic            sense_load_o,
     output cl_sense_cmd_t   sense_cmd_o,
-    output logic            valley_load_o,
     output cl_valley_req_t  valley_req_o,
-    output logic            cpl_load_o,
     output cl_cpl_t         cpl_o,
-    output logic            soft_claim_valid_o,
     output cl_soft_claim_t  soft_claim_o,
-    output logic            soft_release_valid_o,
     output cl_soft_slot_t   soft_release_o,
-    output logic            slot_free_valid_o,
     output cl_slot_free_t   slot_free_o,
-    output logic            hist_upd_valid_o,
     output cl_hist_update_t hist_upd_o,
     output logic            log_valid_o,
     output cl_log_t         log_o
 );
 
-  localparam int unsigned StepHard = int'(CL_STEP_HARD);
-  localparam int unsigned StepRetry = int'(CL_STEP_RETRY);
-  localparam int unsigned StepValley = int'(CL_STEP_VALLEY);
-  localparam int unsigned StepSoft2 = int'(CL_STEP_SOFT2);
-  localparam int unsigned StepSoft3 = int'(CL_STEP_SOFT3);
-  localparam int unsigned StepXor = int'(CL_STEP_XOR);
-  localparam cl_step_mask_t BuiltSteps = cl_step_mask_t'(
-      (1 << StepHard) | (1 << StepRetry) | (1 << StepValley) | (1 << StepSoft2) | (1 << StepSoft3)
-      | (int'(CL_XOR_EN) << StepXor)
-  );
   localparam int unsigned SweepLevelsTwo = 2 * CL_SWEEP_POSITIONS;
   localparam int unsigned SweepLevelsThree = 3 * CL_SWEEP_POSITIONS;
 
@@ -115,48 +86,44 @@ module cl_sched_step
     return step;
   endfunction
 
-  cl_job_t                           job;
-  cl_desc_check_t                    check;
-  logic                              bad;
-  cl_step_mask_t                     runnable;
-  cl_step_mask_t                     later_steps;
-  logic                              drop;
-  logic                              stale;
-  logic                              decoding;
-  logic                              staged_decode;
-  logic                              soft_decode;
-  logic                              fail;
-  cl_reason_e                        fail_reason;
-  logic                              decode_failed;
-  cl_reason_e                        decode_reason;
-  logic                              start;
-  logic                              held;
-  cl_step_e                          start_step;
-  logic                              finish;
-  cl_status_e                        finish_status;
-  cl_reason_e                        finish_reason;
-  logic           [CL_WALK_BITS-1:0] walk_next;
-  logic                              restart;
-  logic                              ended;
-  logic                              member_decode;
-  logic                              rebuild_wait;
+  cl_job_t                          job;
+  cl_step_mask_t                    later_steps;
+  logic                             drop;
+  logic                             stale;
+  logic                             decoding;
+  logic                             staged_decode;
+  logic                             soft_decode;
+  logic                             fail;
+  cl_reason_e                       fail_reason;
+  logic                             decode_failed;
+  cl_reason_e                       decode_reason;
+  logic                             start;
+  logic                             held;
+  cl_step_e                         start_step;
+  logic                             finish;
+  cl_status_e                       finish_status;
+  cl_reason_e                       finish_reason;
+  logic          [CL_WALK_BITS-1:0] walk_next;
+  logic                             restart;
+  logic                             ended;
+  logic                             member_decode;
+  logic                             rebuild_wait;
 
   assign job = evt_i.owner.job;
 
-  // Descriptor checks
-  always_comb begin
-    check.reserved = (desc_i.reserved0 != '0) || (desc_i.reserved1 != '0)
-        || (desc_i.reserved2 != '0) || (desc_i.reserved6 != '0) || (desc_i.reserved7 != '0);
-    check.page_type = (desc_i.page_type == 2'd3);
-    check.mask_zero = (desc_i.step_mask == '0);
-    check.out_align = (desc_i.out_addr[CL_ADDR_LSB-1:0] != '0);
-    check.hard_align = desc_i.step_mask[StepHard] && (desc_i.hard_addr[CL_ADDR_LSB-1:0] != '0);
-    check.xor_fields = CL_XOR_EN && desc_i.step_mask[StepXor]
-        && ((desc_i.stripe_addr[CL_ADDR_LSB-1:0] != '0) || (desc_i.stripe_members == '0));
-  end
+  // New job
+  cl_desc_check_t check;
+  logic           bad;
+  cl_step_mask_t  runnable;
+  cl_job_ctx_t    desc_ctx;
 
-  assign bad = (check != '0);
-  assign runnable = desc_i.step_mask & BuiltSteps;
+  cl_sched_desc u_desc (
+      .desc_i    (desc_i),
+      .check_o   (check),
+      .bad_o     (bad),
+      .runnable_o(runnable),
+      .ctx_o     (desc_ctx)
+  );
 
   // Steps after the one that runs
   assign later_steps = ctx_i.step_mask & ~((cl_step_mask_t'(2) << ctx_i.step) - 1'b1);
@@ -220,32 +187,13 @@ module cl_sched_step
 
   always_comb begin
     ctx_o = ctx_i;
+    act_o = '0;
     drop = 1'b0;
     stale = 1'b0;
-    free_o = 1'b0;
-    active_dec_o = 1'b0;
-    quarantine_inc_o = 1'b0;
-    quarantine_dec_o = 1'b0;
-    dec_push_o = 1'b0;
-    sense_push_o = 1'b0;
-    valley_push_o = 1'b0;
-    soft_wait_push_o = 1'b0;
-    cpl_push_o = 1'b0;
-    xor_start_push_o = 1'b0;
-    close_o = 1'b0;
-    abort_take_o = 1'b0;
     abort_drop_o = 1'b0;
-    dec_load_o = 1'b0;
-    sense_load_o = 1'b0;
-    valley_load_o = 1'b0;
-    cpl_load_o = 1'b0;
-    soft_claim_valid_o = 1'b0;
     soft_claim_o = '{owner: evt_i.owner, slot: ctx_i.soft_slot};
-    soft_release_valid_o = 1'b0;
     soft_release_o = ctx_i.soft_slot;
-    slot_free_valid_o = 1'b0;
     slot_free_o = '{job: job, slot: ctx_i.slot};
-    hist_upd_valid_o = 1'b0;
     log_valid_o = 1'b0;
     log_o = '{info: '0, gen: evt_i.owner.gen, job: job, code: CL_LOG_SENSE_FAIL};
     fail = 1'b0;
@@ -262,20 +210,7 @@ module cl_sched_step
     unique case (evt_i.kind)
       // New job
       CL_EVT_DESC: begin
-        ctx_o = '0;
-        ctx_o.desc_tag = desc_i.desc_tag;
-        ctx_o.step_mask = runnable;
-        ctx_o.die = desc_i.die;
-        ctx_o.page_type = cl_page_type_e'(desc_i.page_type);
-        ctx_o.codeword = desc_i.codeword;
-        ctx_o.block = desc_i.block;
-        ctx_o.page = desc_i.page;
-        ctx_o.hard_addr = desc_i.hard_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
-        ctx_o.out_addr = desc_i.out_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
-        ctx_o.stripe_addr = desc_i.stripe_addr[CL_AXI_ADDR_BITS-1:CL_ADDR_LSB];
-        ctx_o.stripe_members = desc_i.stripe_members;
-        ctx_o.first_read = 1'b1;
-        ctx_o.step = CL_STEP_NONE;
+        ctx_o = desc_ctx;
         if (bad) begin
           finish = 1'b1;
           finish_status = CL_STATUS_BAD_DESCRIPTOR;
@@ -341,7 +276,7 @@ module cl_sched_step
       // Requests built from the context
       CL_EVT_ISSUE_DECODE: begin
         if (live_i && decoding) begin
-          dec_load_o = 1'b1;
+          act_o.dec_load = 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -351,7 +286,7 @@ module cl_sched_step
         if (live_i && ((ctx_i.state == CL_JOB_RETRY_SENSE) || (ctx_i.state == CL_JOB_VALLEY_SWEEP)
                        || (ctx_i.state == CL_JOB_VALLEY_SENSE)
                        || (ctx_i.state == CL_JOB_SOFT_SENSE))) begin
-          sense_load_o = 1'b1;
+          act_o.sense_load = 1'b1;
           ctx_o.senses = ctx_i.senses +
               command_senses(ctx_i.state, ctx_i.step, ctx_i.soft_added, ctx_i.page_type);
           if (ctx_i.state == CL_JOB_RETRY_SENSE) begin
@@ -364,7 +299,7 @@ module cl_sched_step
 
       CL_EVT_ISSUE_VALLEY: begin
         if (live_i && (ctx_i.state == CL_JOB_VALLEY_SEARCH)) begin
-          valley_load_o = 1'b1;
+          act_o.valley_load = 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -372,7 +307,7 @@ module cl_sched_step
 
       CL_EVT_ISSUE_CPL: begin
         if (live_i && (ctx_i.state == CL_JOB_DONE)) begin
-          cpl_load_o = 1'b1;
+          act_o.cpl_load = 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -380,20 +315,20 @@ module cl_sched_step
 
       // Completion record in the ring
       CL_EVT_WRITTEN: begin
-        active_dec_o = 1'b1;
+        act_o.active_dec = 1'b1;
         if (ctx_i.senses == '0) begin
-          free_o = 1'b1;
+          act_o.free = 1'b1;
         end else begin
           ctx_o.state = CL_JOB_QUARANTINE;
-          quarantine_inc_o = 1'b1;
+          act_o.quarantine_inc = 1'b1;
         end
       end
 
       // Abort or watchdog expiry, a no-op once the outcome is decided
       CL_EVT_ABORT: begin
         if (live_i && !ended && (ctx_i.state != CL_JOB_ABORTING)) begin
-          abort_take_o = 1'b1;
-          close_o = 1'b1;
+          act_o.abort_take = 1'b1;
+          act_o.close = 1'b1;
           ctx_o.slot_held = staged_decode;
           ctx_o.status = abort_timeout_i ? CL_STATUS_TIMEOUT : CL_STATUS_ABORTED;
           ctx_o.state = CL_JOB_ABORTING;
@@ -411,8 +346,8 @@ module cl_sched_step
       // Every unit has let the job go. The staged read of a withdrawn decode
       // is freed here, and the soft slot once no sense of the job is out.
       CL_EVT_ABORT_DONE: begin
-        slot_free_valid_o = ctx_i.slot_held;
-        ctx_o.slot_held   = 1'b0;
+        act_o.slot_free = ctx_i.slot_held;
+        ctx_o.slot_held = 1'b0;
         if (!xor_has_lane_i) begin
           finish = 1'b1;
           finish_status = ctx_i.status;
@@ -424,12 +359,12 @@ module cl_sched_step
       // grant is dropped
       CL_EVT_SOFT_GRANT: begin
         if (live_i && (ctx_i.state == CL_JOB_SOFT_WAIT)) begin
-          soft_claim_valid_o = 1'b1;
+          act_o.soft_claim = 1'b1;
           soft_claim_o.slot = soft_grant_i;
           ctx_o.soft_held = 1'b1;
           ctx_o.soft_slot = soft_grant_i;
           ctx_o.state = CL_JOB_SOFT_SENSE;
-          sense_push_o = 1'b1;
+          act_o.sense_push = 1'b1;
         end else begin
           drop = 1'b1;
         end
@@ -443,7 +378,7 @@ module cl_sched_step
           ctx_o.searched = 1'b1;
           ctx_o.best = valley_rsp_i.best;
           ctx_o.state = CL_JOB_VALLEY_SENSE;
-          sense_push_o = 1'b1;
+          act_o.sense_push = 1'b1;
         end
       end
 
@@ -453,13 +388,13 @@ module cl_sched_step
         stale = sense_stale;
         fail = sense_fail;
         fail_reason = sense_fail_reason;
-        slot_free_valid_o = sense_slot_free;
+        act_o.slot_free = sense_slot_free;
         slot_free_o.slot = sense_done_i.slot;
-        dec_push_o = sense_dec_push;
-        valley_push_o = sense_valley_push;
-        soft_release_valid_o = sense_soft_release;
-        free_o = sense_free;
-        quarantine_dec_o = sense_quarantine_dec;
+        act_o.dec_push = sense_dec_push;
+        act_o.valley_push = sense_valley_push;
+        act_o.soft_release = sense_soft_release;
+        act_o.free = sense_free;
+        act_o.quarantine_dec = sense_quarantine_dec;
       end
 
       // Load events and decode results
@@ -473,11 +408,11 @@ module cl_sched_step
         finish = result.finish;
         finish_status = result.finish_status;
         finish_reason = result.finish_reason;
-        slot_free_valid_o = result.slot_free;
-        dec_push_o = result.dec_push;
-        soft_wait_push_o = result.soft_wait_push;
-        soft_release_valid_o = result.soft_release;
-        hist_upd_valid_o = result.hist_upd;
+        act_o.slot_free = result.slot_free;
+        act_o.dec_push = result.dec_push;
+        act_o.soft_wait_push = result.soft_wait_push;
+        act_o.soft_release = result.soft_release;
+        act_o.hist_upd = result.hist_upd;
         log_valid_o = result.log;
         log_o.code = result.log_code;
         log_o.info = result.log_info;
@@ -492,9 +427,9 @@ module cl_sched_step
     if (decode_failed) begin
       if ((ctx_i.step == CL_STEP_RETRY) && (32'(walk_next) < 32'(cfg_i.retry_limit))) begin
         ctx_o.reason = decode_reason;
-        ctx_o.walk   = walk_next;
-        ctx_o.state  = CL_JOB_RETRY_SENSE;
-        sense_push_o = 1'b1;
+        ctx_o.walk = walk_next;
+        ctx_o.state = CL_JOB_RETRY_SENSE;
+        act_o.sense_push = 1'b1;
       end else begin
         fail = 1'b1;
         fail_reason = decode_reason;
@@ -524,38 +459,38 @@ module cl_sched_step
       unique case (start_step)
         CL_STEP_HARD: begin
           ctx_o.state = CL_JOB_HARD_DECODE;
-          dec_push_o  = 1'b1;
+          act_o.dec_push = 1'b1;
         end
         CL_STEP_RETRY: begin
-          ctx_o.walk   = '0;
-          ctx_o.state  = CL_JOB_RETRY_SENSE;
-          sense_push_o = 1'b1;
+          ctx_o.walk = '0;
+          ctx_o.state = CL_JOB_RETRY_SENSE;
+          act_o.sense_push = 1'b1;
         end
         CL_STEP_VALLEY: begin
-          ctx_o.state  = CL_JOB_VALLEY_SWEEP;
-          sense_push_o = 1'b1;
+          ctx_o.state = CL_JOB_VALLEY_SWEEP;
+          act_o.sense_push = 1'b1;
         end
         CL_STEP_XOR: begin
           ctx_o.read_entry = '0;
           ctx_o.read_offsets = '0;
           ctx_o.state = CL_JOB_XOR_WAIT;
-          xor_start_push_o = 1'b1;
+          act_o.xor_start_push = 1'b1;
         end
         CL_STEP_SOFT2: begin
           ctx_o.soft_added = 1'b0;
           ctx_o.state = CL_JOB_SOFT_WAIT;
-          soft_wait_push_o = 1'b1;
+          act_o.soft_wait_push = 1'b1;
         end
         default: begin
           // SOFT3 adds to the SOFT2 slot when its planes are valid and
           // otherwise gives the slot back and waits for a fresh one
           ctx_o.soft_added = held && ctx_o.planes_valid;
           if (ctx_o.soft_added) begin
-            ctx_o.state  = CL_JOB_SOFT_SENSE;
-            sense_push_o = 1'b1;
+            ctx_o.state = CL_JOB_SOFT_SENSE;
+            act_o.sense_push = 1'b1;
           end else begin
             ctx_o.state = CL_JOB_SOFT_WAIT;
-            soft_wait_push_o = 1'b1;
+            act_o.soft_wait_push = 1'b1;
           end
         end
       endcase
@@ -563,18 +498,18 @@ module cl_sched_step
 
     // Outcome latched, completion queued
     if (finish) begin
-      close_o = 1'b1;
+      act_o.close = 1'b1;
       ctx_o.status = finish_status;
       ctx_o.reason = finish_reason;
       ctx_o.state = CL_JOB_DONE;
-      cpl_push_o = 1'b1;
+      act_o.cpl_push = 1'b1;
     end
 
     // The soft slot goes back once the job leaves the soft steps or SOFT3
     // cannot use it
     if (held && (ctx_o.senses == '0)
         && (finish || (start && !((start_step == CL_STEP_SOFT3) && ctx_o.soft_added)))) begin
-      soft_release_valid_o = 1'b1;
+      act_o.soft_release = 1'b1;
       ctx_o.soft_held = 1'b0;
       ctx_o.planes_valid = 1'b0;
     end
@@ -589,26 +524,7 @@ module cl_sched_step
 
     ctx_we_o = evt_valid_i && !drop;
     if (!evt_valid_i || drop) begin
-      free_o = 1'b0;
-      active_dec_o = 1'b0;
-      quarantine_inc_o = 1'b0;
-      quarantine_dec_o = 1'b0;
-      dec_push_o = 1'b0;
-      sense_push_o = 1'b0;
-      valley_push_o = 1'b0;
-      soft_wait_push_o = 1'b0;
-      cpl_push_o = 1'b0;
-      xor_start_push_o = 1'b0;
-      close_o = 1'b0;
-      abort_take_o = 1'b0;
-      dec_load_o = 1'b0;
-      sense_load_o = 1'b0;
-      valley_load_o = 1'b0;
-      cpl_load_o = 1'b0;
-      soft_claim_valid_o = 1'b0;
-      soft_release_valid_o = 1'b0;
-      slot_free_valid_o = 1'b0;
-      hist_upd_valid_o = 1'b0;
+      act_o = '0;
     end
     if (!evt_valid_i) begin
       log_valid_o  = 1'b0;
@@ -634,7 +550,7 @@ module cl_sched_step
   cl_sched_cpl u_cpl (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(cpl_load_o),
+      .valid_i(act_o.cpl_load),
       .job_i  (job),
       .ctx_i  (ctx_i),
       .cpl_o  (cpl_o)
@@ -653,7 +569,7 @@ module cl_sched_step
              (evt_valid_i && (evt_i.kind == CL_EVT_DMEM) && live_i
               && (dmem_evt_i.kind == CL_DMEM_EVT_ERASED)) |-> (ctx_i.first_read && !soft_decode))
   `CL_ASSERT(cl_sched_step_sense_count_max,
-             sense_load_o
+             act_o.sense_load
              |-> ((32'(ctx_i.senses) + 32'(command_senses(ctx_i.state, ctx_i.step,
                                                           ctx_i.soft_added, ctx_i.page_type)))
                   < (1 << CL_SENSE_COUNT_BITS)))
@@ -670,13 +586,13 @@ module cl_sched_step
   // Steps wait for every sense of their command
   `CL_ASSERT(cl_sched_step_idle_senses_at_start, (ctx_we_o && start) |-> (ctx_o.senses == '0))
   `CL_ASSERT(cl_sched_step_valley_after_sweep,
-             valley_load_o |-> ((ctx_i.senses == '0) && !ctx_i.sense_failed && ctx_i.center_known))
-  `CL_ASSERT(cl_sched_step_soft_release_quiet, soft_release_valid_o |-> (ctx_o.senses == '0))
-  `CL_ASSERT(cl_sched_step_soft_release_held, soft_release_valid_o |-> ctx_i.soft_held)
+             act_o.valley_load |-> ((ctx_i.senses == '0) && !ctx_i.sense_failed && ctx_i.center_known))
+  `CL_ASSERT(cl_sched_step_soft_release_quiet, act_o.soft_release |-> (ctx_o.senses == '0))
+  `CL_ASSERT(cl_sched_step_soft_release_held, act_o.soft_release |-> ctx_i.soft_held)
   `CL_ASSERT(cl_sched_step_soft_decode_planes,
-             (dec_load_o && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
-  `CL_ASSERT(cl_sched_step_soft_claim_quiet, soft_claim_valid_o |-> (ctx_i.senses == '0))
-  `CL_ASSERT(cl_sched_step_soft_claim_unheld, soft_claim_valid_o |-> !ctx_i.soft_held)
+             (act_o.dec_load && soft_decode) |-> (ctx_i.soft_held && ctx_i.planes_valid))
+  `CL_ASSERT(cl_sched_step_soft_claim_quiet, act_o.soft_claim |-> (ctx_i.senses == '0))
+  `CL_ASSERT(cl_sched_step_soft_claim_unheld, act_o.soft_claim |-> !ctx_i.soft_held)
   // verilog_format: on
 
 endmodule

@@ -58,20 +58,6 @@ module cl_sched_xor
 
   localparam int unsigned Lanes = CL_XOR_LANES;
   localparam int unsigned Positions = CL_XOR_POSITIONS;
-  localparam logic [CL_AXI_ADDR_BITS-1:0] JobStride = CL_SLOTS_PER_JOB * CL_CW_BYTES;
-  localparam logic [CL_AXI_ADDR_BITS-1:0] SlotStride = CL_CW_BYTES;
-
-  typedef logic [CL_MEMBER_BITS-1:0] member_t;
-  typedef logic [$clog2(Positions)-1:0] position_t;
-
-  typedef enum logic [2:0] {
-    PosFree,
-    PosRecord,
-    PosSensing,
-    PosStaged,
-    PosDecoding,
-    PosFailed
-  } pos_state_e;
 
   typedef enum logic [2:0] {
     ActNone,
@@ -84,26 +70,10 @@ module cl_sched_xor
   } action_e;
 
   typedef struct packed {
-    cl_die_t       die;
-    cl_block_t     block;
-    cl_page_t      page;
-    cl_page_type_e page_type;
-    logic [1:0]    codeword;
-  } member_addr_t;
-
-  typedef struct packed {
-    pos_state_e   state;
-    member_t      member;
-    member_addr_t addr;
-    cl_slot_t     slot;
-    cl_reason_e   reason;
-  } position_s;
-
-  typedef struct packed {
     logic       busy;
     cl_jobref_t owner;
-    member_t    members;
-    member_t    next;
+    cl_member_t members;
+    cl_member_t next;
     logic       listed;
     logic       failed;
     cl_reason_e reason;
@@ -111,69 +81,54 @@ module cl_sched_xor
     logic       drain;
   } lane_s;
 
-  lane_s     [Lanes-1:0]                lane_q;
-  position_s [Lanes-1:0][Positions-1:0] pos_q;
+  lane_s            [Lanes-1:0]                lane_q;
+  cl_xor_position_t [Lanes-1:0][Positions-1:0] pos_q;
 
   // Per-lane views of the positions
-  logic      [Lanes-1:0]                any_free;
-  position_t [Lanes-1:0]                free_pos;
-  logic      [Lanes-1:0]                any_record;
-  position_t [Lanes-1:0]                record_pos;
-  logic      [Lanes-1:0]                any_staged;
-  position_t [Lanes-1:0]                staged_pos;
-  logic      [Lanes-1:0]                any_slot;
-  position_t [Lanes-1:0]                slot_pos;
-  logic      [Lanes-1:0]                decoding;
-  position_t [Lanes-1:0]                decoding_pos;
-  logic      [Lanes-1:0]                next_staged;
-  position_t [Lanes-1:0]                next_pos;
-  logic      [Lanes-1:0][Positions-1:0] next_match;
-  logic      [Lanes-1:0][Positions-1:0] after_match;
+  logic             [Lanes-1:0]                any_free;
+  cl_xor_pos_t      [Lanes-1:0]                free_pos;
+  logic             [Lanes-1:0]                any_record;
+  cl_xor_pos_t      [Lanes-1:0]                record_pos;
+  logic             [Lanes-1:0]                any_staged;
+  cl_xor_pos_t      [Lanes-1:0]                staged_pos;
+  logic             [Lanes-1:0]                any_slot;
+  cl_xor_pos_t      [Lanes-1:0]                slot_pos;
+  logic             [Lanes-1:0]                decoding;
+  cl_xor_pos_t      [Lanes-1:0]                decoding_pos;
+  logic             [Lanes-1:0]                next_staged;
+  cl_xor_pos_t      [Lanes-1:0]                next_pos;
+  logic             [Lanes-1:0]                after_failed;
+  cl_reason_e       [Lanes-1:0]                after_reason;
+  logic             [Lanes-1:0]                sensing;
+  cl_xor_pos_t      [Lanes-1:0]                sensing_pos;
+  cl_member_t                                  sense_member;
 
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      any_free[l] = 1'b0;
-      free_pos[l] = '0;
-      any_record[l] = 1'b0;
-      record_pos[l] = '0;
-      any_staged[l] = 1'b0;
-      staged_pos[l] = '0;
-      any_slot[l] = 1'b0;
-      slot_pos[l] = '0;
-      decoding[l] = 1'b0;
-      decoding_pos[l] = '0;
-      next_staged[l] = 1'b0;
-      next_pos[l] = '0;
-      for (int p = Positions - 1; p >= 0; p--) begin
-        next_match[l][p] = (pos_q[l][p].state != PosFree) && (pos_q[l][p].member == lane_q[l].next);
-        after_match[l][p] = (pos_q[l][p].state != PosFree)
-            && (pos_q[l][p].member == lane_q[l].next + 1'b1);
-        if (pos_q[l][p].state == PosFree) begin
-          any_free[l] = 1'b1;
-          free_pos[l] = position_t'(p);
-        end
-        if (pos_q[l][p].state == PosRecord) begin
-          any_record[l] = 1'b1;
-          record_pos[l] = position_t'(p);
-        end
-        if (pos_q[l][p].state == PosStaged) begin
-          any_staged[l] = 1'b1;
-          staged_pos[l] = position_t'(p);
-        end
-        if ((pos_q[l][p].state == PosStaged) || (pos_q[l][p].state == PosDecoding)) begin
-          any_slot[l] = 1'b1;
-          slot_pos[l] = position_t'(p);
-        end
-        if (pos_q[l][p].state == PosDecoding) begin
-          decoding[l] = 1'b1;
-          decoding_pos[l] = position_t'(p);
-        end
-        if (next_match[l][p] && (pos_q[l][p].state == PosStaged)) begin
-          next_staged[l] = 1'b1;
-          next_pos[l] = position_t'(p);
-        end
-      end
-    end
+  assign sense_member = cl_member_t'(sense_done_i.role - CL_ROLE_XOR_BASE);
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_view
+    cl_sched_xor_view u_view (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .pos_i         (pos_q[l]),
+        .next_i        (lane_q[l].next),
+        .any_free_o    (any_free[l]),
+        .free_pos_o    (free_pos[l]),
+        .any_record_o  (any_record[l]),
+        .record_pos_o  (record_pos[l]),
+        .any_staged_o  (any_staged[l]),
+        .staged_pos_o  (staged_pos[l]),
+        .any_slot_o    (any_slot[l]),
+        .slot_pos_o    (slot_pos[l]),
+        .decoding_o    (decoding[l]),
+        .decoding_pos_o(decoding_pos[l]),
+        .next_staged_o (next_staged[l]),
+        .next_pos_o    (next_pos[l]),
+        .after_failed_o(after_failed[l]),
+        .after_reason_o(after_reason[l]),
+        .sense_member_i(sense_member),
+        .sensing_o     (sensing[l]),
+        .sensing_pos_o (sensing_pos[l])
+    );
   end
 
   // Next action of a lane. An aborted lane gives back every staging slot it
@@ -270,9 +225,8 @@ module cl_sched_xor
   logic                     run;
   logic                     lane_evt;
   action_e                  action;
-  position_t                sense_pos;
+  cl_xor_pos_t              sense_pos;
   logic                     sense_found;
-  member_t                  sense_member;
   logic                     owner_lane;
 
   // The lane of any other event is found by its owner in the lane registers
@@ -299,18 +253,8 @@ module cl_sched_xor
   // the step stage does not wait for the lane select
   assign member_result = run && ((owned & decoding) != '0);
   assign pick_owned = lane_q[pick_q].busy && (lane_q[pick_q].owner == evt_i.owner);
-  assign sense_member = member_t'(sense_done_i.role - CL_ROLE_XOR_BASE);
-
-  always_comb begin
-    sense_found = 1'b0;
-    sense_pos   = '0;
-    for (int p = Positions - 1; p >= 0; p--) begin
-      if ((pos_q[lane][p].state == PosSensing) && (pos_q[lane][p].member == sense_member)) begin
-        sense_found = 1'b1;
-        sense_pos   = position_t'(p);
-      end
-    end
-  end
+  assign sense_found = sensing[lane];
+  assign sense_pos = sensing_pos[lane];
 
   // The action is taken again from the picked lane as it stands now. Only a
   // lane event uses it, and its lane is the pick.
@@ -327,35 +271,18 @@ module cl_sched_xor
       1'b1
   );
 
-  // Member record of the failing position after the member in decode
-  logic       after_failed;
-  cl_reason_e after_reason;
-
-  always_comb begin
-    after_failed = 1'b0;
-    after_reason = CL_REASON_NONE;
-    for (int unsigned p = 0; p < Positions; p++) begin
-      if (after_match[lane][p] && (pos_q[lane][p].state == PosFailed)) begin
-        after_failed = 1'b1;
-        after_reason = pos_q[lane][p].reason;
-      end
-    end
-  end
-
   // Step stage
-  lane_s                             lane_d;
-  position_s  [       Positions-1:0] pos_d;
-  logic                              lane_we;
-  logic                              claim;
-  position_t                         action_pos;
-  /* verilator lint_off UNUSEDSIGNAL */
-  position_s                         action_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [CL_AXI_ADDR_BITS-1:0] member_addr;
-  logic                              lane_fail;
-  cl_reason_e                        lane_reason;
-  logic                              free_valid;
-  position_t                         free_index;
+  lane_s                            lane_d;
+  cl_xor_position_t [Positions-1:0] pos_d;
+  logic                             lane_we;
+  logic                             claim;
+  cl_xor_pos_t                      action_pos;
+  cl_xor_position_t                 action_entry;
+  cl_xor_cmd_t                      start_cmd;
+  logic                             lane_fail;
+  cl_reason_e                       lane_reason;
+  logic                             free_valid;
+  cl_xor_pos_t                      free_index;
 
   always_comb begin
     unique case (action)
@@ -367,8 +294,16 @@ module cl_sched_xor
   end
 
   assign action_entry = pos_q[pick_q][action_pos];
-  assign member_addr = staging_base_i + CL_AXI_ADDR_BITS'(evt_i.owner.job) * JobStride
-      + CL_AXI_ADDR_BITS'(action_entry.slot) * SlotStride;
+
+  cl_sched_xor_cmd u_cmd (
+      .staging_base_i(staging_base_i),
+      .owner_i       (evt_i.owner),
+      .ctx_i         (ctx_i),
+      .entry_i       (action_entry),
+      .sense_cmd_o   (sense_cmd_o),
+      .dec_req_o     (dec_req_o),
+      .cmd_o         (start_cmd)
+  );
 
   always_comb begin
     lane_d = cur;
@@ -394,44 +329,7 @@ module cl_sched_xor
         code: CL_LOG_MEM_UNCORRECTED
     };
 
-    // Member sense
-    sense_cmd_o = '0;
-    sense_cmd_o.owner = evt_i.owner;
-    sense_cmd_o.step = CL_STEP_XOR;
-    sense_cmd_o.role = CL_ROLE_XOR_BASE + cl_role_t'(action_entry.member);
-    sense_cmd_o.die = action_entry.addr.die;
-    sense_cmd_o.block = action_entry.addr.block;
-    sense_cmd_o.page = action_entry.addr.page;
-    sense_cmd_o.page_type = action_entry.addr.page_type;
-    sense_cmd_o.codeword = action_entry.addr.codeword;
-
-    // Member decode from its staging slot
-    dec_req_o = '0;
-    dec_req_o.ctx.owner = evt_i.owner;
-    dec_req_o.ctx.step = CL_STEP_XOR;
-    dec_req_o.ctx.out_addr = {ctx_i.out_addr, CL_ADDR_LSB'(0)};
-    dec_req_o.ctx.xor_member = 1'b1;
-    dec_req_o.src = CL_SRC_BUFFER;
-    dec_req_o.src_addr = member_addr;
-    dec_req_o.mode = CL_MODE_HARD;
-    dec_req_o.die = action_entry.addr.die;
-    dec_req_o.page_type = action_entry.addr.page_type;
-    dec_req_o.seed = cl_page_seed(
-      action_entry.addr.die,
-      action_entry.addr.block,
-      action_entry.addr.page,
-      action_entry.addr.page_type
-    );
-    dec_req_o.codeword = action_entry.addr.codeword;
-
-    cmd_o = '{
-        kind: CL_XOR_START,
-        owner: evt_i.owner,
-        list_addr: {ctx_i.stripe_addr, CL_ADDR_LSB'(0)},
-        members: ctx_i.stripe_members,
-        even: !ctx_i.stripe_members[0],
-        out_addr: {ctx_i.out_addr, CL_ADDR_LSB'(0)}
-    };
+    cmd_o = start_cmd;
 
     if (evt_valid_i && live_i) begin
       unique case (evt_i.kind)
@@ -458,11 +356,11 @@ module cl_sched_xor
               ActSense: begin
                 sense_load_o = run;
                 verdict_o.sense = run;
-                pos_d[action_pos].state = PosSensing;
+                pos_d[action_pos].state = CL_POS_SENSING;
               end
               ActDecode: begin
                 dec_load_o = run;
-                pos_d[action_pos].state = PosDecoding;
+                pos_d[action_pos].state = CL_POS_DECODING;
               end
               ActDrain: begin
                 free_valid = 1'b1;
@@ -508,7 +406,7 @@ module cl_sched_xor
                 lane_d.listed = xor_evt_i.last;
                 if (!cur.failed) begin
                   pos_d[free_pos[lane]] = '{
-                      state: PosRecord,
+                      state: CL_POS_RECORD,
                       member: xor_evt_i.member,
                       addr: '{
                           die: xor_evt_i.die,
@@ -554,10 +452,10 @@ module cl_sched_xor
               free_valid = 1'b1;
               free_index = sense_pos;
             end else if (sense_done_i.ok) begin
-              pos_d[sense_pos].state = PosStaged;
+              pos_d[sense_pos].state = CL_POS_STAGED;
             end else begin
               slot_free_valid_o = 1'b1;
-              pos_d[sense_pos].state = PosFailed;
+              pos_d[sense_pos].state = CL_POS_FAILED;
               pos_d[sense_pos].reason = sense_done_i.reason;
               if (sense_member == cur.next) begin
                 lane_fail   = 1'b1;
@@ -585,9 +483,9 @@ module cl_sched_xor
               unique case (post_result_i.outcome)
                 CL_POST_ACCUMULATED: begin
                   lane_d.next = cur.next + 1'b1;
-                  if (after_failed) begin
+                  if (after_failed[lane]) begin
                     lane_fail   = 1'b1;
-                    lane_reason = after_reason;
+                    lane_reason = after_reason[lane];
                   end
                 end
                 CL_POST_MEMORY: begin
@@ -630,7 +528,7 @@ module cl_sched_xor
     if (free_valid) begin
       slot_free_valid_o = 1'b1;
       slot_free_o.slot = pos_d[free_index].slot;
-      pos_d[free_index].state = PosFree;
+      pos_d[free_index].state = CL_POS_FREE;
     end
 
     // The first failure in list order decides
@@ -665,14 +563,14 @@ module cl_sched_xor
             drain: 1'b0
         };
         for (int unsigned p = 0; p < Positions; p++) begin
-          pos_q[free_lane][p].state <= PosFree;
+          pos_q[free_lane][p].state <= CL_POS_FREE;
         end
       end else if (lane_we) begin
         lane_q[lane] <= lane_d;
         pos_q[lane]  <= pos_d;
         if (!lane_d.busy) begin
           for (int unsigned p = 0; p < Positions; p++) begin
-            pos_q[lane][p].state <= PosFree;
+            pos_q[lane][p].state <= CL_POS_FREE;
           end
         end
       end
@@ -692,7 +590,7 @@ module cl_sched_xor
              |-> (owner_lane && decoding[lane]))
   // A member decode only from a staged member, the next one in list order
   `CL_ASSERT(cl_sched_xor_decode_staged,
-             dec_load_o |-> ((action_entry.state == PosStaged) && (action_entry.member == cur.next)))
+             dec_load_o |-> ((action_entry.state == CL_POS_STAGED) && (action_entry.member == cur.next)))
   `CL_ASSERT(cl_sched_xor_one_decode, dec_load_o |-> !decoding[lane])
   `CL_ASSERT(cl_sched_xor_member_count, (evt_valid_i && run && owner_lane)
                                         |-> (cur.next <= cur.members))
