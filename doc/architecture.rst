@@ -349,9 +349,32 @@ not match the context, or which the job's state does not expect, is dropped
 and logged as an internal error with bit 16 of the info set. A job waits for
 one thing at a time (the senses of one command, a valley search, a soft
 slot, a decode or room in the completion ring), so it has at most one
-decode in flight and one step active. The pick sits in ``cl_sched_in`` with
-the input buffers, and a sense result is applied to its job in
-``cl_sched_sense_done``.
+decode in flight and one step active.
+
+The scheduler is split by function. The pick sits in ``cl_sched_in`` with
+the input buffers and registers the event for the step stage
+(``cl_sched_step``), which applies it to the context read in the same cycle.
+``cl_sched_gen`` keeps the generation and allocation of every context and
+the job counts, and finds whether a picked event belongs to the live job of
+its context as the event is picked, so the step stage gets that bit from a
+flop. A new descriptor is checked and turned into its first context in
+``cl_sched_desc``, a sense result is applied in ``cl_sched_sense_done`` and
+a load event or decode result in ``cl_sched_result``. The members of an XOR
+stripe are sequenced in ``cl_sched_xor``, which finds the positions a lane
+acts on in ``cl_sched_xor_view`` and builds its commands in
+``cl_sched_xor_cmd``. The stop rules (one completion per accepted job, an
+outcome latched once, an abort completed only after every acknowledge) are
+assertions over shadow state in ``cl_sched_rules``, which is left out when
+assertions are off.
+
+An entry of the soft slot or XOR start queue whose job has ended by the time
+it reaches the head leaves the queue without a slot or lane. Whether the head still waits is a
+64-way lookup behind the queue's own read, too slow for the pick, so it is
+registered. A new head (after a pop, or a push into an empty queue) is
+therefore held for one cycle before it can be granted, and a job stays one
+cycle longer in SOFT_WAIT or XOR_WAIT than the slot or lane alone would
+keep it. The flag can only go stale from waiting to ended, which at worst
+holds a head for one more cycle.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and
