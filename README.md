@@ -225,9 +225,9 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows. The testbench accepts that outcome now, but the register was left out of this tree |
+| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched meets timing by 88.1 ps (`make synth SYNTH_UNITS=cl_sched` with `SYN_STEPS="synth unit"`, 0 failing endpoints, 310 slew violations). Its path from the soft queue head through the event pick to `desc_ready_o` missed by 4.8 ps before cl_sched registered whether each soft and XOR queue head still waits, and its worst path now runs from `desc_valid_i` to `desc_ready_o` |
 | layout not run | `make pnr` is not written yet |
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
-| repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself, the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
+| repeated code left | `duplicates rtl` still pairs the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
