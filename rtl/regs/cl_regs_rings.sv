@@ -71,6 +71,9 @@ module cl_regs_rings
   logic         [CL_RING_WORDS-1:0] desc_we;
   logic                             desc_take;
   cl_ring_ptr_t                     desc_head_next;
+  cl_ring_ptr_t                     desc_head_step_q;
+  logic                             fetch_if_take;
+  logic                             fetch_if_hold;
   logic                             fetch_read;
   logic                             fetch_capture_q;
   logic                             desc_valid_q;
@@ -117,11 +120,15 @@ module cl_regs_rings
   // Descriptor fetch
   //
   // The read of the next entry is issued in the cycle the current one is
-  // taken, and the entry is offered two cycles later.
+  // taken, and the entry is offered two cycles later. The ready comes late
+  // from the scheduler's event pick, so both outcomes of the take are worked
+  // out from registers and the ready only selects between them.
   assign desc_take = desc_valid_q && desc_ready_i;
-  assign desc_head_next = desc_head_q + cl_ring_ptr_t'(desc_take);
-  assign fetch_read = live_i && enable_i && !fetch_capture_q && (!desc_valid_q || desc_take)
-                      && (desc_tail_q != desc_head_next);
+  assign desc_head_next = desc_take ? desc_head_step_q : desc_head_q;
+  assign fetch_if_take = live_i && enable_i && !fetch_capture_q && (desc_tail_q != desc_head_step_q);
+  assign fetch_if_hold = live_i && enable_i && !fetch_capture_q && !desc_valid_q
+                         && (desc_tail_q != desc_head_q);
+  assign fetch_read = desc_take ? fetch_if_take : fetch_if_hold;
 
   // Entries from head up to tail belong to the block
   assign desc_relative = access_entry - desc_head_q[CL_RING_ENTRY_BITS-1:0];
@@ -132,7 +139,11 @@ module cl_regs_rings
   assign desc_sw_read = (desc_sw_read_new || desc_sw_read_wait_q) && !fetch_read;
 
   always_comb begin
-    desc_raddr = fetch_read ? desc_head_next[CL_RING_ENTRY_BITS-1:0] : access_entry;
+    if (desc_take) begin
+      desc_raddr = fetch_if_take ? desc_head_step_q[CL_RING_ENTRY_BITS-1:0] : access_entry;
+    end else begin
+      desc_raddr = fetch_if_hold ? desc_head_q[CL_RING_ENTRY_BITS-1:0] : access_entry;
+    end
     desc_re = '0;
     desc_we = '0;
     for (int unsigned w = 0; w < CL_RING_WORDS; w++) begin
@@ -189,6 +200,7 @@ module cl_regs_rings
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_head_q <= '0;
+      desc_head_step_q <= cl_ring_ptr_t'(1);
       desc_tail_q <= '0;
       cpl_head_q <= '0;
       cpl_tail_q <= '0;
@@ -200,6 +212,7 @@ module cl_regs_rings
       reg_done_q <= 1'b0;
     end else begin
       desc_head_q <= desc_head_next;
+      desc_head_step_q <= desc_head_next + 1'b1;
       if (access_write && sel_desc_tail && desc_tail_ok) begin
         desc_tail_q <= desc_tail_new;
       end
@@ -255,6 +268,7 @@ module cl_regs_rings
   assign cpl_pending_o = (cpl_count != '0);
 
   `CL_ASSERT(cl_regs_rings_desc_count, desc_count <= RingFull)
+  `CL_ASSERT(cl_regs_rings_head_step, desc_head_step_q == desc_head_q + 1'b1)
   `CL_ASSERT(cl_regs_rings_cpl_count, cpl_count <= RingFull)
   `CL_ASSERT_STABLE(cl_regs_rings_desc_stable, desc_valid_o, desc_ready_i, desc_o)
   `CL_ASSERT_STABLE(cl_regs_rings_cpl_stable, cpl_valid_i, cpl_ready_o, cpl_i)
