@@ -10,6 +10,10 @@ PYTHON := $(VENV)/bin/python
 
 RTL_F := rtl/cl_top.f
 RTL_F_Z256 := rtl/cl_top_z256.f
+
+# A file list with its nested -f lists expanded, and the list files it reads
+rtl_list_entries = $(foreach entry,$(shell sed 's/^-f  */-f:/' $(1)),$(if $(filter -f:%,$(entry)),$(call rtl_list_entries,$(entry:-f:%=%)),$(entry)))
+rtl_list_files = $(1) $(foreach list,$(shell sed -n 's/^-f  *//p' $(1)),$(call rtl_list_files,$(list)))
 LINT_VLT := rtl/lint/verilator.vlt
 
 # Shipped build first; the reduced builds are linted and tested, never shipped

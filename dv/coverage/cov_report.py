@@ -116,11 +116,14 @@ def read_cover_points(path):
 
 
 def rtl_files(path):
+    # Paths of a list and of its nested -f lists start at the working folder
     files = []
     with open(path, encoding="utf-8") as handle:
         for text in handle:
             text = text.strip()
-            if text.endswith(".sv"):
+            if text.startswith("-f "):
+                files.extend(rtl_files(text[3:].strip()))
+            elif text.endswith(".sv"):
                 files.append(os.path.normpath(text))
     return files
 

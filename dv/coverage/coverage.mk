@@ -12,8 +12,9 @@ COV_OPT_FAST ?= -O1
 COV_OWN_TESTS := cov_xor:1 cov_stops:1 cov_memory:1
 COV_TESTS ?= $(TB_TOP_TESTS) $(COV_OWN_TESTS)
 COV_RUN_TIMEOUT ?= 1200
-COV_RTL_SRCS = $(filter %.sv,$(shell cat $(COV_RTL_F))) \
-  $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(COV_RTL_F)))),$(wildcard $(d)/*.svh))
+COV_RTL_ENTRIES = $(call rtl_list_entries,$(COV_RTL_F))
+COV_RTL_SRCS = $(filter %.sv,$(COV_RTL_ENTRIES)) \
+  $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(COV_RTL_ENTRIES))),$(wildcard $(d)/*.svh))
 
 COV_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) \
@@ -32,7 +33,7 @@ coverage-build: $(COV_BIN)
 
 coverage-runs: $(COV_STAMPS)
 
-$(COV_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(COV_RTL_F) $(COV_RTL_SRCS) $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
+$(COV_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(COV_RTL_F)) $(COV_RTL_SRCS) $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
 	mkdir -p $(COV_OUT)
 	rm -rf $(COV_OUT)/run
 	verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \

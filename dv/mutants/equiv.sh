@@ -21,8 +21,19 @@ mkdir -p "$work/tree/$(dirname "$file")"
 cp "$root/$file" "$work/tree/$file"
 python3 "$here/mutate.py" apply "$work/tree" "$file" "$line" "$old" "$new"
 
-# Whole file list, with the mutated copy standing in for its file in the gate
-sed "s|^rtl/|$root/rtl/|; s|^+incdir+rtl/|+incdir+$root/rtl/|" "$root/rtl/cl_top.f" > "$work/gold.f"
+# Whole file list with its nested lists expanded, and the mutated copy
+# standing in for its file in the gate
+expand_list() {
+  local entry
+  while IFS= read -r entry; do
+    case $entry in
+      "-f "*) expand_list "$root/${entry#-f }" ;;
+      *) echo "$entry" ;;
+    esac
+  done < "$1"
+}
+expand_list "$root/rtl/cl_top.f" \
+  | sed "s|^rtl/|$root/rtl/|; s|^+incdir+rtl/|+incdir+$root/rtl/|" > "$work/gold.f"
 sed "s|^$root/$file\$|$work/tree/$file|" "$work/gold.f" > "$work/gate.f"
 read_cmd() {
   echo "read_slang -DSYNTHESIS -f $1 --top $top $overrides"

@@ -15,8 +15,9 @@ TB_TOP_RTL_F ?= $(if $(filter 256,$(TB_TOP_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 TB_TOP_BIN := $(TB_TOP_OUT)/obj/cl_tb_top
 TB_TOP_LINT_VLT ?= $(or $(LINT_VLT),rtl/lint/verilator.vlt)
 # RTL sources and the headers of the include folders, so an RTL change rebuilds
-TB_TOP_RTL_SRCS = $(filter %.sv,$(shell cat $(TB_TOP_RTL_F))) \
-  $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(shell cat $(TB_TOP_RTL_F)))),$(wildcard $(d)/*.svh))
+TB_TOP_RTL_ENTRIES = $(call rtl_list_entries,$(TB_TOP_RTL_F))
+TB_TOP_RTL_SRCS = $(filter %.sv,$(TB_TOP_RTL_ENTRIES)) \
+  $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(TB_TOP_RTL_ENTRIES))),$(wildcard $(d)/*.svh))
 
 TB_TOP_SV := \
   $(TB_TOP_DIR)/cl_tb_top.vlt \
@@ -73,7 +74,7 @@ tb-top-options:
 
 tb-top-build: $(TB_TOP_BIN)
 
-$(TB_TOP_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(TB_TOP_RTL_F) $(TB_TOP_RTL_SRCS) $(TB_TOP_LINT_VLT)
+$(TB_TOP_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(TB_TOP_RTL_F)) $(TB_TOP_RTL_SRCS) $(TB_TOP_LINT_VLT)
 	mkdir -p $(TB_TOP_OUT)
 	verilator $(TB_TOP_VFLAGS) --Mdir $(TB_TOP_OUT)/obj -o cl_tb_top \
 	  $(TB_TOP_LINT_VLT) -f $(TB_TOP_RTL_F) $(TB_TOP_SV) $(TB_TOP_C) > $(TB_TOP_OUT)/build.log 2>&1 \

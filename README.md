@@ -35,7 +35,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 
 | folder | content |
 |---|---|
-| `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests) |
+| `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests), which add the code package to the shared list `rtl/cl_top_common.f` |
 | `dv/code/` | code design script (generates `rtl/pkg/cl_code_pkg_z*.sv` and `dv/model/cl_code_z*.h`) and the floating-point BP decoder |
 | `dv/model/` | C reference model, NAND model, DPI layer, unit tests, performance tool |
 | `dv/tb/` | engine and cl_vref unit testbenches, top-level testbench |
