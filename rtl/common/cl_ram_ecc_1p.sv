@@ -1,11 +1,10 @@
 // One-port RAM with SECDED per 64-bit slice, read latency two cycles
 //
-// Write data is encoded into a register and written one cycle after the
-// request, and read data is checked and corrected into a register in the
-// cycle after the RAM read. The delayed write takes the port in the cycle
-// after the write request, so no read may be requested in that cycle. The
-// flags come with the read data for one cycle. inject_i flips data bit 0 (and
-// bit 1) of slice 0 of the write in the same cycle.
+// This is cl_ram_ecc_1r1w on one-port macros, with the request split into a
+// read and a write of the same address. The delayed write takes the port in
+// the cycle after the write request, so no read may be requested in that
+// cycle. The flags come with the read data for one cycle. inject_i flips data
+// bit 0 (and bit 1) of slice 0 of the write in the same cycle.
 `include "cl_assert.svh"
 
 module cl_ram_ecc_1p #(
@@ -25,86 +24,23 @@ module cl_ram_ecc_1p #(
     output logic                uncorrected_o
 );
 
-  localparam int unsigned SliceBits = cl_pkg::CL_ECC_DATA_BITS;
-  localparam int unsigned SliceCode = cl_pkg::CL_ECC_CODE_BITS;
-  localparam int unsigned Slices = (WIDTH + SliceBits - 1) / SliceBits;
-  localparam int unsigned CodeWidth = cl_pkg::cl_ecc_code_width(WIDTH);
-
-  // Eight code words fill nine 64-bit macro columns, so a group of eight
-  // slices gets its own RAM and its own copy of the write registers, which
-  // keeps the enable and address fan-out at a group's macros
-  localparam int unsigned GroupSlices = 8;
-  localparam int unsigned GroupCode = GroupSlices * SliceCode;
-  localparam int unsigned Groups = (Slices + GroupSlices - 1) / GroupSlices;
-
-  logic [CodeWidth-1:0] code;
-  logic [CodeWidth-1:0] wcode;
-  logic [CodeWidth-1:0] stored;
-  logic                 read;
-  logic                 read_q;
-  logic [    WIDTH-1:0] checked;
-  logic                 word_corrected;
-  logic                 word_uncorrected;
-  logic [    WIDTH-1:0] rdata_q;
-  logic                 corrected_q;
-  logic                 uncorrected_q;
-
-  // Code words
-  cl_secded_word #(
-      .WIDTH(WIDTH)
-  ) u_word (
-      .data_i       (wdata_i),
-      .code_o       (code),
-      .code_i       (stored),
-      .data_o       (checked),
-      .corrected_o  (word_corrected),
-      .uncorrected_o(word_uncorrected)
+  cl_ram_ecc_1r1w #(
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .ONE_PORT(1'b1)
+  ) u_ram (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .re_i         (req_i && !we_i),
+      .raddr_i      (addr_i),
+      .rdata_o      (rdata_o),
+      .we_i         (req_i && we_i),
+      .waddr_i      (addr_i),
+      .wdata_i      (wdata_i),
+      .inject_i     (inject_i),
+      .corrected_o  (corrected_o),
+      .uncorrected_o(uncorrected_o)
   );
-
-  // RAM groups, each with its own write registers
-  assign read  = req_i && !we_i;
-  assign wcode = code ^ CodeWidth'(inject_i);
-
-  for (genvar g = 0; g < Groups; g++) begin : g_group
-    localparam int unsigned Base = g * GroupCode;
-    localparam int unsigned Bits = (g == Groups - 1) ? CodeWidth - Base : GroupCode;
-
-    cl_ram_ecc_group #(
-        .DEPTH   (DEPTH),
-        .WIDTH   (Bits),
-        .ONE_PORT(1'b1)
-    ) u_group (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (read),
-        .raddr_i(addr_i),
-        .rdata_o(stored[Base+:Bits]),
-        .we_i   (req_i && we_i),
-        .waddr_i(addr_i),
-        .wcode_i(wcode[Base+:Bits])
-    );
-  end
-
-  // Check stage
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_q <= 1'b0;
-      corrected_q <= 1'b0;
-      uncorrected_q <= 1'b0;
-    end else begin
-      read_q <= read;
-      corrected_q <= read_q && word_corrected;
-      uncorrected_q <= read_q && word_uncorrected;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_q) rdata_q <= checked;
-  end
-
-  assign rdata_o = rdata_q;
-  assign corrected_o = corrected_q;
-  assign uncorrected_o = uncorrected_q;
 
   `CL_ASSERT_KNOWN(cl_ram_ecc_1p_enables_known, {req_i, we_i, inject_i})
   `CL_ASSERT(cl_ram_ecc_1p_inject_write, (|inject_i) |-> (req_i && we_i))

@@ -5,12 +5,15 @@
 // cycle after the RAM read. A read in the cycle after a write of the same
 // address therefore returns the old data. The flags come with the read data
 // for one cycle. inject_i flips data bit 0 (and bit 1) of slice 0 of the
-// write in the same cycle.
+// write in the same cycle. With ONE_PORT the groups sit on one-port macros
+// (this is how cl_ram_ecc_1p is built), and the delayed write then takes the
+// port, so no read may come in the cycle after a write.
 `include "cl_assert.svh"
 
 module cl_ram_ecc_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 64,
+    parameter bit ONE_PORT = 1'b0,
     localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                clk_i,
@@ -72,7 +75,7 @@ module cl_ram_ecc_1r1w #(
     cl_ram_ecc_group #(
         .DEPTH   (DEPTH),
         .WIDTH   (Bits),
-        .ONE_PORT(1'b0)
+        .ONE_PORT(ONE_PORT)
     ) u_group (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
