@@ -43,56 +43,66 @@ module cl_ram_1r1w #(
   if (UseMacros) begin : g_macro
 
     localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
-      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
     );
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
     localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned Cols = Tiling.cols;
     localparam int unsigned RowBits = Tiling.row_bits;
     localparam int unsigned PaddedWidth = Tiling.padded_width;
     localparam logic [PaddedWidth-1:0] UsedBits = PaddedWidth'({WIDTH{1'b1}});
 
-    logic [RowBits+TileAddrBits-1:0]                  raddr_full;
-    logic [RowBits+TileAddrBits-1:0]                  waddr_full;
-    logic [             RowBits-1:0]                  read_row;
-    logic [             RowBits-1:0]                  write_row;
-    logic [                Rows-1:0]                  row_re;
-    logic [                Rows-1:0]                  row_we;
-    logic [         PaddedWidth-1:0]                  wdata_padded;
-    logic [                Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [TileAddrBits-1:0]                  tile_raddr;
+    logic [TileAddrBits-1:0]                  tile_waddr;
+    logic [     RowBits-1:0]                  read_row;
+    logic [     RowBits-1:0]                  unused_write_row;
+    logic [        Rows-1:0]                  row_re;
+    logic [        Rows-1:0]                  row_we;
+    logic [ PaddedWidth-1:0]                  wdata_padded;
+    logic [        Rows-1:0][PaddedWidth-1:0] row_rdata;
 
-    // Pad bits of the last macro column are read and dropped
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [         PaddedWidth-1:0]                  rdata_padded;
-    /* verilator lint_on UNUSEDSIGNAL */
+    cl_ram_rows #(
+      .DEPTH         (DEPTH),
+      .ROWS          (Rows),
+      .TILE_ADDR_BITS(TileAddrBits)
+    ) u_read_rows (
+      .en_i       (re_i),
+      .addr_i     (raddr_i),
+      .tile_addr_o(tile_raddr),
+      .row_o      (read_row),
+      .row_en_o   (row_re)
+    );
 
-    // Address split
-    assign raddr_full = (RowBits + TileAddrBits)'(raddr_i);
-    assign waddr_full = (RowBits + TileAddrBits)'(waddr_i);
-    assign read_row = raddr_full[RowBits+TileAddrBits-1:TileAddrBits];
-    assign write_row = waddr_full[RowBits+TileAddrBits-1:TileAddrBits];
+    cl_ram_rows #(
+      .DEPTH         (DEPTH),
+      .ROWS          (Rows),
+      .TILE_ADDR_BITS(TileAddrBits)
+    ) u_write_rows (
+      .en_i       (we_i),
+      .addr_i     (waddr_i),
+      .tile_addr_o(tile_waddr),
+      .row_o      (unused_write_row),
+      .row_en_o   (row_we)
+    );
+
     assign wdata_padded = PaddedWidth'(wdata_i);
-
-    for (genvar r = 0; r < Rows; r++) begin : g_row_enable
-      assign row_re[r] = re_i && (read_row == RowBits'(r));
-      assign row_we[r] = we_i && (write_row == RowBits'(r));
-    end
 
     // Macro array. We count on the register file returning old data when one
     // address is read and written in the same cycle, because users of this
     // wrapper may. The liberty view states no collision rule, so this has to
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+      for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
+            .raddr_in (tile_raddr),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
+            .waddr_in (tile_waddr),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -100,11 +110,11 @@ module cl_ram_1r1w #(
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
+            .raddr_in (tile_raddr),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
+            .waddr_in (tile_waddr),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -112,11 +122,11 @@ module cl_ram_1r1w #(
           fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
+            .raddr_in (tile_raddr),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
+            .waddr_in (tile_waddr),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -124,22 +134,17 @@ module cl_ram_1r1w #(
       end
     end
 
-    // Read row select
-    if (Rows > 1) begin : g_rows
-      logic [RowBits-1:0] read_row_q;
-
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
-          read_row_q <= read_row;
-        end
-      end
-
-      assign rdata_padded = row_rdata[read_row_q];
-    end else begin : g_one_row
-      assign rdata_padded = row_rdata[0];
-    end
-
-    assign rdata_o = rdata_padded[WIDTH-1:0];
+    cl_ram_row_select #(
+      .WIDTH       (WIDTH),
+      .ROWS        (Rows),
+      .PADDED_WIDTH(PaddedWidth)
+    ) u_row_select (
+      .clk_i      (clk_i),
+      .read_i     (re_i),
+      .row_i      (read_row),
+      .row_rdata_i(row_rdata),
+      .rdata_o    (rdata_o)
+    );
 
   end
 `endif
