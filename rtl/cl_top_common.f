@@ -28,6 +28,7 @@ rtl/axi/cl_axi.sv
 rtl/axi/cl_axi_addr.sv
 rtl/axi/cl_axi_credit.sv
 rtl/axi/cl_axi_front.sv
+rtl/axi/cl_axi_request.sv
 rtl/axi/cl_axi_rd.sv
 rtl/axi/cl_axi_rd_buffer.sv
 rtl/axi/cl_axi_split.sv

@@ -1,9 +1,9 @@
 // Read side of the AXI4 manager
 //
-// Each read client has a request queue, a splitter and a read buffer. A
-// burst competes for the AR register only when the credit block allows it
-// and its client's buffer has room for all its beats, which is reserved as
-// the burst is issued. R beats are routed to the buffer named by RID.
+// Each read client has a request front end and a read buffer. A burst is
+// issued only when its client's buffer has room for all its beats, which is
+// reserved as the burst is issued. R beats are routed to the buffer named by
+// RID.
 `include "cl_assert.svh"
 
 module cl_axi_rd
@@ -49,42 +49,48 @@ module cl_axi_rd
   typedef logic [FreeBits-1:0] free_t;
 
   // Request side
-  logic  [CL_RD_CLIENTS-1:0]                       burst_valid;
-  logic  [CL_RD_CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] burst_addr;
-  logic  [CL_RD_CLIENTS-1:0][                 3:0] burst_len;
-  logic  [CL_RD_CLIENTS-1:0]                       burst_last;
-  free_t [CL_RD_CLIENTS-1:0]                       free;
-  logic  [CL_RD_CLIENTS-1:0]                       record_space;
-  logic  [CL_RD_CLIENTS-1:0]                       eligible;
-  logic  [CL_RD_CLIENTS-1:0]                       grant;
+  logic  [CL_RD_CLIENTS-1:0]      grant;
+  logic  [CL_RD_CLIENTS-1:0][3:0] burst_len;
+  logic  [CL_RD_CLIENTS-1:0]      burst_last;
+  free_t [CL_RD_CLIENTS-1:0]      free;
+  logic  [CL_RD_CLIENTS-1:0]      record_space;
 
   // R routing
-  logic                                            r_take;
-  logic                                            r_error;
-  logic  [CL_RD_CLIENTS-1:0]                       beat_valid;
-  logic  [CL_RD_CLIENTS-1:0]                       burst_error;
+  logic                           r_take;
+  logic                           r_error;
+  logic  [CL_RD_CLIENTS-1:0]      beat_valid;
+  logic  [CL_RD_CLIENTS-1:0]      burst_error;
 
   // The EXOKAY bit is not used
-  wire                                             unused_resp;
+  wire                            unused_resp;
   assign unused_resp = m_axi_rresp_i[0];
 
-  for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client
-    cl_axi_front #(
-      .REQ_DEPTH(REQ_DEPTH)
-    ) u_front (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .live_i       (live_i),
-      .req_valid_i  (rd_req_valid_i[c]),
-      .req_ready_o  (rd_req_ready_o[c]),
-      .req_i        (rd_req_i[c]),
-      .burst_valid_o(burst_valid[c]),
-      .burst_ready_i(grant[c]),
-      .burst_addr_o (burst_addr[c]),
-      .burst_len_o  (burst_len[c]),
-      .burst_last_o (burst_last[c])
-    );
+  // Request fronts and AR channel
+  cl_axi_request #(
+    .CLIENTS  (CL_RD_CLIENTS),
+    .REQ_DEPTH(REQ_DEPTH),
+    .ROOM_BITS(FreeBits)
+  ) u_request (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .live_i        (live_i),
+    .req_valid_i   (rd_req_valid_i),
+    .req_ready_o   (rd_req_ready_o),
+    .req_i         (rd_req_i),
+    .allow_i       (allow_i),
+    .record_space_i(record_space),
+    .room_i        (free),
+    .grant_o       (grant),
+    .burst_len_o   (burst_len),
+    .burst_last_o  (burst_last),
+    .valid_o       (m_axi_arvalid_o),
+    .ready_i       (m_axi_arready_i),
+    .id_o          (m_axi_arid_o),
+    .addr_o        (m_axi_araddr_o),
+    .len_o         (m_axi_arlen_o)
+  );
 
+  for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client
     cl_axi_rd_buffer #(
       .BEATS  (BUFFER_BEATS),
       .RECORDS(RECORDS)
@@ -107,27 +113,7 @@ module cl_axi_rd
       .data_last_o   (rd_data_last_o[c]),
       .data_error_o  (rd_data_error_o[c])
     );
-
-    assign eligible[c] = burst_valid[c] && allow_i[c] && record_space[c]
-                         && (free_t'(burst_len[c]) < free[c]);
   end
-
-  // AR channel
-  cl_axi_addr #(
-    .CLIENTS(CL_RD_CLIENTS)
-  ) u_ar (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .eligible_i(eligible),
-    .addr_i    (burst_addr),
-    .len_i     (burst_len),
-    .grant_o   (grant),
-    .valid_o   (m_axi_arvalid_o),
-    .ready_i   (m_axi_arready_i),
-    .id_o      (m_axi_arid_o),
-    .addr_o    (m_axi_araddr_o),
-    .len_o     (m_axi_arlen_o)
-  );
 
   // R channel never stalls, the buffers hold every issued beat
   assign m_axi_rready_o = live_i;

@@ -1,11 +1,11 @@
 // Write side of the AXI4 manager
 //
-// Each write client has a request queue, a splitter and a write buffer. A
-// burst competes for the AW register once the credit block allows it and
-// all its beats are buffered. The W engine follows AW order through a queue
-// of issued bursts and reads one beat per cycle from the owning buffer. B
-// responses are matched to their client by BID and folded into one response
-// per request, with the error set if any of its bursts failed.
+// Each write client has a request front end and a write buffer. A burst is
+// issued once all its beats are buffered. The W engine follows AW order
+// through a queue of issued bursts and reads one beat per cycle from the
+// owning buffer. B responses are matched to their client by BID and folded
+// into one response per request, with the error set if any of its bursts
+// failed.
 `include "cl_assert.svh"
 
 module cl_axi_wr
@@ -71,17 +71,12 @@ module cl_axi_wr
     cl_beat_t data;
   } w_beat_t;
 
-  // Request side
-  logic     [        CL_WR_CLIENTS-1:0]                           burst_valid;
-  logic     [        CL_WR_CLIENTS-1:0][    CL_AXI_ADDR_BITS-1:0] burst_addr;
+  // Request side and AW channel
+  logic     [        CL_WR_CLIENTS-1:0]                           grant;
   logic     [        CL_WR_CLIENTS-1:0][                     3:0] burst_len;
   logic     [        CL_WR_CLIENTS-1:0]                           burst_last;
   count_t   [        CL_WR_CLIENTS-1:0]                           unclaimed;
   logic     [        CL_WR_CLIENTS-1:0]                           record_space;
-  logic     [        CL_WR_CLIENTS-1:0]                           eligible;
-
-  // AW channel
-  logic     [        CL_WR_CLIENTS-1:0]                           grant;
   logic                                                           aw_take;
 
   // W engine
@@ -122,23 +117,32 @@ module cl_axi_wr
   assign unused_resp = m_axi_bresp_i[0] ^ (^unused_record_count)
                        ^ (^unused_resp_count) ^ (^unused_order_count) ^ unused_ready;
 
-  for (genvar c = 0; c < CL_WR_CLIENTS; c++) begin : g_client
-    cl_axi_front #(
-      .REQ_DEPTH(REQ_DEPTH)
-    ) u_front (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .live_i       (live_i),
-      .req_valid_i  (wr_req_valid_i[c]),
-      .req_ready_o  (wr_req_ready_o[c]),
-      .req_i        (wr_req_i[c]),
-      .burst_valid_o(burst_valid[c]),
-      .burst_ready_i(grant[c]),
-      .burst_addr_o (burst_addr[c]),
-      .burst_len_o  (burst_len[c]),
-      .burst_last_o (burst_last[c])
-    );
+  // Request fronts and AW channel
+  cl_axi_request #(
+    .CLIENTS  (CL_WR_CLIENTS),
+    .REQ_DEPTH(REQ_DEPTH),
+    .ROOM_BITS(CountBits)
+  ) u_request (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .live_i        (live_i),
+    .req_valid_i   (wr_req_valid_i),
+    .req_ready_o   (wr_req_ready_o),
+    .req_i         (wr_req_i),
+    .allow_i       (allow_i),
+    .record_space_i(record_space),
+    .room_i        (unclaimed),
+    .grant_o       (grant),
+    .burst_len_o   (burst_len),
+    .burst_last_o  (burst_last),
+    .valid_o       (m_axi_awvalid_o),
+    .ready_i       (m_axi_awready_i),
+    .id_o          (m_axi_awid_o),
+    .addr_o        (m_axi_awaddr_o),
+    .len_o         (m_axi_awlen_o)
+  );
 
+  for (genvar c = 0; c < CL_WR_CLIENTS; c++) begin : g_client
     cl_axi_wr_buffer #(
       .BEATS(BUFFER_BEATS)
     ) u_buffer (
@@ -186,27 +190,8 @@ module cl_axi_wr
       .count_o     (unused_resp_count[c])
     );
 
-    assign eligible[c] = burst_valid[c] && allow_i[c] && record_space[c]
-                         && (count_t'(burst_len[c]) < unclaimed[c]);
     assign resp_push[c] = b_client[c] && record_last[c];
   end
-
-  // AW channel
-  cl_axi_addr #(
-    .CLIENTS(CL_WR_CLIENTS)
-  ) u_aw (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .eligible_i(eligible),
-    .addr_i    (burst_addr),
-    .len_i     (burst_len),
-    .grant_o   (grant),
-    .valid_o   (m_axi_awvalid_o),
-    .ready_i   (m_axi_awready_i),
-    .id_o      (m_axi_awid_o),
-    .addr_o    (m_axi_awaddr_o),
-    .len_o     (m_axi_awlen_o)
-  );
 
   // W data follows AW order and starts only after the AW handshake, which
   // some subordinates need
