@@ -22,6 +22,7 @@ rtl/regs/cl_regs.sv
 rtl/regs/cl_regs_axil.sv
 rtl/regs/cl_regs_counters.sv
 rtl/regs/cl_regs_log.sv
+rtl/regs/cl_regs_local.sv
 rtl/regs/cl_regs_rings.sv
 rtl/regs/cl_regs_tables.sv
 rtl/axi/cl_axi.sv

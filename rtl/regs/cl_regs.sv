@@ -95,101 +95,58 @@ module cl_regs
 );
 
   localparam int unsigned LogSources = CL_LOG_SOURCES + 1;
-  localparam cl_reg_data_t LengthReset = CL_REG_RETRY_LENGTH_RESET;
 
   // Reset release
-  logic                                                                    live_q;
+  logic                                   live_q;
 
   // Access from the front end
-  logic                                                                    access_valid;
-  cl_reg_access_t                                                          access;
-  logic                                                                    access_ready;
-  logic                                                                    access_done;
-  cl_reg_data_t                                                            access_rdata;
-  logic                                                                    access_error;
-  cl_reg_addr_t                                                            word_addr;
-  cl_reg_target_e                                                          target;
-  cl_reg_target_e                                                          target_q;
-  logic                                                                    local_valid;
-  logic                                                                    local_write;
+  logic                                   access_valid;
+  cl_reg_access_t                         access;
+  logic                                   access_ready;
+  logic                                   access_done;
+  cl_reg_data_t                           access_rdata;
+  logic                                   access_error;
+  cl_reg_addr_t                           word_addr;
+  cl_reg_target_e                         target;
+  cl_reg_target_e                         target_q;
+  logic                                   local_valid;
+  logic                                   local_write;
 
   // Unit answers
-  logic                                                                    rings_done;
-  cl_reg_data_t                                                            rings_rdata;
-  logic                                                                    tables_done;
-  cl_reg_data_t                                                            tables_rdata;
-  logic                                                                    log_done;
-  cl_reg_data_t                                                            log_rdata;
-  logic                                                                    counters_done;
-  cl_reg_data_t                                                            counters_rdata;
-  logic                                                                    local_done_q;
-  logic                                                                    local_error_q;
-  cl_reg_data_t                                                            local_rdata_q;
-  cl_reg_data_t                                                            local_rdata;
-
-  // Control and configuration
-  logic                                                                    enable_q;
-  logic           [             CL_IRQ_BITS-1:0]                           irq_mask_q;
-  logic           [             CL_IRQ_BITS-1:0]                           irq_status;
-  logic           [             CL_IRQ_BITS-1:0]                           irq_sticky_q;
-  logic           [             CL_IRQ_BITS-1:0]                           irq_set;
-  logic           [             CL_IRQ_BITS-1:0]                           irq_clear;
-  logic                                                                    irq_q;
-  logic           [       CL_REG_ERROR_BITS-1:0]                           reg_error_q;
-  logic           [       CL_REG_ERROR_BITS-1:0]                           reg_error_set;
-  logic           [      31:CL_STAGING_BASE_LSB]                           staging_base_q;
-  logic           [CL_ERASED_THRESHOLD_BITS-1:0]                           erased_threshold_q;
-  logic           [     CL_RETRY_LIMIT_BITS-1:0]                           retry_limit_q;
-  cl_iter_t                                                                iter_limit_q;
-  logic           [       CL_STEP_SIZE_BITS-1:0]                           soft_step_q;
-  logic           [       CL_STEP_SIZE_BITS-1:0]                           sweep_step_q;
-  logic           [   CL_RESTART_LIMIT_BITS-1:0]                           restart_limit_q;
-  logic           [        CL_WATCHDOG_BITS-1:0]                           watchdog_q;
-  logic           [           CL_PAGE_TYPES-1:0][CL_RETRY_LENGTH_BITS-1:0] retry_length_q;
-
-  logic           [     CL_RETRY_LIMIT_BITS-1:0]                           retry_limit_new;
-  cl_iter_t                                                                iter_limit_new;
-  logic           [           CL_PAGE_TYPES-1:0][CL_RETRY_LENGTH_BITS-1:0] retry_length_new;
-  logic                                                                    retry_limit_ok;
-  logic                                                                    iter_limit_ok;
-  logic                                                                    retry_length_ok;
-  logic                                                                    config_refused;
-
-  // Abort request
-  logic                                                                    abort_write;
-  logic                                                                    abort_refused;
-  logic                                                                    abort_waiting_q;
-  logic           [       CL_ABORT_TAG_BITS-1:0]                           abort_tag_q;
-
-  // Error injection
-  logic                                                                    inject_write;
-  cl_inject_t                                                              inject_new;
-  logic                                                                    inject_ok;
-  cl_inject_t                                                              inject_q;
-  logic                                                                    inject_applied;
-  logic                                                                    inject_missed_q;
-  logic                                                                    inject_fresh_q;
+  logic                                   rings_done;
+  cl_reg_data_t                           rings_rdata;
+  logic                                   tables_done;
+  cl_reg_data_t                           tables_rdata;
+  logic                                   log_done;
+  cl_reg_data_t                           log_rdata;
+  logic                                   counters_done;
+  cl_reg_data_t                           counters_rdata;
+  logic                                   local_done_q;
+  logic                                   local_error_q;
+  cl_reg_data_t                           local_rdata_q;
+  cl_reg_data_t                           local_rdata;
 
   // Interrupt causes from the counters
-  logic                                                                    timeout_seen;
-  logic                                                                    mem_uncorrected_seen;
+  logic                                   timeout_seen;
+  logic                                   mem_uncorrected_seen;
 
   // Status from the units
-  logic                                                                    desc_entry_refused;
-  logic                                                                    desc_tail_refused;
-  logic                                                                    cpl_head_refused;
-  logic                                                                    llr_refused;
-  logic                                                                    cpl_written;
-  logic                                                                    cpl_pending;
-  logic                                                                    log_pending;
+  logic                                   desc_entry_refused;
+  logic                                   desc_tail_refused;
+  logic                                   cpl_head_refused;
+  logic                                   llr_refused;
+  logic                                   cpl_written;
+  logic                                   cpl_pending;
+  logic                                   log_pending;
 
   // Refusal log entry
-  logic                                                                    refusal_valid_q;
-  cl_log_t                                                                 refusal_entry_q;
-  logic                                                                    refusal_ready;
-  logic           [              LogSources-1:0]                           log_valid_all;
-  logic           [              LogSources-1:0]                           log_ready_all;
-  cl_log_t        [              LogSources-1:0]                           log_all;
+  logic           [CL_REG_ERROR_BITS-1:0] reg_error_set;
+  logic                                   refusal_valid_q;
+  cl_log_t                                refusal_entry_q;
+  logic                                   refusal_ready;
+  logic           [       LogSources-1:0] log_valid_all;
+  logic           [       LogSources-1:0] log_ready_all;
+  cl_log_t        [       LogSources-1:0] log_all;
 
   // No transfer is accepted in the first cycle after reset release
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,7 +253,7 @@ module cl_regs
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .live_i              (live_q),
-    .enable_i            (enable_q),
+    .enable_i            (cfg_o.enable),
     .access_valid_i      (access_valid && (target == CL_REG_TARGET_RINGS)),
     .access_i            (access),
     .access_done_o       (rings_done),
@@ -384,187 +341,36 @@ module cl_regs
     .log_pending_o (log_pending)
   );
 
-  // Configuration range checks, each write is taken or refused whole
-  assign retry_limit_new = access.wdata[CL_RETRY_LIMIT_BITS-1:0];
-  assign iter_limit_new  = access.wdata[CL_ITER_BITS-1:0];
-  function automatic logic in_range(int unsigned value, int unsigned low, int unsigned high);
-    return (value >= low) && (value <= high);
-  endfunction
-
-  assign retry_limit_ok = in_range(32'(retry_limit_new), CL_RETRY_LIMIT_MIN, CL_RETRY_LIMIT_MAX);
-  assign iter_limit_ok  = in_range(32'(iter_limit_new), CL_ITER_LIMIT_MIN, CL_ITER_LIMIT_MAX);
-
-  always_comb begin
-    retry_length_ok = 1'b1;
-    for (int unsigned t = 0; t < CL_PAGE_TYPES; t++) begin
-      retry_length_new[t] = access.wdata[t*CL_RETRY_LENGTH_STRIDE+:CL_RETRY_LENGTH_BITS];
-      if (!in_range(32'(retry_length_new[t]), CL_RETRY_LENGTH_MIN, CL_RETRY_LENGTH_MAX)) begin
-        retry_length_ok = 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    config_refused = 1'b0;
-    if (local_write) begin
-      case (word_addr)
-        CL_REG_RETRY_LIMIT: config_refused = !retry_limit_ok;
-        CL_REG_ITER_LIMIT: config_refused = !iter_limit_ok;
-        CL_REG_RETRY_LENGTH: config_refused = !retry_length_ok;
-        CL_REG_ERR_INJECT: config_refused = !inject_ok;
-        default: config_refused = 1'b0;
-      endcase
-    end
-  end
-
-  always_comb begin
-    reg_error_set = '0;
-    reg_error_set[CL_REG_ERROR_DESC_ENTRY_BIT] = desc_entry_refused;
-    reg_error_set[CL_REG_ERROR_DESC_TAIL_BIT] = desc_tail_refused;
-    reg_error_set[CL_REG_ERROR_CPL_HEAD_BIT] = cpl_head_refused;
-    reg_error_set[CL_REG_ERROR_LLR_TABLE_BIT] = llr_refused;
-    reg_error_set[CL_REG_ERROR_CONFIG_BIT] = config_refused;
-    reg_error_set[CL_REG_ERROR_ABORT_BIT] = abort_refused;
-  end
-
-  // Abort request, one waits at a time and a write while it waits is
-  // refused, even in the cycle cl_sched takes it
-  assign abort_write   = local_write && (word_addr == CL_REG_ABORT);
-  assign abort_refused = abort_write && abort_waiting_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_waiting_q <= 1'b0;
-      abort_tag_q <= '0;
-    end else begin
-      if (abort_write && !abort_waiting_q) begin
-        abort_waiting_q <= 1'b1;
-        abort_tag_q <= access.wdata[CL_ABORT_TAG_BITS-1:0];
-      end else if (abort_req_ready_i) begin
-        abort_waiting_q <= 1'b0;
-      end
-    end
-  end
-
-  assign abort_req_valid_o = abort_waiting_q;
-  assign abort_req_tag_o = abort_tag_q;
-
-  // Error injection. A write replaces the request whole, and when it comes
-  // in the cycle the old request is applied the new one stays armed.
-  assign inject_write = local_write && (word_addr == CL_REG_ERR_INJECT);
-  assign inject_new = '{
-          armed: access.wdata[CL_INJECT_ARM_BIT],
-          mem: cl_mem_e'(access.wdata[CL_INJECT_MEM_LSB+:CL_INJECT_MEM_BITS]),
-          engine: access.wdata[CL_INJECT_ENGINE_BIT],
-          double_bit: access.wdata[CL_INJECT_DOUBLE_BIT],
-          at_iter: access.wdata[CL_INJECT_AT_ITER_BIT],
-          iter: access.wdata[CL_INJECT_ITER_LSB+:CL_ITER_BITS]
-      };
-  assign inject_ok = (32'(inject_new.iter) <= CL_INJECT_ITER_MAX)
-                     && (CL_XOR_EN || (inject_new.mem != CL_MEM_XOR));
-  assign inject_applied = inject_done_i && inject_q.armed;
-
-  // A request an iteration-bound decode did not reach is retired as missed
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inject_q <= '0;
-      inject_missed_q <= 1'b0;
-      inject_fresh_q <= 1'b0;
-    end else begin
-      inject_fresh_q <= inject_write && inject_ok;
-      if (inject_write && inject_ok) begin
-        inject_q <= inject_new;
-        inject_missed_q <= 1'b0;
-      end else if (inject_done_i) begin
-        inject_q.armed <= 1'b0;
-      end else if (inject_missed_i && inject_q.armed) begin
-        inject_q.armed  <= 1'b0;
-        inject_missed_q <= 1'b1;
-      end
-    end
-  end
-
-  // The units see armed low for a cycle after every accepted write, so one
-  // that binds a request to a decode knows a new request from an old one
-  always_comb begin
-    inject_o = inject_q;
-    inject_o.armed = inject_q.armed && !inject_fresh_q;
-  end
-
-  // Interrupt status. The first three bits are levels, so a
-  // write-one-to-clear finds them set again while their cause remains; the
-  // others are held until cleared, and a new event wins over a clear.
-  always_comb begin
-    irq_set = '0;
-    irq_set[CL_IRQ_TIMEOUT_BIT] = timeout_seen;
-    irq_set[CL_IRQ_MEMORY_BIT] = mem_uncorrected_seen;
-    irq_set[CL_IRQ_INJECTED_BIT] = inject_applied;
-    irq_clear = '0;
-    if (local_write && (word_addr == CL_REG_IRQ_STATUS)) begin
-      irq_clear = access.wdata[CL_IRQ_BITS-1:0] & CL_IRQ_STICKY;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_sticky_q <= '0;
-    end else begin
-      irq_sticky_q <= ((irq_sticky_q & ~irq_clear) | irq_set) & CL_IRQ_STICKY;
-    end
-  end
-
-  always_comb begin
-    irq_status = irq_sticky_q;
-    irq_status[CL_IRQ_CPL_BIT] = cpl_pending;
-    irq_status[CL_IRQ_ERRLOG_BIT] = log_pending;
-    irq_status[CL_IRQ_REG_ERROR_BIT] = (reg_error_q != '0);
-  end
-
   // Local registers
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q <= 1'b0;
-      irq_mask_q <= '0;
-      reg_error_q <= '0;
-      staging_base_q <= '0;
-      erased_threshold_q <= CL_ERASED_THRESHOLD_BITS'(CL_REG_ERASED_THRESHOLD_RESET);
-      retry_limit_q <= CL_RETRY_LIMIT_BITS'(CL_REG_RETRY_LIMIT_RESET);
-      iter_limit_q <= CL_ITER_BITS'(CL_REG_ITER_LIMIT_RESET);
-      soft_step_q <= CL_REG_STEPS_RESET[CL_STEPS_SOFT_LSB+:CL_STEP_SIZE_BITS];
-      sweep_step_q <= CL_REG_STEPS_RESET[CL_STEPS_SWEEP_LSB+:CL_STEP_SIZE_BITS];
-      restart_limit_q <= CL_RESTART_LIMIT_BITS'(CL_REG_RESTART_LIMIT_RESET);
-      watchdog_q <= '0;
-      for (int unsigned t = 0; t < CL_PAGE_TYPES; t++) begin
-        retry_length_q[t] <= LengthReset[t*CL_RETRY_LENGTH_STRIDE+:CL_RETRY_LENGTH_BITS];
-      end
-    end else begin
-      if (local_write) begin
-        case (word_addr)
-          CL_REG_CTRL: enable_q <= access.wdata[CL_CTRL_ENABLE_BIT];
-          CL_REG_IRQ_MASK: irq_mask_q <= access.wdata[CL_IRQ_BITS-1:0];
-          CL_REG_STAGING_BASE: staging_base_q <= access.wdata[31:CL_STAGING_BASE_LSB];
-          CL_REG_ERASED_THRESHOLD: erased_threshold_q <= access.wdata[CL_ERASED_THRESHOLD_BITS-1:0];
-          CL_REG_RETRY_LIMIT: if (retry_limit_ok) retry_limit_q <= retry_limit_new;
-          CL_REG_ITER_LIMIT: if (iter_limit_ok) iter_limit_q <= iter_limit_new;
-          CL_REG_STEPS: begin
-            soft_step_q  <= access.wdata[CL_STEPS_SOFT_LSB+:CL_STEP_SIZE_BITS];
-            sweep_step_q <= access.wdata[CL_STEPS_SWEEP_LSB+:CL_STEP_SIZE_BITS];
-          end
-          CL_REG_RESTART_LIMIT: restart_limit_q <= access.wdata[CL_RESTART_LIMIT_BITS-1:0];
-          CL_REG_WATCHDOG: watchdog_q <= access.wdata[CL_WATCHDOG_BITS-1:0];
-          CL_REG_RETRY_LENGTH: if (retry_length_ok) retry_length_q <= retry_length_new;
-          default: ;
-        endcase
-      end
-
-      // A new refusal wins over a clear in the same cycle
-      if (local_write && (word_addr == CL_REG_REG_ERROR)) begin
-        reg_error_q <= (reg_error_q & ~access.wdata[CL_REG_ERROR_BITS-1:0]) | reg_error_set;
-      end else begin
-        reg_error_q <= reg_error_q | reg_error_set;
-      end
-    end
-  end
+  cl_regs_local u_local (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .live_i              (live_q),
+    .write_i             (local_write),
+    .addr_i              (word_addr),
+    .wdata_i             (access.wdata),
+    .rdata_o             (local_rdata),
+    .desc_entry_refused_i(desc_entry_refused),
+    .desc_tail_refused_i (desc_tail_refused),
+    .cpl_head_refused_i  (cpl_head_refused),
+    .llr_refused_i       (llr_refused),
+    .refused_o           (reg_error_set),
+    .cpl_pending_i       (cpl_pending),
+    .log_pending_i       (log_pending),
+    .timeout_i           (timeout_seen),
+    .mem_uncorrected_i   (mem_uncorrected_seen),
+    .active_jobs_i       (active_jobs_i),
+    .quarantined_i       (quarantined_i),
+    .idle_i              (idle_i),
+    .cfg_o               (cfg_o),
+    .abort_req_valid_o   (abort_req_valid_o),
+    .abort_req_ready_i   (abort_req_ready_i),
+    .abort_req_tag_o     (abort_req_tag_o),
+    .inject_o            (inject_o),
+    .inject_done_i       (inject_done_i),
+    .inject_missed_i     (inject_missed_i),
+    .irq_o               (irq_o)
+  );
 
   // Refusal log entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -586,54 +392,7 @@ module cl_regs
     end
   end
 
-  // Local reads
-  always_comb begin
-    local_rdata = '0;
-    case (word_addr)
-      CL_REG_ID: local_rdata = CL_REG_ID_VALUE;
-      CL_REG_BUILD: begin
-        local_rdata[CL_BUILD_Z_LSB+:CL_BUILD_Z_BITS] = CL_BUILD_Z_BITS'(cl_code_pkg::CL_Z);
-        local_rdata[CL_BUILD_XOR_BIT] = CL_XOR_EN;
-        local_rdata[CL_BUILD_HISTORY_BIT] = CL_HISTORY_EN;
-      end
-      CL_REG_CTRL: local_rdata[CL_CTRL_ENABLE_BIT] = enable_q;
-      CL_REG_STATUS: begin
-        local_rdata[CL_STATUS_ACTIVE_LSB+:CL_STATUS_COUNT_BITS] = active_jobs_i;
-        local_rdata[CL_STATUS_QUARANTINED_LSB+:CL_STATUS_COUNT_BITS] = quarantined_i;
-        local_rdata[CL_STATUS_IDLE_BIT] = idle_i;
-        local_rdata[CL_STATUS_ABORT_WAITING_BIT] = abort_waiting_q;
-      end
-      CL_REG_IRQ_STATUS: local_rdata[CL_IRQ_BITS-1:0] = irq_status;
-      CL_REG_IRQ_MASK: local_rdata[CL_IRQ_BITS-1:0] = irq_mask_q;
-      CL_REG_REG_ERROR: local_rdata[CL_REG_ERROR_BITS-1:0] = reg_error_q;
-      CL_REG_STAGING_BASE: local_rdata[31:CL_STAGING_BASE_LSB] = staging_base_q;
-      CL_REG_ERASED_THRESHOLD: local_rdata[CL_ERASED_THRESHOLD_BITS-1:0] = erased_threshold_q;
-      CL_REG_RETRY_LIMIT: local_rdata[CL_RETRY_LIMIT_BITS-1:0] = retry_limit_q;
-      CL_REG_ITER_LIMIT: local_rdata[CL_ITER_BITS-1:0] = iter_limit_q;
-      CL_REG_STEPS: begin
-        local_rdata[CL_STEPS_SOFT_LSB+:CL_STEP_SIZE_BITS]  = soft_step_q;
-        local_rdata[CL_STEPS_SWEEP_LSB+:CL_STEP_SIZE_BITS] = sweep_step_q;
-      end
-      CL_REG_RESTART_LIMIT: local_rdata[CL_RESTART_LIMIT_BITS-1:0] = restart_limit_q;
-      CL_REG_WATCHDOG: local_rdata[CL_WATCHDOG_BITS-1:0] = watchdog_q;
-      CL_REG_RETRY_LENGTH: begin
-        for (int unsigned t = 0; t < CL_PAGE_TYPES; t++) begin
-          local_rdata[t*CL_RETRY_LENGTH_STRIDE+:CL_RETRY_LENGTH_BITS] = retry_length_q[t];
-        end
-      end
-      CL_REG_ERR_INJECT: begin
-        local_rdata[CL_INJECT_ARM_BIT] = inject_q.armed;
-        local_rdata[CL_INJECT_MEM_LSB+:CL_INJECT_MEM_BITS] = inject_q.mem;
-        local_rdata[CL_INJECT_ENGINE_BIT] = inject_q.engine;
-        local_rdata[CL_INJECT_DOUBLE_BIT] = inject_q.double_bit;
-        local_rdata[CL_INJECT_AT_ITER_BIT] = inject_q.at_iter;
-        local_rdata[CL_INJECT_MISSED_BIT] = inject_missed_q;
-        local_rdata[CL_INJECT_ITER_LSB+:CL_ITER_BITS] = inject_q.iter;
-      end
-      default: local_rdata = '0;
-    endcase
-  end
-
+  // Answer of the local registers, and of an access to no register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_done_q <= 1'b0;
@@ -665,52 +424,11 @@ module cl_regs
     endcase
   end
 
-  // Configuration
-  always_comb begin
-    cfg_o = '0;
-    cfg_o.enable = enable_q;
-    cfg_o.staging_base = {staging_base_q, CL_STAGING_BASE_LSB'(0)};
-    cfg_o.erased_threshold = erased_threshold_q;
-    cfg_o.retry_limit = retry_limit_q;
-    cfg_o.retry_length = retry_length_q;
-    cfg_o.iter_limit = iter_limit_q;
-    cfg_o.soft_step = soft_step_q;
-    cfg_o.sweep_step = sweep_step_q;
-    cfg_o.restart_limit = restart_limit_q;
-    cfg_o.watchdog = watchdog_q;
-  end
-
-  // Interrupt
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_q <= 1'b0;
-    end else begin
-      irq_q <= live_q && ((irq_status & irq_mask_q) != '0);
-    end
-  end
-
-  assign irq_o = irq_q;
-
   `CL_ASSERT(cl_regs_one_answer, $onehot0({local_done_q, rings_done, tables_done, log_done,
                                            counters_done}))
   `CL_ASSERT(cl_regs_refusal_with_access, (reg_error_set != '0) |-> access_valid)
   `CL_ASSERT(cl_regs_refusal_not_lost, (reg_error_set != '0) |-> !refusal_valid_q)
-  `CL_ASSERT(cl_regs_retry_limit_range, in_range(32'(retry_limit_q), CL_RETRY_LIMIT_MIN,
-                                                 CL_RETRY_LIMIT_MAX))
-  `CL_ASSERT(cl_regs_iter_limit_range, in_range(32'(iter_limit_q), CL_ITER_LIMIT_MIN,
-                                                CL_ITER_LIMIT_MAX))
   `CL_ASSERT_STABLE(cl_regs_desc_stable, desc_valid_o, desc_ready_i, desc_o)
-  `CL_ASSERT_STABLE(cl_regs_abort_held, abort_req_valid_o, abort_req_ready_i, abort_req_tag_o)
-  `CL_ASSERT(cl_regs_abort_refused_waiting, abort_refused |-> abort_waiting_q)
-  `CL_ASSERT(cl_regs_inject_done_armed, inject_done_i |-> inject_q.armed)
-  `CL_ASSERT(cl_regs_inject_arm_held,
-             (inject_q.armed && !inject_done_i && !inject_missed_i && !inject_write) |=> $stable
-             (inject_q))
-  `CL_ASSERT(cl_regs_inject_missed_armed, inject_missed_i |-> (inject_o.armed && !inject_done_i))
-  `CL_ASSERT(cl_regs_inject_arm_cleared,
-             (inject_q.armed && inject_done_i && !inject_write) |=> !inject_q.armed)
-  `CL_ASSERT(cl_regs_inject_in_range, 32'(inject_q.iter) <= CL_INJECT_ITER_MAX)
-  `CL_ASSERT(cl_regs_irq_sticky_only, (irq_sticky_q & ~CL_IRQ_STICKY) == '0)
   `CL_ASSERT_STABLE(cl_regs_hist_stable, hist_req_valid_o, hist_req_ready_i, {
                     hist_req_write_o, hist_req_group_o, hist_req_page_type_o, hist_req_entry_o})
 `ifndef CL_NO_ASSERT
