@@ -1272,7 +1272,9 @@ two. The data bits sit in the low 64 bits of the code word, the check bits
 above them. A word whose width is not a multiple of 64 gets a shorter last
 slice with as many check bits as its length needs. The RAM wrappers
 ``cl_ram_ecc_1r1w`` and ``cl_ram_ecc_1p`` take the ports of ``cl_ram_1r1w``
-and ``cl_ram_1p`` and add these. Inside, every group of eight slices (576
+and ``cl_ram_1p`` and add these. The one-port wrapper is the 1R1W wrapper
+built on one-port macros, with each request split into a read and a write of
+one address. Inside, every group of eight slices (576
 bits, nine 64-bit macro columns) is a RAM of its own with its own copy of
 the registered write enable and address, so an instance in the memory table
 below is one such group.
