@@ -7,8 +7,6 @@ rtl/pkg/cl_job_pkg.sv
 rtl/common/cl_arb_rr.sv
 rtl/common/cl_fifo.sv
 rtl/common/cl_popcount.sv
-rtl/common/cl_ram_rows.sv
-rtl/common/cl_ram_row_select.sv
 rtl/common/cl_ram_1p.sv
 rtl/common/cl_ram_1r1w.sv
 rtl/common/cl_secded_enc.sv

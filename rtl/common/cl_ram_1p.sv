@@ -43,7 +43,7 @@ module cl_ram_1p #(
   if (UseMacros) begin : g_macro
 
     localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
-        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
     );
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
@@ -52,25 +52,27 @@ module cl_ram_1p #(
     localparam int unsigned RowBits = Tiling.row_bits;
     localparam int unsigned PaddedWidth = Tiling.padded_width;
 
-    logic [TileAddrBits-1:0]                  tile_addr;
-    logic [     RowBits-1:0]                  row;
-    logic [        Rows-1:0]                  row_ce;
-    logic [ PaddedWidth-1:0]                  wdata_padded;
-    logic [        Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [RowBits+TileAddrBits-1:0]                  addr_full;
+    logic [        TileAddrBits-1:0]                  tile_addr;
+    logic [             RowBits-1:0]                  row;
+    logic [                Rows-1:0]                  row_ce;
+    logic [         PaddedWidth-1:0]                  wdata_padded;
+    logic [                Rows-1:0][PaddedWidth-1:0] row_rdata;
 
-    cl_ram_rows #(
-      .DEPTH         (DEPTH),
-      .ROWS          (Rows),
-      .TILE_ADDR_BITS(TileAddrBits)
-    ) u_rows (
-      .en_i       (req_i),
-      .addr_i     (addr_i),
-      .tile_addr_o(tile_addr),
-      .row_o      (row),
-      .row_en_o   (row_ce)
-    );
+    // Pad bits of the last macro column are read and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [         PaddedWidth-1:0]                  rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
 
+    // Address split
+    assign addr_full = (RowBits + TileAddrBits)'(addr_i);
+    assign tile_addr = addr_full[TileAddrBits-1:0];
+    assign row = addr_full[RowBits+TileAddrBits-1:TileAddrBits];
     assign wdata_padded = PaddedWidth'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row_ce
+      assign row_ce[r] = req_i && (row == RowBits'(r));
+    end
 
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
@@ -160,17 +162,22 @@ module cl_ram_1p #(
       end
     end
 
-    cl_ram_row_select #(
-      .WIDTH       (WIDTH),
-      .ROWS        (Rows),
-      .PADDED_WIDTH(PaddedWidth)
-    ) u_row_select (
-      .clk_i      (clk_i),
-      .read_i     (req_i && !we_i),
-      .row_i      (row),
-      .row_rdata_i(row_rdata),
-      .rdata_o    (rdata_o)
-    );
+    // Read row select
+    if (Rows > 1) begin : g_rows
+      logic [RowBits-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          read_row_q <= row;
+        end
+      end
+
+      assign rdata_padded = row_rdata[read_row_q];
+    end else begin : g_one_row
+      assign rdata_padded = row_rdata[0];
+    end
+
+    assign rdata_o = rdata_padded[WIDTH-1:0];
 
   end
 `endif

@@ -43,7 +43,7 @@ module cl_ram_1r1w #(
   if (UseMacros) begin : g_macro
 
     localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
-        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
     );
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
@@ -53,40 +53,31 @@ module cl_ram_1r1w #(
     localparam int unsigned PaddedWidth = Tiling.padded_width;
     localparam logic [PaddedWidth-1:0] UsedBits = PaddedWidth'({WIDTH{1'b1}});
 
-    logic [TileAddrBits-1:0]                  tile_raddr;
-    logic [TileAddrBits-1:0]                  tile_waddr;
-    logic [     RowBits-1:0]                  read_row;
-    logic [     RowBits-1:0]                  unused_write_row;
-    logic [        Rows-1:0]                  row_re;
-    logic [        Rows-1:0]                  row_we;
-    logic [ PaddedWidth-1:0]                  wdata_padded;
-    logic [        Rows-1:0][PaddedWidth-1:0] row_rdata;
+    logic [RowBits+TileAddrBits-1:0]                  raddr_full;
+    logic [RowBits+TileAddrBits-1:0]                  waddr_full;
+    logic [             RowBits-1:0]                  read_row;
+    logic [             RowBits-1:0]                  write_row;
+    logic [                Rows-1:0]                  row_re;
+    logic [                Rows-1:0]                  row_we;
+    logic [         PaddedWidth-1:0]                  wdata_padded;
+    logic [                Rows-1:0][PaddedWidth-1:0] row_rdata;
 
-    cl_ram_rows #(
-      .DEPTH         (DEPTH),
-      .ROWS          (Rows),
-      .TILE_ADDR_BITS(TileAddrBits)
-    ) u_read_rows (
-      .en_i       (re_i),
-      .addr_i     (raddr_i),
-      .tile_addr_o(tile_raddr),
-      .row_o      (read_row),
-      .row_en_o   (row_re)
-    );
+    // Pad bits of the last macro column are read and dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [         PaddedWidth-1:0]                  rdata_padded;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    cl_ram_rows #(
-      .DEPTH         (DEPTH),
-      .ROWS          (Rows),
-      .TILE_ADDR_BITS(TileAddrBits)
-    ) u_write_rows (
-      .en_i       (we_i),
-      .addr_i     (waddr_i),
-      .tile_addr_o(tile_waddr),
-      .row_o      (unused_write_row),
-      .row_en_o   (row_we)
-    );
-
+    // Address split
+    assign raddr_full = (RowBits + TileAddrBits)'(raddr_i);
+    assign waddr_full = (RowBits + TileAddrBits)'(waddr_i);
+    assign read_row = raddr_full[RowBits+TileAddrBits-1:TileAddrBits];
+    assign write_row = waddr_full[RowBits+TileAddrBits-1:TileAddrBits];
     assign wdata_padded = PaddedWidth'(wdata_i);
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row_enable
+      assign row_re[r] = re_i && (read_row == RowBits'(r));
+      assign row_we[r] = we_i && (write_row == RowBits'(r));
+    end
 
     // Macro array. We count on the register file returning old data when one
     // address is read and written in the same cycle, because users of this
@@ -98,11 +89,11 @@ module cl_ram_1r1w #(
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (tile_raddr),
+            .raddr_in (raddr_full[TileAddrBits-1:0]),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (tile_waddr),
+            .waddr_in (waddr_full[TileAddrBits-1:0]),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -110,11 +101,11 @@ module cl_ram_1r1w #(
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (tile_raddr),
+            .raddr_in (raddr_full[TileAddrBits-1:0]),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (tile_waddr),
+            .waddr_in (waddr_full[TileAddrBits-1:0]),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -122,11 +113,11 @@ module cl_ram_1r1w #(
           fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
-            .raddr_in (tile_raddr),
+            .raddr_in (raddr_full[TileAddrBits-1:0]),
             .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
             .wclk     (clk_i),
             .wen_in   (row_we[r]),
-            .waddr_in (tile_waddr),
+            .waddr_in (waddr_full[TileAddrBits-1:0]),
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
@@ -134,17 +125,22 @@ module cl_ram_1r1w #(
       end
     end
 
-    cl_ram_row_select #(
-      .WIDTH       (WIDTH),
-      .ROWS        (Rows),
-      .PADDED_WIDTH(PaddedWidth)
-    ) u_row_select (
-      .clk_i      (clk_i),
-      .read_i     (re_i),
-      .row_i      (read_row),
-      .row_rdata_i(row_rdata),
-      .rdata_o    (rdata_o)
-    );
+    // Read row select
+    if (Rows > 1) begin : g_rows
+      logic [RowBits-1:0] read_row_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      assign rdata_padded = row_rdata[read_row_q];
+    end else begin : g_one_row
+      assign rdata_padded = row_rdata[0];
+    end
+
+    assign rdata_o = rdata_padded[WIDTH-1:0];
 
   end
 `endif

@@ -135,6 +135,8 @@ module cl_regs
   logic                                   desc_tail_refused;
   logic                                   cpl_head_refused;
   logic                                   llr_refused;
+  logic                                   config_refused;
+  logic                                   abort_refused;
   logic                                   cpl_written;
   logic                                   cpl_pending;
   logic                                   log_pending;
@@ -343,34 +345,43 @@ module cl_regs
 
   // Local registers
   cl_regs_local u_local (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .live_i              (live_q),
-    .write_i             (local_write),
-    .addr_i              (word_addr),
-    .wdata_i             (access.wdata),
-    .rdata_o             (local_rdata),
-    .desc_entry_refused_i(desc_entry_refused),
-    .desc_tail_refused_i (desc_tail_refused),
-    .cpl_head_refused_i  (cpl_head_refused),
-    .llr_refused_i       (llr_refused),
-    .refused_o           (reg_error_set),
-    .cpl_pending_i       (cpl_pending),
-    .log_pending_i       (log_pending),
-    .timeout_i           (timeout_seen),
-    .mem_uncorrected_i   (mem_uncorrected_seen),
-    .active_jobs_i       (active_jobs_i),
-    .quarantined_i       (quarantined_i),
-    .idle_i              (idle_i),
-    .cfg_o               (cfg_o),
-    .abort_req_valid_o   (abort_req_valid_o),
-    .abort_req_ready_i   (abort_req_ready_i),
-    .abort_req_tag_o     (abort_req_tag_o),
-    .inject_o            (inject_o),
-    .inject_done_i       (inject_done_i),
-    .inject_missed_i     (inject_missed_i),
-    .irq_o               (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .live_i           (live_q),
+    .write_i          (local_write),
+    .addr_i           (word_addr),
+    .wdata_i          (access.wdata),
+    .rdata_o          (local_rdata),
+    .config_refused_o (config_refused),
+    .abort_refused_o  (abort_refused),
+    .reg_error_set_i  (reg_error_set),
+    .cpl_pending_i    (cpl_pending),
+    .log_pending_i    (log_pending),
+    .timeout_i        (timeout_seen),
+    .mem_uncorrected_i(mem_uncorrected_seen),
+    .active_jobs_i    (active_jobs_i),
+    .quarantined_i    (quarantined_i),
+    .idle_i           (idle_i),
+    .cfg_o            (cfg_o),
+    .abort_req_valid_o(abort_req_valid_o),
+    .abort_req_ready_i(abort_req_ready_i),
+    .abort_req_tag_o  (abort_req_tag_o),
+    .inject_o         (inject_o),
+    .inject_done_i    (inject_done_i),
+    .inject_missed_i  (inject_missed_i),
+    .irq_o            (irq_o)
   );
+
+  // Refused writes, from every unit
+  always_comb begin
+    reg_error_set = '0;
+    reg_error_set[CL_REG_ERROR_DESC_ENTRY_BIT] = desc_entry_refused;
+    reg_error_set[CL_REG_ERROR_DESC_TAIL_BIT] = desc_tail_refused;
+    reg_error_set[CL_REG_ERROR_CPL_HEAD_BIT] = cpl_head_refused;
+    reg_error_set[CL_REG_ERROR_LLR_TABLE_BIT] = llr_refused;
+    reg_error_set[CL_REG_ERROR_CONFIG_BIT] = config_refused;
+    reg_error_set[CL_REG_ERROR_ABORT_BIT] = abort_refused;
+  end
 
   // Refusal log entry
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -4,7 +4,9 @@
 // status and mask, REG_ERROR, the abort request and error injection. cl_regs
 // decodes the access and hands us a full-word write to one of these
 // registers, which takes effect in the next cycle. The read data follows the
-// address in the same cycle, and cl_regs registers it as its answer.
+// address in the same cycle, and cl_regs registers it as its answer. Our
+// refusals go out to cl_regs, which sets them beside those of the other
+// units and hands the whole set back for REG_ERROR.
 `include "cl_assert.svh"
 
 module cl_regs_local
@@ -20,11 +22,9 @@ module cl_regs_local
   input  cl_reg_data_t wdata_i,
   output cl_reg_data_t rdata_o,
 
-  input  logic                         desc_entry_refused_i,
-  input  logic                         desc_tail_refused_i,
-  input  logic                         cpl_head_refused_i,
-  input  logic                         llr_refused_i,
-  output logic [CL_REG_ERROR_BITS-1:0] refused_o,
+  output logic                         config_refused_o,
+  output logic                         abort_refused_o,
+  input  logic [CL_REG_ERROR_BITS-1:0] reg_error_set_i,
 
   input logic       cpl_pending_i,
   input logic       log_pending_i,
@@ -58,7 +58,6 @@ module cl_regs_local
   logic         [             CL_IRQ_BITS-1:0]                           irq_clear;
   logic                                                                  irq_q;
   logic         [       CL_REG_ERROR_BITS-1:0]                           reg_error_q;
-  logic         [       CL_REG_ERROR_BITS-1:0]                           reg_error_set;
   logic         [      31:CL_STAGING_BASE_LSB]                           staging_base_q;
   logic         [CL_ERASED_THRESHOLD_BITS-1:0]                           erased_threshold_q;
   logic         [     CL_RETRY_LIMIT_BITS-1:0]                           retry_limit_q;
@@ -124,16 +123,6 @@ module cl_regs_local
         default: config_refused = 1'b0;
       endcase
     end
-  end
-
-  always_comb begin
-    reg_error_set = '0;
-    reg_error_set[CL_REG_ERROR_DESC_ENTRY_BIT] = desc_entry_refused_i;
-    reg_error_set[CL_REG_ERROR_DESC_TAIL_BIT] = desc_tail_refused_i;
-    reg_error_set[CL_REG_ERROR_CPL_HEAD_BIT] = cpl_head_refused_i;
-    reg_error_set[CL_REG_ERROR_LLR_TABLE_BIT] = llr_refused_i;
-    reg_error_set[CL_REG_ERROR_CONFIG_BIT] = config_refused;
-    reg_error_set[CL_REG_ERROR_ABORT_BIT] = abort_refused;
   end
 
   // Abort request, one waits at a time and a write while it waits is
@@ -269,9 +258,9 @@ module cl_regs_local
 
       // A new refusal wins over a clear in the same cycle
       if (write_i && (addr_i == CL_REG_REG_ERROR)) begin
-        reg_error_q <= (reg_error_q & ~wdata_i[CL_REG_ERROR_BITS-1:0]) | reg_error_set;
+        reg_error_q <= (reg_error_q & ~wdata_i[CL_REG_ERROR_BITS-1:0]) | reg_error_set_i;
       end else begin
-        reg_error_q <= reg_error_q | reg_error_set;
+        reg_error_q <= reg_error_q | reg_error_set_i;
       end
     end
   end
@@ -350,7 +339,8 @@ module cl_regs_local
 
   assign irq_o = irq_q;
 
-  assign refused_o = reg_error_set;
+  assign config_refused_o = config_refused;
+  assign abort_refused_o = abort_refused;
   assign rdata_o = local_rdata;
 
   `CL_ASSERT(cl_regs_retry_limit_range, in_range(32'(retry_limit_q), CL_RETRY_LIMIT_MIN,
