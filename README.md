@@ -211,4 +211,4 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator errors counted twice | `MEM_CORRECTED` and `MEM_UNCORRECTED` count a faulty word once for every other memory, but cl_xor reads a rebuilt word in its check pass and again in its stream pass, so a faulty accumulator word counts twice (`doc/interface.rst` says so) |
-| repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself. In the RAM wrappers, the AXI manager and the register block it still pairs the head of the macro array of the two plain RAM wrappers (the tiling parameters and the instances of the shared row decode and read row select, each wired to its own port), the macro instantiations that differ only in the macro's module name, the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr`, and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
+| repeated code left | `duplicates rtl` still pairs the output clearing of `cl_sched_step` with itself, and the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
