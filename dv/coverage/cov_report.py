@@ -134,6 +134,19 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def rtl_files(path):
+    """Sources of a file list and of its nested -f lists, paths from the working folder."""
+    files = []
+    with open(path, encoding="utf-8") as handle:
+        for text in handle:
+            text = text.strip()
+            if text.startswith("-f "):
+                files.extend(rtl_files(text[3:].strip()))
+            elif text.endswith(".sv"):
+                files.append(os.path.normpath(text))
+    return files
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lines", required=True, help="lcov file of all points")
@@ -146,8 +159,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     args = parser.parse_args()
 
-    with open(args.rtl_f, encoding="utf-8") as handle:
-        files = [os.path.normpath(text.strip()) for text in handle if text.strip().endswith(".sv")]
+    files = rtl_files(args.rtl_f)
     line_records = read_info(args.lines, "DA")
     branch_records = read_info(args.branches, "BRDA")
     rules = [exclusion(where, row) for where, row in

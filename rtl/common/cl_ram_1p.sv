@@ -48,6 +48,7 @@ module cl_ram_1p #(
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
     localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned Cols = Tiling.cols;
     localparam int unsigned RowBits = Tiling.row_bits;
     localparam int unsigned PaddedWidth = Tiling.padded_width;
 
@@ -75,7 +76,7 @@ module cl_ram_1p #(
 
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+      for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
           fakeram7_64x21 u_macro (
             .clk    (clk_i),

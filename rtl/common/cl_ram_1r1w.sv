@@ -48,6 +48,7 @@ module cl_ram_1r1w #(
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
     localparam int unsigned Rows = Tiling.rows;
+    localparam int unsigned Cols = Tiling.cols;
     localparam int unsigned RowBits = Tiling.row_bits;
     localparam int unsigned PaddedWidth = Tiling.padded_width;
     localparam logic [PaddedWidth-1:0] UsedBits = PaddedWidth'({WIDTH{1'b1}});
@@ -83,7 +84,7 @@ module cl_ram_1r1w #(
     // wrapper may. The liberty view states no collision rule, so this has to
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      for (genvar c = 0; c < Tiling.cols; c++) begin : g_col
+      for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),

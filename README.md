@@ -35,7 +35,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 
 | folder | content |
 |---|---|
-| `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests) |
+| `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests), which add the code package to the shared list `rtl/cl_top_common.f` |
 | `dv/code/` | code design script (generates `rtl/pkg/cl_code_pkg_z*.sv` and `dv/model/cl_code_z*.h`) and the floating-point BP decoder |
 | `dv/model/` | C reference model, NAND model, DPI layer, unit tests, performance tool |
 | `dv/tb/` | engine and cl_vref unit testbenches, top-level testbench |
@@ -230,4 +230,4 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
-| repeated code left | `duplicates rtl` still pairs the port and slice wiring of the two SECDED RAM wrappers and of the two plain RAM wrappers, the instance wiring of the client front ends in `cl_axi_rd` and `cl_axi_wr`, and the two file lists, which differ only in the code package. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
+| repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
