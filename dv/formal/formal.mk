@@ -15,7 +15,7 @@ FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_ld
   rtl/dmem/cl_dmem_queue.sv rtl/dmem/cl_dmem_dispatch.sv rtl/sched/cl_sched_abort.sv \
   rtl/ldpc/cl_ldpc_issue.sv rtl/ldpc/cl_ldpc_rows.sv rtl/ldpc/cl_ldpc_ctrl.sv \
   rtl/axi/cl_axi_rd_buffer.sv rtl/axi/cl_axi_wr_buffer.sv rtl/common/cl_arb_rr.sv \
-  rtl/axi/cl_axi_split.sv rtl/axi/cl_axi_front.sv rtl/axi/cl_axi_addr.sv rtl/axi/cl_axi_wr.sv \
+  rtl/axi/cl_axi_split.sv rtl/axi/cl_axi_front.sv rtl/axi/cl_axi_addr.sv rtl/axi/cl_axi_request.sv rtl/axi/cl_axi_wr.sv \
   dv/formal/fv_soft_slots.sv dv/formal/fv_dmem_queue.sv dv/formal/fv_dmem_dispatch.sv \
   dv/formal/fv_sched_abort.sv dv/formal/fv_ldpc_ctrl.sv dv/formal/fv_axi_rd_buffer.sv \
   dv/formal/fv_axi_wr_buffer.sv dv/formal/fv_axi_wr.sv dv/formal/fv_sim_block.sv
