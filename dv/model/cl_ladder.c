@@ -111,6 +111,9 @@ typedef struct {
   unsigned step;
   uint8_t keystream[CL_CW_BYTES];
   int hard_read_checked;
+  /* Disparity of the hard read in the decoder, reported once it has a result */
+  int disparity_pending;
+  int32_t pending_disparity;
   unsigned reason;
   /* Senses issued so far and the index of the last one */
   unsigned sense_count;
@@ -193,12 +196,28 @@ static int staged_load_error(const job_t *job)
   return job->last_sense < 64 && ((job->faults->load_error_seq >> job->last_sense) & 1u);
 }
 
+/* The zero count reaches the scheduler with the read's decode result or its
+   erased finish, never with the load, so a job stopped in between keeps the
+   disparity of the read before */
+static void hold_disparity(job_t *job, int32_t disparity)
+{
+  job->pending_disparity = disparity;
+  job->disparity_pending = 1;
+}
+
+static void report_disparity(job_t *job)
+{
+  if (job->disparity_pending)
+    job->result->ones_disparity = job->pending_disparity;
+  job->disparity_pending = 0;
+}
+
 /* Loader: disparity of every loaded hard read and the erased check on the
    first one */
 static int load(job_t *job, const uint8_t *raw)
 {
   unsigned zeros = cl_zero_count(raw);
-  job->result->ones_disparity = (int32_t)CL_N - 2 * (int32_t)zeros;
+  hold_disparity(job, (int32_t)CL_N - 2 * (int32_t)zeros);
   if (!job->hard_read_checked) {
     job->hard_read_checked = 1;
     if (zeros < job->cfg->erased_threshold)
@@ -238,6 +257,7 @@ static unsigned decode(job_t *job, const uint8_t *h, const uint8_t *w1, const ui
     free(llr);
     longjmp(job->stop, 1);
   }
+  report_disparity(job);
 
   cl_llr_map(h, w1, w2, mode, table, keystream, llr);
   cl_decode(llr, job->cfg->iter_limit, hard, &dec);
@@ -315,6 +335,7 @@ static int finish_delivered(job_t *job, unsigned step)
 
 static int finish_erased(job_t *job, unsigned step)
 {
+  report_disparity(job);
   job->result->status = CL_STATUS_ERASED;
   job->result->last_step = step;
   job->result->reason = CL_REASON_NONE;
@@ -550,7 +571,7 @@ static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*dec
     }
     cl_keystream(cl_page_seed(addr->die, addr->block, addr->page, addr->page_type),
                  addr->codeword, keystream);
-    res->ones_disparity = cl_ones_disparity(raw);
+    hold_disparity(job, cl_ones_disparity(raw));
     unsigned outcome =
         decode(job, raw, NULL, NULL, CL_MODE_HARD, keystream,
                job->cfg->llr_table[addr->die % CL_DIES][addr->page_type % CL_PAGE_TYPES]

@@ -735,6 +735,23 @@ static void memory_errors(void)
   CHECK(res.status == CL_STATUS_TIMEOUT && res.last_step == CL_STEP_HARD &&
             res.reason == CL_REASON_NONE && res.decodes == 0 && res.iterations_total == 0,
         "expiry during the HARD decode");
+
+  /* The disparity of a read counts only once its decode has a result */
+  CHECK(res.ones_disparity == 0, "expiry during the HARD decode: disparity %d",
+        res.ones_disparity);
+  faults.abort_index = 1;
+  faults.abort_status = CL_STATUS_ABORTED;
+  run(&job, &cfg, &faults, &res);
+  {
+    uint8_t read[CL_CW_BYTES];
+    cl_ladder_nand_sense(nand, &res.sense[0].addr, CL_ROLE_READ, res.sense[0].offsets, read);
+    CHECK(res.status == CL_STATUS_ABORTED && res.last_step == CL_STEP_RETRY &&
+              res.decodes == 1 && res.retry_reads == 1 &&
+              res.ones_disparity == cl_ones_disparity(job.raw) &&
+              cl_ones_disparity(read) != cl_ones_disparity(job.raw),
+          "abort during the first retry decode: disparity %d, HARD input %d, retry read %d",
+          res.ones_disparity, cl_ones_disparity(job.raw), cl_ones_disparity(read));
+  }
   faults.abort_index = clean.decodes;
   faults.abort_status = CL_STATUS_ABORTED;
   run(&job, &cfg, &faults, &res);
