@@ -674,8 +674,8 @@ Completion record
      - corrected bits of the final decode, retry reads issued
    * - 3
      - [31:0]
-     - ones disparity of the last hard read loaded (ones minus zeros,
-       signed), 0 when none was loaded
+     - ones disparity (ones minus zeros, signed) of the last hard read
+       decoded or found erased, 0 when there is none
    * - 4, 5
      - 
      - offset vector of the last read decoded: byte l of words 4 and 5 is

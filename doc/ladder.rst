@@ -320,8 +320,12 @@ Completion fields
    * - miscorrections
      - count over the job
    * - ones disparity
-     - N - 2 x zero count of the last hard read loaded, XOR member reads
-       included. A read whose load had an AXI error leaves it unchanged.
+     - N - 2 x zero count of the last hard read decoded or found erased,
+       XOR member reads included, and 0 when there is none. A read counts
+       as decoded once its decode has ended and reported a result of any
+       outcome. A read that is still loading or decoding when the job is
+       stopped (abort or watchdog), or whose load had an AXI error, leaves
+       the field unchanged.
    * - offsets, retry entry
      - of the last read decoded. A retry read that fails to sense or to load
        leaves the values of the read decoded before it. Decodes other than
