@@ -47,7 +47,7 @@ TB_TOP_ARGS ?=
 # Runs that fail today and stay in the list, each with its line in the
 # README's known issues. They are run and reported but do not stop the build;
 # one that passes says so, and should then leave this list.
-TB_TOP_KNOWN_FAIL ?= abort:1
+TB_TOP_KNOWN_FAIL ?=
 # Wall-clock limit of one run, so a run stuck outside the testbench's own cycle
 # watchdog ends as a failure. A listed run gets less, because it is not
 # expected to pass and must not hold up the rest of CI.
