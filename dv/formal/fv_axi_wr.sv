@@ -118,7 +118,7 @@ module fv_axi_wr
   assign b_take  = bvalid && bready;
 
   for (genvar c = 0; c < Clients; c++) begin : g_ends
-    assign ends[c] = u_wr.g_client[c].u_front.burst_last_o;
+    assign ends[c] = u_wr.u_request.burst_last_o[c];
   end
 
   always_ff @(posedge clk_i) begin
