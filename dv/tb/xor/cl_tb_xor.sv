@@ -1007,7 +1007,7 @@ module cl_tb_xor;
   localparam int unsigned AccBanks = 4;
 
   `define CL_TB_ACC_ARRAY(bank) \
-  u_dut.u_acc.g_bank[bank].u_ram.g_group[0].u_group.g_one_port.u_ram.g_flop.mem_q
+  u_dut.u_acc.g_bank[bank].u_ram.u_ram.g_group[0].u_group.g_one_port.u_ram.g_flop.mem_q
 
   task automatic upset(int unsigned acc, int unsigned column, bit double_bit);
     int unsigned address;
