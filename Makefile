@@ -34,6 +34,7 @@ include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include syn/synth.mk
+include pnr/pnr.mk
 
 .PHONY: help setup lint lint-verilator lint-slang elab test tb-top-reduced code-check ci clean
 

@@ -1,0 +1,46 @@
+# One unit of Carlingford-LDPC through the stock flow on ASAP7. The unit, its
+# size and its build come from make variables, set by pnr/pnr.mk from
+# pnr/units.txt.
+PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+PNR_UNIT ?= cl_vref
+PNR_TOP ?= $(PNR_UNIT)
+PNR_Z ?= 512
+PNR_DEFINES ?=
+PNR_UTILIZATION ?= 40
+PNR_DENSITY ?= 0.60
+PNR_FILE_LIST ?= $(PNR_REPO)/rtl/$(if $(filter 256,$(PNR_Z)),cl_top_z256.f,cl_top.f)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Sources from the project's file list, macros behind the RAM wrappers
+export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(filter %.sv,$(shell cat $(PNR_FILE_LIST))))
+export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl/common
+export VERILOG_DEFINES = -DCL_ASAP7_MACROS $(addprefix -D,$(PNR_DEFINES))
+export SDC_FILE = $(PNR_REPO)/pnr/cl_pnr.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+PNR_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
+export PLACE_DENSITY = $(PNR_DENSITY)
+export MACRO_PLACE_HALO = 2 2
+
+# Worst slack of each corner into the final metrics
+export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/corners.tcl

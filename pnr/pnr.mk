@@ -1,0 +1,48 @@
+# Layout of each unit with the stock flow on ASAP7 at 384 MHz, and the
+# gate-level checks of a unit's netlist, outside CI
+PNR_WORK ?= $(abspath ../pnr_runs)
+PNR_UNIT ?=
+PNR_LIST = $(shell awk '!/^\#/ && NF { print $$1 }' pnr/units.txt)
+
+.PHONY: pnr pnr-report gate-netlist gate-smoke gate-xreset
+
+pnr:
+	@status=0; \
+	for unit in $(or $(PNR_UNIT),$(PNR_LIST)); do \
+	  PNR_WORK=$(PNR_WORK) pnr/pnr.sh $$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report PNR_UNIT="$(PNR_UNIT)" || status=1; \
+	exit $$status
+
+pnr-report:
+	python3 pnr/pnr_report.py --units pnr/units.txt --work $(PNR_WORK) $(PNR_UNIT)
+
+# Gate level. The unit is synthesized by the flow at the testbench's Z and
+# its netlist takes the place of its RTL in the otherwise-RTL top.
+UNIT ?= cl_vref
+GATE_Z ?= 256
+GATE_VARIANT := gate_z$(GATE_Z)
+GATE_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v
+GATE_DIR := $(BUILD)/gate/$(UNIT)_z$(GATE_Z)
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
+
+gate-netlist:
+	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) PNR_TARGET=synth \
+	  pnr/pnr.sh $(UNIT)
+
+$(GATE_DIR)/files.f: $(GATE_RTL_F) $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	grep -v '/$(UNIT)\.sv$$' $(GATE_RTL_F) > $@
+	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
+
+gate-smoke: $(GATE_DIR)/files.f
+	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(UNIT)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
+	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS=smoke:1 TB_TOP_KNOWN_FAIL= \
+	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
+
+gate-xreset: $(GATE_NETLIST)
+	mkdir -p $(GATE_DIR)
+	python3 pnr/gate_xreset.py --netlist $(GATE_NETLIST) --top $(UNIT) \
+	  --cells "$(GATE_CELLS)" --models syn/models --out $(GATE_DIR)/xreset

@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Run one unit of pnr/units.txt through the stock flow in its own build
+# folder. PNR_TARGET picks a flow target (the whole flow unless given), and
+# PNR_Z with PNR_VARIANT builds the unit at another size beside the layout.
+set -euo pipefail
+
+unit=$1
+work=${PNR_WORK:?}/$unit
+variant=${PNR_VARIANT:-base}
+repo=$(pwd)
+
+line=$(awk -v unit="$unit" '$1 == unit' pnr/units.txt)
+if [[ -z $line ]]; then
+  echo "pnr: $unit is not in pnr/units.txt" >&2
+  exit 1
+fi
+read -r _ top z defines utilization density <<< "$line"
+z=${PNR_Z:-$z}
+[[ $defines == - ]] && defines=
+defines=${defines//,/ }
+
+mkdir -p "$work"
+log=$work/flow_$variant.log
+echo "pnr: $unit (top $top, Z = $z, $variant) in $work, started $(date -u +%H:%M:%S)"
+start=$(date +%s)
+status=0
+make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/pnr/config.mk" \
+  WORK_HOME="$work" FLOW_VARIANT="$variant" NUM_CORES="${PNR_CORES:-2}" \
+  PNR_UNIT="$unit" PNR_TOP="$top" PNR_Z="$z" PNR_DEFINES="$defines" \
+  PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" ${PNR_TARGET:-} \
+  > "$log" 2>&1 || status=$?
+seconds=$(( $(date +%s) - start ))
+echo "$seconds" > "$work/seconds_$variant"
+echo "pnr: $unit ended with status $status after $(( seconds / 60 )) min"
+[[ $status == 0 ]] || tail -n 20 "$log"
+exit $status
