@@ -1,11 +1,12 @@
 # One unit of Carlingford-LDPC through the stock flow on ASAP7. The unit, its
-# size and its build come from make variables, set by pnr/pnr.mk from
+# size, parameters and defines come from make variables, set by pnr/pnr.mk from
 # pnr/units.txt.
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 PNR_UNIT ?= cl_vref
 PNR_TOP ?= $(PNR_UNIT)
 PNR_Z ?= 512
+PNR_PARAMS ?=
 PNR_DEFINES ?=
 PNR_UTILIZATION ?= 40
 PNR_DENSITY ?= 0.60
@@ -19,6 +20,7 @@ export DESIGN_NICKNAME = $(PNR_UNIT)
 export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(filter %.sv,$(shell cat $(PNR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl/common
 export VERILOG_DEFINES = -DCL_ASAP7_MACROS $(addprefix -D,$(PNR_DEFINES))
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))
 export SDC_FILE = $(PNR_REPO)/pnr/cl_pnr.sdc
 
 export SYNTH_HDL_FRONTEND = slang

@@ -1,7 +1,9 @@
 `verilator_config
 // The platform's cell models and the netlists written by the flow are not
 // held to the project's lint rules
+lint_off -rule SPECIFYIGN
 lint_off -file "*/platforms/asap7/verilog/*"
 lint_off -file "*/results/asap7/*"
-// A unit's RTL submodules are still in the file list, unused
+// With a unit's RTL taken out, its package constants and submodules are unused
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule MULTITOP

@@ -14,9 +14,11 @@ if [[ -z $line ]]; then
   echo "pnr: $unit is not in pnr/units.txt" >&2
   exit 1
 fi
-read -r _ top z defines utilization density <<< "$line"
+read -r _ top z params defines utilization density <<< "$line"
 z=${PNR_Z:-$z}
+[[ $params == - ]] && params=
 [[ $defines == - ]] && defines=
+params=${params//,/ }
 defines=${defines//,/ }
 
 mkdir -p "$work"
@@ -26,7 +28,7 @@ start=$(date +%s)
 status=0
 make -C "$work" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/pnr/config.mk" \
   WORK_HOME="$work" FLOW_VARIANT="$variant" NUM_CORES="${PNR_CORES:-2}" \
-  PNR_UNIT="$unit" PNR_TOP="$top" PNR_Z="$z" PNR_DEFINES="$defines" \
+  PNR_UNIT="$unit" PNR_TOP="$top" PNR_Z="$z" PNR_PARAMS="$params" PNR_DEFINES="$defines" \
   PNR_UTILIZATION="$utilization" PNR_DENSITY="$density" ${PNR_TARGET:-} \
   > "$log" 2>&1 || status=$?
 seconds=$(( $(date +%s) - start ))

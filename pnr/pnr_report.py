@@ -67,13 +67,13 @@ def main():
     header += ["routed nets", "DRC", "result"]
     rows = [header]
     status = 0
-    for unit, top, z, defines, *_ in read_units(args.units):
+    for unit, top, z, params, defines, *_ in read_units(args.units):
         if args.only and unit not in args.only:
             continue
         base = os.path.join(args.work, unit)
         log_dir = os.path.join(base, "logs", "asap7", unit, "base")
         results_dir = os.path.join(base, "results", "asap7", unit, "base")
-        build = f"{top}, Z = {z}" + ("" if defines == "-" else f", {defines}")
+        build = ", ".join([top, f"Z = {z}"] + [o for o in (params, defines) if o != "-"])
         value = metrics(log_dir)
         if "finish__design__instance__count" not in value:
             rows.append([unit, build] + ["-"] * (len(header) - 3) + [f"no result ({stage(log_dir)})"])
