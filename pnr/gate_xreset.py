@@ -13,11 +13,16 @@ RESET_CYCLES = 8
 SETTLE_CYCLES = 4
 
 
-def ports(netlist, top):
-    text = open(netlist).read()
-    body = re.search(r"^module\s+" + re.escape(top) + r"\b(.*?)^endmodule", text, re.S | re.M)
+def ports(netlists, top):
+    body = None
+    for netlist in netlists:
+        with open(netlist) as f:
+            body = re.search(r"^module\s+" + re.escape(top) + r"\b(.*?)^endmodule", f.read(),
+                             re.S | re.M)
+        if body:
+            break
     if not body:
-        sys.exit(f"gate-xreset: module {top} not found in {netlist}")
+        sys.exit(f"gate-xreset: module {top} not found in {' '.join(netlists)}")
     found = []
     for direction, msb, lsb, name in re.findall(
             r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", body.group(1), re.M):
@@ -39,13 +44,12 @@ def testbench(top, port_list):
     lines.append("  );")
     lines.append(f"  always #{PERIOD_NS / 2} clk_i = ~clk_i;")
 
-    # Handshake inputs held low, every other input and all state left at X
+    # State starts at X, inputs held at zero as by a neighbour in reset
     lines.append("  integer unknown = 0;")
     lines.append("  initial begin")
     for direction, name, width in port_list:
         if direction == "input" and name not in ("clk_i", "rst_ni"):
-            value = "'0" if width == 1 or CONTROL.search(name) else "'x"
-            lines.append(f"    {name} = {value};")
+            lines.append(f"    {name} = '0;")
     lines.append(f"    repeat ({RESET_CYCLES}) @(negedge clk_i);")
     lines.append("    rst_ni = 1'b1;")
     lines.append(f"    repeat ({SETTLE_CYCLES}) @(negedge clk_i);")
@@ -67,7 +71,7 @@ def testbench(top, port_list):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--netlist", required=True, help="netlist files, space separated")
     parser.add_argument("--top", required=True)
     parser.add_argument("--cells", required=True)
     parser.add_argument("--models", required=True)
@@ -75,14 +79,15 @@ def main():
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
-    port_list = ports(args.netlist, args.top)
+    netlists = args.netlist.split()
+    port_list = ports(netlists, args.top)
     tb = os.path.join(args.out, "cl_xreset_tb.v")
     with open(tb, "w") as f:
         f.write(testbench(args.top, port_list))
 
     models = sorted(glob.glob(os.path.join(args.models, "*.sv")))
     sim = os.path.join(args.out, "sim.vvp")
-    compile_cmd = ["iverilog", "-g2012", "-o", sim, "-s", "cl_xreset_tb", tb, args.netlist,
+    compile_cmd = ["iverilog", "-g2012", "-o", sim, "-s", "cl_xreset_tb", tb, *netlists,
                    *args.cells.split(), *models]
     with open(os.path.join(args.out, "iverilog.log"), "w") as log:
         if subprocess.run(compile_cmd, stdout=log, stderr=subprocess.STDOUT).returncode:

@@ -42,7 +42,10 @@ gate-smoke: $(GATE_DIR)/files.f
 	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS=smoke:1 TB_TOP_KNOWN_FAIL= \
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 
-gate-xreset: $(GATE_NETLIST)
-	mkdir -p $(GATE_DIR)
-	python3 pnr/gate_xreset.py --netlist $(GATE_NETLIST) --top $(UNIT) \
-	  --cells "$(GATE_CELLS)" --models syn/models --out $(GATE_DIR)/xreset
+# Reset from X in Icarus, on the unit's routed netlist unless told otherwise
+GATE_XRESET_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+
+gate-xreset: $(GATE_XRESET_NETLIST)
+	mkdir -p $(BUILD)/gate/$(UNIT)_xreset
+	python3 pnr/gate_xreset.py --netlist "$(GATE_XRESET_NETLIST)" --top $(UNIT) \
+	  --cells "$(GATE_CELLS)" --models syn/models --out $(BUILD)/gate/$(UNIT)_xreset
