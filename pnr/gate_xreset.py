@@ -7,7 +7,7 @@ import re
 import subprocess
 import sys
 
-CONTROL = re.compile(r"valid|ready|irq|interrupt")
+CONTROL = re.compile(r"valid|ready|irq|interrupt|(^|_)(re|we|en)(_|$)")
 PERIOD_NS = 2.604
 RESET_CYCLES = 8
 SETTLE_CYCLES = 4
@@ -56,7 +56,7 @@ def testbench(top, port_list):
     for direction, name, width in port_list:
         if direction != "output":
             continue
-        kind = "control" if width == 1 or CONTROL.search(name) else "data"
+        kind = "control" if CONTROL.search(name) else "data"
         lines.append(f"    if ((^{name}) === 1'bx) begin")
         lines.append(f"      $display(\"unknown {kind} {name} %b\", {name});")
         if kind == "control":
