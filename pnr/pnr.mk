@@ -26,6 +26,7 @@ GATE_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yo
 GATE_DIR := $(BUILD)/gate/$(UNIT)_z$(GATE_Z)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_TESTS ?= smoke:1
 GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 
 gate-netlist:
@@ -39,7 +40,7 @@ $(GATE_DIR)/files.f: $(GATE_RTL_F) $(GATE_NETLIST)
 
 gate-smoke: $(GATE_DIR)/files.f
 	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(UNIT)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
-	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS=smoke:1 TB_TOP_KNOWN_FAIL= \
+	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS="$(GATE_TESTS)" TB_TOP_KNOWN_FAIL= \
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 
 # Reset from X in Icarus, on the unit's routed netlist unless told otherwise

@@ -51,7 +51,7 @@ def die_size(results_dir):
 
 def stage(log_dir):
     logs = sorted(glob.glob(os.path.join(log_dir, "[0-9]_*.log")))
-    return os.path.basename(logs[-1])[:-4] if logs else "not started"
+    return "last stage " + os.path.basename(logs[-1]).split(".")[0] if logs else "not started"
 
 
 def main():
@@ -64,7 +64,7 @@ def main():
     header = ["unit", "build", "cells", "macros", "die (um)"]
     for corner in CORNERS:
         header += [f"setup {corner} (ps)", f"hold {corner} (ps)"]
-    header += ["routed nets", "DRC", "result"]
+    header += ["routed nets", "DRC", "run (min)", "result"]
     rows = [header]
     status = 0
     for unit, top, z, params, defines, *_ in read_units(args.units):
@@ -75,6 +75,11 @@ def main():
         results_dir = os.path.join(base, "results", "asap7", unit, "base")
         build = ", ".join([top, f"Z = {z}"] + [o for o in (params, defines) if o != "-"])
         value = metrics(log_dir)
+        try:
+            with open(os.path.join(base, "seconds_base")) as f:
+                minutes = f"{int(f.read()) / 60:.0f}"
+        except (OSError, ValueError):
+            minutes = "-"
         if "finish__design__instance__count" not in value:
             rows.append([unit, build] + ["-"] * (len(header) - 3) + [f"no result ({stage(log_dir)})"])
             status = 1
@@ -108,7 +113,7 @@ def main():
         rows.append([unit, build, f"{cells:,}", str(macros), die]
                     + ["-" if s is None else f"{s:.1f}" for s in slacks]
                     + ["-" if nets is None else f"{nets:,}", "-" if drc is None else str(drc),
-                       ", ".join(problems) or "pass"])
+                       minutes, ", ".join(problems) or "pass"])
 
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:

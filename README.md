@@ -42,6 +42,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 | `dv/mutants/` | mutant draw script, runner and table |
 | `dv/tests/cases/` | test inputs written by the project |
 | `syn/` | synthesis and timing scripts, SDC, behavioral models of the ASAP7 macros |
+| `pnr/` | layout of single units with the stock OpenROAD flow (flow settings, unit list, SDC, result table) and the gate-level checks |
 | `doc/` | specification (reStructuredText) |
 | `sw/` | register header |
 
@@ -70,6 +71,9 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
+| `make pnr` | layout of the units in `pnr/units.txt` one after another with the stock OpenROAD flow on ASAP7 at 384 MHz, then their result table (`make pnr PNR_UNIT=<unit>` for one unit, `make pnr-report` for the table alone; outside CI) |
+| `make gate-smoke UNIT=<unit>` | the top-level `smoke` test at Z = 256 with the unit's netlist from the flow's synthesis (`make gate-netlist UNIT=<unit>`) in place of its RTL (outside CI) |
+| `make gate-xreset UNIT=<unit>` | reset of the unit's routed netlist (or `GATE_XRESET_NETLIST`) from X in Icarus, with every valid, ready, enable and interrupt output known afterwards (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound and cl_axi_credit's burst limits, and the same properties as assertions in a Verilator run (part of `make ci`) |
 | `make coverage` | line and branch coverage of the RTL over the CI list and the coverage tests at Z = 256, with the cover points of the test plan (outside CI, fails today) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (outside CI) |
