@@ -31,6 +31,14 @@ def metrics(log_dir):
     return values
 
 
+def read_text(path):
+    try:
+        with open(path) as f:
+            return f.read()
+    except OSError:
+        return ""
+
+
 def die_size(results_dir):
     # DIEAREA of the final DEF, in database units
     path = os.path.join(results_dir, "6_final.def")
@@ -94,7 +102,8 @@ def main():
             for check in ("setup", "hold"):
                 slacks.append(value.get(f"finish__timing__{check}__ws__corner:{corner}"))
         nets = value.get("detailedroute__route__net")
-        unrouted = value.get("detailedroute__route__net__unrouted")
+        # The flow stops after detailed routing if a net is left unrouted
+        unrouted = "unrouted" in read_text(os.path.join(log_dir, "5_2_route.log"))
         drc = value.get("detailedroute__route__drc_errors")
 
         problems = []
@@ -107,7 +116,7 @@ def main():
         elif drc > 0:
             problems.append(f"{drc} DRC")
         if unrouted:
-            problems.append(f"{unrouted} unrouted")
+            problems.append("unrouted nets")
         if problems:
             status = 1
         rows.append([unit, build, f"{cells:,}", str(macros), die]

@@ -201,6 +201,51 @@ center read at zero offsets differs from the programmed bit, with the NAND
 model calibrated per page type; `make perf-soft` took 10 s and
 `make perf-hard` 12 s on 8 cores.
 
+## Physical design and gate level
+
+Each unit is laid out alone with the stock OpenROAD flow (`$FLOW_HOME`) on
+ASAP7. `pnr/config.mk` gives the flow the unit's top module, size, parameters
+and defines from `pnr/units.txt`, with the RAM wrappers mapped to the
+platform's fakeram and fakeregfile macros as in `make synth`.
+`pnr/cl_pnr.sdc` clocks the unit at 2,604 ps (384 MHz) with the 100 ps setup
+uncertainty of synthesis, and every port gets the synthesis budget of 40% of
+the period as its maximum input or output delay. For hold, an input changes
+no earlier than 200 ps after the ideal clock edge, because the register that
+drives it in the neighbouring unit sits on the same balanced clock tree and
+launches one insertion delay and a clock-to-Q after the edge. An output may
+change at the edge itself. Setup is repaired at the slow corner (WC), and the
+routed unit is timed at both corners (WC and BC).
+
+The flow writes into a build folder outside the tree (`PNR_WORK`,
+`../pnr_runs` unless given) and runs one unit at a time on 2 cores. A unit
+passes with every net routed, no DRC violation left by the detailed router,
+and no negative setup or hold slack at either corner. `make pnr-report`
+builds the table below from the flow's own metrics, the worst slack of each
+corner being written into them by `pnr/corners.tcl` at the end of the flow.
+
+PNR_TABLE
+
+The whole design at Z = 512 is about 2.2 million cells and 764 macros, and
+on the shared machine a layout takes about an hour per 30,000 cells, so only
+units of up to about 35,000 cells are laid out. The others are left out:
+
+PNR_LEFT_OUT
+
+`make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
+one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
+other runs). The netlist comes from the flow's own synthesis of the unit at
+Z = 256 (`make gate-netlist UNIT=<unit>`) and is simulated in Verilator with
+the platform's cell models (`*RVT*.v` and `empty.v`) and the macro models in
+`syn/models`. The rest of the top stays RTL, because the netlist of the whole
+top does not fit the machine. `make gate-xreset UNIT=<unit>` starts one unit
+netlist from X in Icarus with every input held at zero, releases the reset
+after 8 cycles and checks 4 cycles later that every valid, ready, enable and
+interrupt output is known. The netlist of the whole design is too large for
+Icarus, so each unit's netlist from `make synth` (`GATE_XRESET_NETLIST`) is
+run on its own, with the engine's lane groups in the engine netlist.
+
+GATE_TABLE
+
 ## Known issues
 
 | item | reason |
