@@ -223,13 +223,31 @@ and no negative setup or hold slack at either corner. `make pnr-report`
 builds the table below from the flow's own metrics, the worst slack of each
 corner being written into them by `pnr/corners.tcl` at the end of the flow.
 
-PNR_TABLE
+| unit | build | cells | macros | die (µm) | worst setup WC (ps) | worst hold WC (ps) | worst setup BC (ps) | worst hold BC (ps) | routed nets | DRC | run time | result | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min | pass | `make pnr PNR_UNIT=cl_vref` |
+| cl_axi | whole, Z = 512 | | | | | | | | | | | running | `make pnr PNR_UNIT=cl_axi` |
+| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | | | | | | | | | | | not started | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+
+The cell counts are the flow's own and include the tap cells. The run times
+are wall-clock times on the shared machine.
 
 The whole design at Z = 512 is about 2.2 million cells and 764 macros, and
 on the shared machine a layout takes about an hour per 30,000 cells, so only
 units of up to about 35,000 cells are laid out. The others are left out:
 
-PNR_LEFT_OUT
+| unit | cells at Z = 512 (`make synth`) | reason |
+|---|---|---|
+| cl_regs | 227,897 | the rings and tables are in flops, and no parameter or define makes them smaller (the job count `CL_JOBS` is a package constant) |
+| cl_post | 149,830 | a Z = 256 build, or a split into the CRC, syndrome and output parts, was not tried in the time |
+| cl_soft | 121,465 | a Z = 256 build was not tried in the time |
+| cl_sense | 111,798 | no size parameter. Most of it is the metadata and history tables in flops, and a split into them was not tried in the time |
+| cl_sched | 63,504 | no size parameter, because the job count is a package constant |
+| cl_xor | 59,233 | a Z = 256 build was not tried in the time |
+| cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | laid out only as one lane group with half the lanes (above) |
+| cl_ldpc | two engines | as cl_ldpc_engine |
+| cl_dmem | not known | its synthesis had not finished when the layouts were chosen |
+| cl_top | 73 of its own, the whole design with its units | only the units are laid out |
 
 `make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
 one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
@@ -244,7 +262,18 @@ interrupt output is known. The netlist of the whole design is too large for
 Icarus, so each unit's netlist from `make synth` (`GATE_XRESET_NETLIST`) is
 run on its own, with the engine's lane groups in the engine netlist.
 
-GATE_TABLE
+| check | netlist | result | make target |
+|---|---|---|---|
+| top-level `smoke`, Z = 256 | cl_vref from the flow's synthesis at Z = 256 (5,601 cells, 21 macros) | passed (187 checks, 1 completion equal to the model in every field, its payload delivered) | `make gate-smoke UNIT=cl_vref` |
+| top-level `smoke`, Z = 256 | cl_axi from the flow's synthesis at Z = 256 (15,699 cells, 20 macros) | passed (187 checks) | `make gate-smoke UNIT=cl_axi` |
+| top-level `errors` and `hard_retry`, Z = 256 | the same cl_axi netlist | both passed (1,929 and 2,407 checks, 30 completions equal to the model) | `make gate-smoke UNIT=cl_axi GATE_TESTS="errors:1 hard_retry:1"` |
+| reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
+| reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 5 and 4), the largest run (the engine) taking 210 s and 4.7 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
+
+After reset only data outputs stay X, all of them qualified by a valid that is
+low. One of them is a 1-bit AXI signal of cl_axi (`m_axi_wlast_o`), which the
+AXI protocol allows while `m_axi_wvalid_o` is low. cl_dmem and the whole
+design were not run.
 
 ## Known issues
 
@@ -255,7 +284,8 @@ GATE_TABLE
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched misses by 4.8 ps on one endpoint (`desc_ready_o`, from the soft queue head through the request and grant). A register in front of each queue head fixes that path, but it moves the abort race so that an ABORTED job writes its whole payload, which the interface allows and the testbench does not, so it was left out |
-| layout not run | `make pnr` is not written yet |
+| layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
+| gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | SOFT3 sense failure followed by XOR | a mid-stream SOFT3 sense failure is tested only with SOFT3 as the job's last step, although XOR can now follow it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
