@@ -270,10 +270,10 @@ run on its own, with the engine's lane groups in the engine netlist.
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
 | reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 5 and 4), the largest run (the engine) taking 210 s and 4.7 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
 
-After reset only data outputs stay X, all of them qualified by a valid that is
-low. One of them is a 1-bit AXI signal of cl_axi (`m_axi_wlast_o`), which the
-AXI protocol allows while `m_axi_wvalid_o` is low. cl_dmem and the whole
-design were not run.
+After reset only outputs outside the check stay X: data, addresses and
+payload fields. One of them is a 1-bit AXI signal of cl_axi
+(`m_axi_wlast_o`), which the AXI protocol allows to be X while
+`m_axi_wvalid_o` is low. cl_dmem and the whole design were not run.
 
 ## Known issues
 
