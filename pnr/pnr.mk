@@ -33,6 +33,9 @@ gate-netlist:
 	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) PNR_TARGET=synth \
 	  pnr/pnr.sh $(UNIT)
 
+$(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v:
+	$(MAKE) --no-print-directory gate-netlist UNIT=$(UNIT) GATE_Z=$(GATE_Z)
+
 $(GATE_DIR)/files.f: $(GATE_RTL_F) $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
 	grep -v '/$(UNIT)\.sv$$' $(GATE_RTL_F) > $@
