@@ -246,7 +246,7 @@ units of up to about 35,000 cells are laid out. The others are left out:
 | cl_xor | 59,233 | a Z = 256 build was not tried in the time |
 | cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | laid out only as one lane group with half the lanes (above) |
 | cl_ldpc | two engines | as cl_ldpc_engine |
-| cl_dmem | not known | its synthesis had not finished when the layouts were chosen |
+| cl_dmem | 433,744 | a Z = 256 build was not tried in the time |
 | cl_top | 73 of its own, the whole design with its units | only the units are laid out |
 
 `make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
