@@ -266,14 +266,15 @@ run on its own, with the engine's lane groups in the engine netlist.
 |---|---|---|---|
 | top-level `smoke`, Z = 256 | cl_vref from the flow's synthesis at Z = 256 (5,601 cells, 21 macros) | passed (187 checks, 1 completion equal to the model in every field, its payload delivered) | `make gate-smoke UNIT=cl_vref` |
 | top-level `smoke`, Z = 256 | cl_axi from the flow's synthesis at Z = 256 (15,699 cells, 20 macros) | passed (187 checks) | `make gate-smoke UNIT=cl_axi` |
+| top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | top-level `errors` and `hard_retry`, Z = 256 | the same cl_axi netlist | both passed (1,929 and 2,407 checks, 30 completions equal to the model) | `make gate-smoke UNIT=cl_axi GATE_TESTS="errors:1 hard_retry:1"` |
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
-| reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 5 and 4), the largest run (the engine) taking 210 s and 4.7 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
+| reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_dmem, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 7, 5 and 4), cl_dmem, the largest, taking 259 s and 4.8 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
 
 After reset only outputs outside the check stay X: data, addresses and
 payload fields. One of them is a 1-bit AXI signal of cl_axi
 (`m_axi_wlast_o`), which the AXI protocol allows to be X while
-`m_axi_wvalid_o` is low. cl_dmem and the whole design were not run.
+`m_axi_wvalid_o` is low. The whole design was not run.
 
 ## Known issues
 
