@@ -254,8 +254,9 @@ one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
 other runs). The netlist comes from the flow's own synthesis of the unit at
 Z = 256 (`make gate-netlist UNIT=<unit>`) and is simulated in Verilator with
 the platform's cell models (`*RVT*.v` and `empty.v`) and the macro models in
-`syn/models`. The rest of the top stays RTL, because the netlist of the whole
-top does not fit the machine. `make gate-xreset UNIT=<unit>` starts one unit
+`syn/models`. The rest of the top stays RTL. A netlist of the whole top
+(about 2.2 million cells at Z = 512) was not tried, because the engine
+netlist alone (about 516,000 cells) already takes 4.7 GB in Icarus. `make gate-xreset UNIT=<unit>` starts one unit
 netlist from X in Icarus with every input held at zero, releases the reset
 after 8 cycles and checks 4 cycles later that every valid, ready, enable and
 interrupt output is known. The netlist of the whole design is too large for
