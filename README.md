@@ -238,13 +238,13 @@ units of up to about 35,000 cells are laid out. The others are left out:
 
 | unit | cells at Z = 512 (`make synth`) | reason |
 |---|---|---|
-| cl_regs | 227,897 | the rings and tables are in flops, and no parameter or define makes them smaller (the job count `CL_JOBS` is a package constant) |
+| cl_regs | 227,897 | no parameter or define makes it smaller (the job count `CL_JOBS` is a package constant), and a split was not tried in the time |
 | cl_post | 149,830 | a Z = 256 build, or a split into the CRC, syndrome and output parts, was not tried in the time |
 | cl_soft | 121,465 | a Z = 256 build was not tried in the time |
-| cl_sense | 111,798 | no size parameter. Most of it is the metadata and history tables in flops, and a split into them was not tried in the time |
-| cl_sched | 63,504 | no size parameter, because the job count is a package constant |
+| cl_sense | 111,798 | no size parameter. Its metadata and history tables alone are about 41,000 cells of flops, and a split was not tried in the time |
+| cl_sched | 63,504 | no size parameter, because the job count is a package constant, and a split was not tried in the time |
 | cl_xor | 59,233 | a Z = 256 build was not tried in the time |
-| cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | laid out only as one lane group with half the lanes (above) |
+| cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | only its lane group is in the list, with half the lanes (above) |
 | cl_ldpc | two engines | as cl_ldpc_engine |
 | cl_dmem | 433,744 | a Z = 256 build was not tried in the time |
 | cl_top | 73 of its own, the whole design with its units | only the units are laid out |
@@ -256,19 +256,21 @@ Z = 256 (`make gate-netlist UNIT=<unit>`) and is simulated in Verilator with
 the platform's cell models (`*RVT*.v` and `empty.v`) and the macro models in
 `syn/models`. The rest of the top stays RTL. A netlist of the whole top
 (about 2.2 million cells at Z = 512) was not tried, because the engine
-netlist alone (about 516,000 cells) already takes 4.7 GB in Icarus. `make gate-xreset UNIT=<unit>` starts one unit
-netlist from X in Icarus with every input held at zero, releases the reset
-after 8 cycles and checks 4 cycles later that every valid, ready, enable and
-interrupt output is known. The netlist of the whole design is too large for
-Icarus, so each unit's netlist from `make synth` (`GATE_XRESET_NETLIST`) is
-run on its own, with the engine's lane groups in the engine netlist.
+netlist alone (about 516,000 cells) already takes 4.7 GB in Icarus.
+
+`make gate-xreset UNIT=<unit>` starts one unit netlist from X in Icarus with
+every input held at zero, releases the reset after 8 cycles and checks 4
+cycles later that every valid, ready, enable and interrupt output is known.
+The whole design is too large for Icarus on this machine, so each unit's
+netlist from `make synth` (`GATE_XRESET_NETLIST`) is run on its own, with the
+engine's lane groups in the engine netlist.
 
 | check | netlist | result | make target |
 |---|---|---|---|
 | top-level `smoke`, Z = 256 | cl_vref from the flow's synthesis at Z = 256 (5,601 cells, 21 macros) | passed (187 checks, 1 completion equal to the model in every field, its payload delivered) | `make gate-smoke UNIT=cl_vref` |
 | top-level `smoke`, Z = 256 | cl_axi from the flow's synthesis at Z = 256 (15,699 cells, 20 macros) | passed (187 checks) | `make gate-smoke UNIT=cl_axi` |
-| top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | top-level `errors` and `hard_retry`, Z = 256 | the same cl_axi netlist | both passed (1,929 and 2,407 checks, 30 completions equal to the model) | `make gate-smoke UNIT=cl_axi GATE_TESTS="errors:1 hard_retry:1"` |
+| top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
 | reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_dmem, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 7, 5 and 4), cl_dmem, the largest, taking 259 s and 4.8 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
 
