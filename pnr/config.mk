@@ -1,6 +1,4 @@
-# One unit of Carlingford-LDPC through the stock flow on ASAP7. The unit, its
-# size, parameters and defines come from make variables, set by pnr/pnr.mk from
-# pnr/units.txt.
+# One unit on ASAP7, its build given by pnr/pnr.sh from pnr/units.txt
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 PNR_UNIT ?= cl_vref

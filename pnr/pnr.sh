@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
-# Run one unit of pnr/units.txt through the stock flow in its own build
-# folder. PNR_TARGET picks a flow target (the whole flow unless given), and
-# PNR_Z with PNR_VARIANT builds the unit at another size beside the layout.
+# One unit of pnr/units.txt through the stock flow in its own build folder
 set -euo pipefail
 
 unit=$1
@@ -21,6 +19,8 @@ z=${PNR_Z:-$z}
 params=${params//,/ }
 defines=${defines//,/ }
 
+# PNR_Z and PNR_VARIANT build the unit at another size beside its layout, and
+# PNR_TARGET stops the flow at one of its targets
 mkdir -p "$work"
 log=$work/flow_$variant.log
 echo "pnr: $unit (top $top, Z = $z, $variant) in $work, started $(date -u +%H:%M:%S)"
