@@ -42,6 +42,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 | `dv/mutants/` | mutant draw script, runner and table |
 | `dv/tests/cases/` | test inputs written by the project |
 | `syn/` | synthesis and timing scripts, SDC, behavioral models of the ASAP7 macros |
+| `pnr/` | layout of single units with the stock OpenROAD flow (flow settings, unit list, SDC, result table) and the gate-level checks |
 | `doc/` | specification (reStructuredText) |
 | `sw/` | register header |
 
@@ -70,6 +71,9 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
+| `make pnr` | layout of the units in `pnr/units.txt` one after another with the stock OpenROAD flow on ASAP7 at 384 MHz, then their result table (`make pnr PNR_UNIT=<unit>` for one unit, `make pnr-report` for the table alone; outside CI) |
+| `make gate-smoke UNIT=<unit>` | the top-level `smoke` test at Z = 256 with the unit's netlist from the flow's synthesis (`make gate-netlist UNIT=<unit>`) in place of its RTL (outside CI) |
+| `make gate-xreset UNIT=<unit>` | reset of the unit's routed netlist (or `GATE_XRESET_NETLIST`) from X in Icarus, with every valid, ready, enable and interrupt output known afterwards (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound, cl_axi_credit's burst limits, the soft slots' ownership, the decode banks, the abort handshake, the engine's abort and the AXI buffers and write responses, the same properties as assertions in two Verilator runs, and `make fv-vref` (part of `make ci`) |
 | `make coverage` | line and branch coverage of the RTL at Z = 256 from the runs of the CI list that reach records no other run reaches and the directed coverage tests, with the cover points of the test plan; fails on a short figure, a failed run, a missed cover point or an RTL line it can no longer find (part of `make ci`) |
 | `make fv-vref` | SymbiYosys proof of the valley search's handshake and latency (run by `make formal`) |
@@ -214,6 +218,84 @@ center read at zero offsets differs from the programmed bit, with the NAND
 model calibrated per page type; `make perf-soft` took 10 s and
 `make perf-hard` 12 s on 8 cores.
 
+## Physical design and gate level
+
+Each unit is laid out alone with the stock OpenROAD flow (`$FLOW_HOME`) on
+ASAP7. `pnr/config.mk` gives the flow the unit's top module, size, parameters
+and defines from `pnr/units.txt`, with the RAM wrappers mapped to the
+platform's fakeram and fakeregfile macros as in `make synth`.
+`pnr/cl_pnr.sdc` clocks the unit at 2,604 ps (384 MHz) with the 100 ps setup
+uncertainty of synthesis, and every port gets the synthesis budget of 40% of
+the period as its maximum input or output delay. For hold, an input changes
+no earlier than 200 ps after the ideal clock edge, because the register that
+drives it in the neighbouring unit sits on the same balanced clock tree and
+launches one insertion delay and a clock-to-Q after the edge. An output may
+change at the edge itself. Setup is repaired at the slow corner (WC), and the
+routed unit is timed at both corners (WC and BC).
+
+The flow writes into a build folder outside the tree (`PNR_WORK`,
+`../pnr_runs` unless given) and runs one unit at a time on 2 cores. A unit
+passes with every net routed, no DRC violation left by the detailed router,
+and no negative setup or hold slack at either corner. `make pnr-report`
+builds the table below from the flow's own metrics, the worst slack of each
+corner being written into them by `pnr/corners.tcl` at the end of the flow.
+
+| unit | build | cells | macros | die (µm) | worst setup WC (ps) | worst hold WC (ps) | worst setup BC (ps) | worst hold BC (ps) | routed nets | DRC | run time | result | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min | pass | `make pnr PNR_UNIT=cl_vref` |
+| cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
+| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | still running at the end of the work, in global routing | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+
+The cell counts are the flow's own and include the tap cells. The run times
+are wall-clock times on the shared machine.
+
+The whole design at Z = 512 is about 2.2 million cells and 764 macros, and
+on the shared machine a layout takes about an hour per 30,000 cells, so only
+units of up to about 35,000 cells are laid out. The others are left out:
+
+| unit | cells at Z = 512 (`make synth`) | reason |
+|---|---|---|
+| cl_regs | 227,897 | no parameter or define makes it smaller (the job count `CL_JOBS` is a package constant), and a split was not tried in the time |
+| cl_post | 149,830 | a Z = 256 build, or a split into the CRC, syndrome and output parts, was not tried in the time |
+| cl_soft | 121,465 | a Z = 256 build was not tried in the time |
+| cl_sense | 111,798 | no size parameter. Its metadata and history tables alone are about 41,000 cells of flops, and a split was not tried in the time |
+| cl_sched | 63,504 | no size parameter, because the job count is a package constant, and a split was not tried in the time |
+| cl_xor | 59,233 | a Z = 256 build was not tried in the time |
+| cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | only its lane group is in the list, with half the lanes (above) |
+| cl_ldpc | two engines | as cl_ldpc_engine |
+| cl_dmem | 433,744 | a Z = 256 build was not tried in the time |
+| cl_top | 73 of its own, the whole design with its units | only the units are laid out |
+
+`make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
+one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
+other runs). The netlist comes from the flow's own synthesis of the unit at
+Z = 256 (`make gate-netlist UNIT=<unit>`) and is simulated in Verilator with
+the platform's cell models (`*RVT*.v` and `empty.v`) and the macro models in
+`syn/models`. The rest of the top stays RTL. A netlist of the whole top
+(about 2.2 million cells at Z = 512) was not tried, because the engine
+netlist alone (about 516,000 cells) already takes 4.7 GB in Icarus.
+
+`make gate-xreset UNIT=<unit>` starts one unit netlist from X in Icarus with
+every input held at zero, releases the reset after 8 cycles and checks 4
+cycles later that every valid, ready, enable and interrupt output is known.
+The whole design is too large for Icarus on this machine, so each unit's
+netlist from `make synth` (`GATE_XRESET_NETLIST`) is run on its own, with the
+engine's lane groups in the engine netlist.
+
+| check | netlist | result | make target |
+|---|---|---|---|
+| top-level `smoke`, Z = 256 | cl_vref from the flow's synthesis at Z = 256 (5,601 cells, 21 macros) | passed (187 checks, 1 completion equal to the model in every field, its payload delivered) | `make gate-smoke UNIT=cl_vref` |
+| top-level `smoke`, Z = 256 | cl_axi from the flow's synthesis at Z = 256 (15,699 cells, 20 macros) | passed (187 checks) | `make gate-smoke UNIT=cl_axi` |
+| top-level `errors` and `hard_retry`, Z = 256 | the same cl_axi netlist | both passed (1,929 and 2,407 checks, 30 completions equal to the model) | `make gate-smoke UNIT=cl_axi GATE_TESTS="errors:1 hard_retry:1"` |
+| top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
+| reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
+| reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_dmem, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 7, 5 and 4), cl_dmem, the largest, taking 259 s and 4.8 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
+
+After reset only outputs outside the check stay X: data, addresses and
+payload fields. One of them is a 1-bit AXI signal of cl_axi
+(`m_axi_wlast_o`), which the AXI protocol allows to be X while
+`m_axi_wvalid_o` is low. The whole design was not run.
+
 ## Known issues
 
 | item | reason |
@@ -225,7 +307,9 @@ model calibrated per page type; `make perf-soft` took 10 s and
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched meets timing by 88.1 ps (`make synth SYNTH_UNITS=cl_sched` with `SYN_STEPS="synth unit"`, 0 failing endpoints, 310 slew violations). Its path from the soft queue head through the event pick to `desc_ready_o` missed by 4.8 ps before cl_sched registered whether each soft and XOR queue head still waits, and its worst path now runs from `desc_valid_i` to `desc_ready_o` |
-| layout not run | `make pnr` is not written yet |
+| layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The 32-lane lane group was still being routed at the end of the work, so it has no result here. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
+| cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
+| gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
 | CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
