@@ -82,15 +82,15 @@ planted-fault stage runs last, with as many jobs as make was given.
 
 The aim is 30 minutes for `.ci/run` and the limit 120, on a machine that may
 have only two cores, so the CPU time of `make ci` is what counts. On this
-tree `.ci/run` on a clean clone took 13 min 3 s of wall time with
-`make -j8 ci` on the shared 8-core machine, and 3,879 s of user and 94 s of
-system CPU time (about 66 minutes), so a two-core machine needs roughly 35
-minutes (not measured). That run was before `make coverage` joined `make ci`,
-which adds 1,127 s of CPU time (about 19 minutes, measured alone), so the
-estimate for two cores becomes roughly 45 minutes. ccache found 219 of its 255 compiles in the cache
-that earlier runs of nearly the same tree had filled in the same home folder,
-so a first run on a fresh machine compiles more. The stages were last timed
-one by one on an earlier tree, before the scheduler split, the SECDED group and injection changes and the fitted test budgets:
+tree `.ci/run` on a clean clone took 19 min 11 s of wall time with
+`make -j8 ci` on the shared 8-core machine, and 5,446 s of user and 116 s of
+system CPU time (about 93 minutes), so a two-core machine needs roughly 47
+minutes (not measured). ccache found 186 of its 309 compiles in the cache
+that earlier builds of nearly the same tree had filled in the same home
+folder, so a first run on a fresh machine compiles more. In that run the
+coverage stage took 601 s of CPU time for its build and 12 runs, and the
+planted-fault stage 295 s of wall time with 8 jobs. The other stages were
+last timed one by one on an earlier tree:
 
 | stage | CPU time | how it was measured |
 |---|---|---|
@@ -104,8 +104,6 @@ one by one on an earlier tree, before the scheduler split, the SECDED group and 
 | `make formal` | 174 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
 | coverage build at `-O1` and its 12 runs | 1,127 s (build 493 s, runs 634 s) | `make coverage`, 2 build jobs and 2 runs at a time, on this tree |
 
-With `+fail_fast` and the fitted budgets the planted-fault stage of the run
-above took 249 s of wall time with 8 jobs.
 
 ## Planted faults
 
@@ -123,7 +121,9 @@ the abort, SECDED and XOR work and were re-pointed at their fault sites (the
 table says how).
 
 In the `make ci` run above the stage killed all 27 rows and left none alive
-(249 s with 8 jobs), every killed row stopping at its first failed check.
+(295 s with 8 jobs), every killed row stopping at its first failed check. A
+row whose text is no longer at its line fails the stage until it is
+re-pointed.
 One row (M12) was proved equivalent with eqy, and two survivors (M06, M23)
 are waived with their reasons in the table.
 
@@ -194,7 +194,7 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 20 of the 21 runs of the CI list passed on the measured tree. `abort` failed there on the ones disparity of jobs aborted in data out and passes at Z = 256 and Z = 512 now that the model reports a read's disparity with its decode result (`make tb-top TB_TOP_TESTS=abort:1`, 10,830 and 12,084 checks). The measured runs had 1,407 completions equal to the model in every field, behind them 1,088 HARD, 967 RETRY, 27 VALLEY, 50 SOFT2, 43 SOFT3 and 103 XOR member decodes; 1,109 delivered payloads compared byte for byte, 9 of them rebuilt by XOR | `make tb-top` (CI list) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 21 of the 21 runs of the CI list pass, with 1,425 completions equal to the model in every field, behind them 1,103 HARD, 969 RETRY, 27 VALLEY, 51 SOFT2, 43 SOFT3 and 110 XOR member decodes; 1,126 delivered payloads compared byte for byte, 12 of them rebuilt by XOR | `make tb-top` (CI list, in `.ci/run`) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 11 proofs proven and the valley search BMC passed, 174.4 s of CPU time (2 min 58 s wall) for the whole target with both simulations | `make formal` |
@@ -207,16 +207,53 @@ requirements.
 | AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 34 s | `make formal` |
 | write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 3 s | `make formal` |
 | valley search handshake and latency (`cl_fv_vref_search`) | proven | BMC, 32 cycles (bounded), 2 s | `make fv-vref` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.54% (4,331 of 4,395 lines) | `make coverage` |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.01% (2,632 of 2,713 branch arms) | `make coverage` |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.56% (4,298 of 4,361 lines) | `make coverage` (in `.ci/run`) |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.07% (2,649 of 2,729 branch arms) | `make coverage` (in `.ci/run`) |
 | cover points of the test plan hit | all | 7 of 7 | `make coverage` |
-| worst setup slack at 384 MHz, slow corner, whole design before placement | 0 or more | -356.9 ps, 9,029 failing endpoints (the engine units synthesized from this tree's RTL, the other units' netlists from before it) | `make synth` |
-| cells and macros at Z = 512 | | 2,199,159 cells (305,108 um2) and 764 macros (190,257 um2), on an earlier tree, before the scheduler split and the engine and memory timing changes (whose whole-design figure was -356.9 ps and 9,785 failing endpoints) | `make synth` |
+| worst setup slack at 384 MHz, slow corner, whole design before placement, data pins | 0 or more | +88.8 ps, 0 failing endpoints, every unit netlist synthesized from the same tree (worst path inside cl_soft, from one slot word register to another) | `make synth` |
+| cells and macros at Z = 512 | | 2,221,334 cells (307,992 um2) and 766 macros (190,807 um2) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
 model calibrated per page type; `make perf-soft` took 10 s and
 `make perf-hard` 12 s on 8 cores.
+
+## Synthesis
+
+`make synth` synthesizes each unit with Yosys on ASAP7, with the RAM
+wrappers on the platform's macros, and times each unit alone with 40% of the
+period on every port and the whole design linked from the unit netlists, all
+at the slow corner and 384 MHz. Before placement only data pins are timed,
+because the flow buffers the reset tree in placement, so recovery, removal
+and reset-pin transitions are left out. The report (`build/synth/report.txt`)
+gives the five worst paths of each unit. On this tree every unit and the
+whole design meet timing:
+
+| unit | instances in cl_top | cells | cell area (um2) | macros | worst slack alone (ps) |
+|---|---|---|---|---|---|
+| cl_ldpc_lanes (one lane group of 64 lanes) | 16 | 50,108 | 6,845 | none | 684.4 |
+| cl_ldpc_engine, outside its 8 lane groups | 2 | 115,916 | 14,562 | none | 917.5 |
+| cl_dmem | 1 | 431,981 | 64,665 | 144 fakeram7_128x64, 200 fakeregfile_128x64, 146 fakeregfile_64x64 | whole design only |
+| cl_regs | 1 | 228,057 | 32,302 | 5 fakeregfile_128x64 | 133.4 |
+| cl_post | 1 | 149,812 | 19,898 | 18 fakeram7_128x64 | 318.7 |
+| cl_soft | 1 | 121,345 | 16,134 | 120 fakeregfile_128x64 | 42.7 |
+| cl_sense | 1 | 111,798 | 15,638 | none | 160.6 |
+| cl_sched | 1 | 65,124 | 9,035 | 8 fakeregfile_64x64 | 88.1 |
+| cl_xor | 1 | 59,179 | 8,831 | 84 fakeram7_64x28 | 93.3 |
+| cl_axi | 1 | 15,454 | 2,196 | 12 fakeregfile_32x46, 8 fakeregfile_64x64 | 414.7 |
+| cl_vref | 1 | 4,961 | 648 | 21 fakeram7_64x21 | 228.2 |
+| whole design | | 2,221,334 | 307,992 | 766 | 88.8 |
+
+The whole-design path that missed by 124.5 ps at the start of this work ran
+from a cl_sched queue head through the event pick and `desc_ready_o` into
+cl_regs, where the descriptor take advanced the ring head and its ripple
+increment chose the ring read address. cl_regs now keeps the incremented head
+in a register, so the late ready only selects between two addresses, and
+cl_sched registers whether each soft and XOR queue head still waits. The
+figures come from one run on this tree, with the units synthesized in four
+parallel groups (`SYN_UNITS` with `SYN_STEPS=synth` in `syn/synth.sh`) and
+then the timing steps of `make synth`. It took about 40 minutes of wall
+time, 39 of them for cl_dmem in Yosys.
 
 ## Physical design and gate level
 
@@ -301,16 +338,14 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | item | reason |
 |---|---|
 | coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
-| `.ci/run` with coverage not timed | the coverage stage adds about 19 minutes of CPU time to `make ci` (1,127 s, measured alone). On 8 cores it runs beside the Z = 512 chains and should end before them, because its longest chain (the build with 2 jobs, then the `random` run) takes about 9 minutes on free cores. On two cores it adds roughly 9 to 10 minutes of wall time. Neither was measured with a whole `.ci/run` |
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| timing at 384 MHz not met before placement | the whole of `make synth` was not run on this tree. The whole-design figure above combines engine units synthesized from this tree's RTL with the other units' netlists from before it. Its worst path runs from the cl_sched context RAM to the cl_soft slot RAM, which cl_sched now registers, and no failing endpoint is in or starts in cl_ldpc. 18,551 of its 20,414 transition violations are reset pins of the unbuffered reset tree after `cl_rst_sync`. With 40% of the period taken on every port, synthesized alone on this tree's RTL, cl_sense meets timing by 160.6 ps, cl_ldpc_lanes by 684.4 ps and cl_soft by 42.7 ps, and cl_sched meets timing by 88.1 ps (`make synth SYNTH_UNITS=cl_sched` with `SYN_STEPS="synth unit"`, 0 failing endpoints, 310 slew violations). Its path from the soft queue head through the event pick to `desc_ready_o` missed by 4.8 ps before cl_sched registered whether each soft and XOR queue head still waits, and its worst path now runs from `desc_valid_i` to `desc_ready_o` |
 | layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The 32-lane lane group was still being routed at the end of the work, so it has no result here. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
 | gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
-| CI time | about 66 minutes of CPU time, so over the 30-minute aim on two cores (see CI time above). The Z = 512 top-level and engine testbench builds, the Z = 512 random runs and the planted-fault stage take most of it |
+| CI time | `.ci/run` took 19 min 11 s of wall time on the shared 8-core machine, but 5,446 s of user and 116 s of system CPU time (about 93 minutes), so a two-core machine needs roughly 47 minutes (not measured), over the 30-minute aim. The Z = 512 top-level and engine testbench builds, the Z = 512 runs, the coverage stage and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
 | repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
