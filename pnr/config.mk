@@ -14,8 +14,10 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
-# Sources from the project's file list, macros behind the RAM wrappers
-export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(filter %.sv,$(shell cat $(PNR_FILE_LIST))))
+# Sources from the project's file list and the lists it nests, whose paths
+# start at the repository, macros behind the RAM wrappers
+pnr_list = $(foreach entry,$(shell sed 's/^-f  */-f:/' $(1)),$(if $(filter -f:%,$(entry)),$(call pnr_list,$(PNR_REPO)/$(entry:-f:%=%)),$(entry)))
+export VERILOG_FILES = $(addprefix $(PNR_REPO)/,$(filter %.sv,$(call pnr_list,$(PNR_FILE_LIST))))
 export VERILOG_INCLUDE_DIRS = $(PNR_REPO)/rtl/common
 export VERILOG_DEFINES = -DCL_ASAP7_MACROS $(addprefix -D,$(PNR_DEFINES))
 export VERILOG_TOP_PARAMS = $(subst =, ,$(PNR_PARAMS))

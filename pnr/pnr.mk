@@ -36,9 +36,9 @@ gate-netlist:
 $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v:
 	$(MAKE) --no-print-directory gate-netlist UNIT=$(UNIT) GATE_Z=$(GATE_Z)
 
-$(GATE_DIR)/files.f: $(GATE_RTL_F) $(GATE_NETLIST)
+$(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
-	grep -v '/$(UNIT)\.sv$$' $(GATE_RTL_F) > $@
+	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) | grep -v '/$(UNIT)\.sv$$' > $@
 	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
 
 gate-smoke: $(GATE_DIR)/files.f

@@ -281,7 +281,7 @@ corner being written into them by `pnr/corners.tcl` at the end of the flow.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min | pass | `make pnr PNR_UNIT=cl_vref` |
 | cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
-| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | still running at the end of the work, in global routing | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | not finished: the run was ended in global routing after 31 minutes, so there is no routed result | `make pnr PNR_UNIT=cl_ldpc_lanes` |
 
 The cell counts are the flow's own and include the tap cells. The run times
 are wall-clock times on the shared machine.
@@ -342,7 +342,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | valley search result not proved | `make fv-vref` proves the valley search's handshake and latency; its proof of the search result did not finish in 30 minutes and is not counted |
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The 32-lane lane group was still being routed at the end of the work, so it has no result here. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
+| layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The run of the 32-lane lane group was ended in global routing, so it has no routed result. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
 | gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
 | CI time | `.ci/run` took 19 min 11 s of wall time on the shared 8-core machine, but 5,446 s of user and 116 s of system CPU time (about 93 minutes), so a two-core machine needs roughly 47 minutes (not measured), over the 30-minute aim. The Z = 512 top-level and engine testbench builds, the Z = 512 runs, the coverage stage and the planted-fault stage take most of it |
