@@ -281,7 +281,7 @@ corner being written into them by `pnr/corners.tcl` at the end of the flow.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min | pass | `make pnr PNR_UNIT=cl_vref` |
 | cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
-| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | not finished: the run was ended in global routing after 31 minutes, so there is no routed result | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | not finished: the run was ended in global routing, so there is no routed result | `make pnr PNR_UNIT=cl_ldpc_lanes` |
 
 The cell counts are the flow's own and include the tap cells. The run times
 are wall-clock times on the shared machine.
