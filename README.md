@@ -244,6 +244,12 @@ whole design meet timing:
 | cl_vref | 1 | 4,961 | 648 | 21 fakeram7_64x21 | 228.2 |
 | whole design | | 2,221,334 | 307,992 | 766 | 88.8 |
 
+The whole-design run also counts 20,956 maximum-transition violations. An
+OpenSTA `report_check_types -max_slew -violators` on the same netlists put
+18,949 of them on reset pins of the unbuffered reset tree and the other
+2,007 on inputs of high-fanout data nets, which the flow buffers after
+placement. Neither kind is counted in the pre-placement result.
+
 The whole-design path that missed by 124.5 ps at the start of this work ran
 from a cl_sched queue head through the event pick and `desc_ready_o` into
 cl_regs, where the descriptor take advanced the ring head and its ripple
