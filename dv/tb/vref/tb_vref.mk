@@ -14,6 +14,7 @@ TB_VREF_SEED ?= 1
 TB_VREF_RTL := \
   rtl/pkg/cl_code_pkg_z$(TB_VREF_Z).sv \
   rtl/pkg/cl_pkg.sv \
+  rtl/pkg/cl_ram_tiling_pkg.sv \
   $(sort $(wildcard rtl/common/*.sv)) \
   $(if $(filter 1,$(TB_VREF_MACROS)),$(sort $(wildcard syn/models/*.sv))) \
   $(sort $(wildcard rtl/vref/*.sv))
