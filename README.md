@@ -89,7 +89,10 @@ minutes (not measured). ccache found 186 of its 309 compiles in the cache
 that earlier builds of nearly the same tree had filled in the same home
 folder, so a first run on a fresh machine compiles more. In that run the
 coverage stage took 601 s of CPU time for its build and 12 runs, and the
-planted-fault stage 295 s of wall time with 8 jobs. The other stages were
+planted-fault stage 295 s of wall time with 8 jobs. A second `.ci/run` of
+nearly the same tree, with ccache finding 315 of 333 compiles, took 12 min
+26 s of wall time and 4,109 s of user and 78 s of system CPU time. The other
+stages were
 last timed one by one on an earlier tree:
 
 | stage | CPU time | how it was measured |
