@@ -38,7 +38,9 @@ architecture in `doc/architecture.rst`. Software sees the block through
 | `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests), which add the code package to the shared list `rtl/cl_top_common.f` |
 | `dv/code/` | code design script (generates `rtl/pkg/cl_code_pkg_z*.sv` and `dv/model/cl_code_z*.h`) and the floating-point BP decoder |
 | `dv/model/` | C reference model, NAND model, DPI layer, unit tests, performance tool |
-| `dv/tb/` | engine and cl_vref unit testbenches, top-level testbench |
+| `dv/tb/` | engine, cl_vref and cl_xor unit testbenches, top-level testbench |
+| `dv/formal/` | proof harnesses (SymbiYosys) and their random-stimulus runs in Verilator |
+| `dv/coverage/` | coverage exclusions with their reasons, cover points of the test plan, report script |
 | `dv/mutants/` | mutant draw script, runner and table |
 | `dv/tests/cases/` | test inputs written by the project |
 | `syn/` | synthesis and timing scripts, SDC, behavioral models of the ASAP7 macros |
