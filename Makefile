@@ -34,6 +34,7 @@ include dv/tb/engine/tb_engine.mk
 include dv/tb/top/tb_top.mk
 include dv/tb/vref/tb_vref.mk
 include dv/tb/xor/tb_xor.mk
+include dv/tb/sched/tb_sched.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
@@ -43,7 +44,7 @@ include pnr/pnr.mk
 .PHONY: help setup lint lint-verilator lint-slang elab test tb-top-reduced code-check ci clean
 
 help:
-	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | formal coverage | mutants | synth"
+	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-sched tb-top tb-top-options | perf-soft perf-hard | formal coverage | mutants | synth"
 
 setup: $(VENV)/.ready
 
@@ -97,7 +98,7 @@ code-check: setup
 	$(PYTHON) dv/code/cl_code_design.py --z 256 --out-sv rtl/pkg/cl_code_pkg_z256.sv \
 	  --out-c dv/model/cl_code_z256.h --cases dv/tests/cases/codewords_z256.hex --check
 
-test: code-check model-test tb-engine tb-vref tb-xor tb-top tb-top-reduced
+test: code-check model-test tb-engine tb-vref tb-xor tb-sched tb-top tb-top-reduced
 
 # The builds without XOR and without the history table run their short list
 # at Z = 256 in make test. Their testbench C++ is compiled at a lower level,

@@ -330,9 +330,12 @@ module cl_sched
       .live_o           (live),
       .free_job_i       (free_job),
       .free_owner_o     (free_owner),
+      .free_push_o      (free_push),
+      .free_push_job_o  (free_push_job),
       .abort_job_i      (abort_job),
       .abort_owner_o    (abort_request_owner),
       .jobs_open_i      (jobs_open),
+      .queue_push_i     (queue_push),
       .queue_valid_i    (queue_valid),
       .queue_pop_i      (queue_pop),
       .queue_head_i     (queue_head),
@@ -445,8 +448,6 @@ module cl_sched
       .log_o          (step_log_data)
   );
 
-  assign free_push = step_act.free;
-  assign free_push_job = e1_job;
   assign queue_push[CL_QUEUE_DECODE] = step_act.dec_push;
   assign queue_push[CL_QUEUE_SENSE] = step_act.sense_push;
   assign queue_push[CL_QUEUE_VALLEY] = step_act.valley_push;

@@ -4,8 +4,9 @@
 // allocated. An event belongs to the live job of its context when its
 // generation matches, which we find as the event is picked and register with
 // it. The soft slot and XOR start queues let a head whose job has ended leave
-// without a slot or lane. Whether the head still waits is registered too, so
-// a new head is held for one cycle until its flag is known.
+// without a slot or lane, and a context with an entry in either queue goes
+// back to the free list only once that entry has left, so a dead entry can
+// never meet a later job of its context with the same generation.
 `include "cl_assert.svh"
 
 module cl_sched_gen
@@ -31,6 +32,9 @@ module cl_sched_gen
     input  cl_job_t                            abort_job_i,
     output cl_jobref_t                         abort_owner_o,
     input  logic       [          CL_JOBS-1:0] jobs_open_i,
+    output logic                               free_push_o,
+    output cl_job_t                            free_push_job_o,
+    input  logic       [        CL_QUEUES-1:0] queue_push_i,
     input  logic       [        CL_QUEUES-1:0] queue_valid_i,
     input  logic       [        CL_QUEUES-1:0] queue_pop_i,
     input  cl_jobref_t [        CL_QUEUES-1:0] queue_head_i,
@@ -61,7 +65,49 @@ module cl_sched_gen
     end
   end
 
-  // Job counts
+  // Contexts with an entry in the soft slot or XOR start queue. A job is in at
+  // most one of them at a time, so one bit per context covers both.
+  logic    [CL_JOBS-1:0] queued_q;
+  logic    [CL_JOBS-1:0] held_q;
+  logic                  queued_push;
+  logic                  queued_pop;
+  cl_job_t               pop_job;
+  logic                  hold;
+  logic                  release_d;
+  logic                  release_q;
+  cl_job_t               release_job_q;
+
+  assign queued_push = queue_push_i[CL_QUEUE_SOFT] || queue_push_i[CL_QUEUE_XOR];
+  assign queued_pop = queue_pop_i[CL_QUEUE_SOFT] || queue_pop_i[CL_QUEUE_XOR];
+  assign pop_job = queue_pop_i[CL_QUEUE_SOFT] ? queue_head_i[CL_QUEUE_SOFT].job
+                                              : queue_head_i[CL_QUEUE_XOR].job;
+
+  // A context freed while its entry waits is held until the entry is popped.
+  // The popped entry is the next step event, which never frees a context, so
+  // the release has the free list's push to itself in the next cycle.
+  assign hold = free_i && queued_q[step_job];
+  assign release_d = queued_pop && (held_q[pop_job] || (hold && (step_job == pop_job)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      held_q <= '0;
+      release_q <= 1'b0;
+      release_job_q <= '0;
+    end else begin
+      if (queued_push) queued_q[step_job] <= 1'b1;
+      if (queued_pop) queued_q[pop_job] <= 1'b0;
+      if (hold) held_q[step_job] <= 1'b1;
+      if (release_d) held_q[pop_job] <= 1'b0;
+      release_q <= release_d;
+      if (release_d) release_job_q <= pop_job;
+    end
+  end
+
+  assign free_push_o = (free_i && !queued_q[step_job]) || release_q;
+  assign free_push_job_o = release_q ? release_job_q : step_job;
+
+  // Job counts. A held context counts as quarantined.
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
   logic [CL_JOB_COUNT_BITS-1:0] quarantined_q;
 
@@ -72,7 +118,8 @@ module cl_sched_gen
     end else begin
       active_q <= active_q + CL_JOB_COUNT_BITS'(alloc_i) - CL_JOB_COUNT_BITS'(active_dec_i);
       quarantined_q <= quarantined_q + CL_JOB_COUNT_BITS'(quarantine_inc_i)
-          - CL_JOB_COUNT_BITS'(quarantine_dec_i);
+          + CL_JOB_COUNT_BITS'(hold) - CL_JOB_COUNT_BITS'(quarantine_dec_i)
+          - CL_JOB_COUNT_BITS'(release_q);
     end
   end
 
@@ -157,5 +204,20 @@ module cl_sched_gen
   // A registered flag never says ended while the head waits
   `CL_ASSERT(cl_sched_gen_soft_waits_kept, (soft_known_q && soft_waits_d) |-> soft_waits_q)
   `CL_ASSERT(cl_sched_gen_xor_waits_kept, (xor_known_q && xor_waits_d) |-> xor_waits_q)
+
+  // Soft and XOR queue entries keep their context and generation
+  `CL_ASSERT(cl_sched_gen_alloc_unqueued, alloc_i |-> !(queued_q[step_job] || held_q[step_job]))
+  `CL_ASSERT(cl_sched_gen_one_entry, queued_push |-> !queued_q[step_job])
+  `CL_ASSERT(cl_sched_gen_one_pop, !(queue_pop_i[CL_QUEUE_SOFT] && queue_pop_i[CL_QUEUE_XOR]))
+  `CL_ASSERT(cl_sched_gen_pop_queued, queued_pop |-> queued_q[pop_job])
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_gen_soft_head_current,
+             queue_valid_i[CL_QUEUE_SOFT]
+             |-> (gen_q[queue_head_i[CL_QUEUE_SOFT].job] == queue_head_i[CL_QUEUE_SOFT].gen))
+  `CL_ASSERT(cl_sched_gen_xor_head_current,
+             queue_valid_i[CL_QUEUE_XOR]
+             |-> (gen_q[queue_head_i[CL_QUEUE_XOR].job] == queue_head_i[CL_QUEUE_XOR].gen))
+  // verilog_format: on
+  `CL_ASSERT(cl_sched_gen_release_alone, release_q |-> !free_i)
 
 endmodule

@@ -1,0 +1,42 @@
+# Unit testbench of cl_sched (Verilator)
+BUILD ?= build
+
+TB_SCHED_DIR := dv/tb/sched
+TB_SCHED_OUT := $(BUILD)/tb_sched
+TB_SCHED_BIN := $(TB_SCHED_OUT)/obj/cl_tb_sched
+TB_SCHED_TESTS ?= soft_wrap xor_wrap
+
+# The scheduler does not depend on the circulant size, so the smaller code
+# package is enough
+TB_SCHED_RTL := \
+  rtl/pkg/cl_code_pkg_z256.sv \
+  rtl/pkg/cl_pkg.sv \
+  rtl/pkg/cl_ram_tiling_pkg.sv \
+  rtl/pkg/cl_job_pkg.sv \
+  $(sort $(wildcard rtl/common/*.sv)) \
+  $(sort $(wildcard rtl/sched/*.sv))
+
+TB_SCHED_SV := $(TB_SCHED_DIR)/cl_tb_sched.vlt $(TB_SCHED_DIR)/cl_tb_sched.sv
+TB_SCHED_DEPS := $(TB_SCHED_SV) $(TB_SCHED_RTL)
+
+TB_SCHED_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
+  --top-module cl_tb_sched --build-jobs 2 +incdir+rtl/common -CFLAGS -O1
+
+.PHONY: tb-sched tb-sched-build
+
+tb-sched-build: $(TB_SCHED_BIN)
+
+$(TB_SCHED_BIN): $(TB_SCHED_DEPS)
+	mkdir -p $(TB_SCHED_OUT)
+	verilator $(TB_SCHED_VFLAGS) --Mdir $(TB_SCHED_OUT)/obj -o cl_tb_sched \
+	  $(TB_SCHED_RTL) $(TB_SCHED_SV) > $(TB_SCHED_OUT)/build.log 2>&1 \
+	  || { tail -n 60 $(TB_SCHED_OUT)/build.log; exit 1; }
+
+tb-sched: $(TB_SCHED_BIN)
+	mkdir -p $(TB_SCHED_OUT)/run
+	for test in $(TB_SCHED_TESTS); do \
+	  log=$(TB_SCHED_OUT)/run/$$test.log; \
+	  $(TB_SCHED_BIN) +test=$$test > $$log 2>&1 \
+	    || { tail -n 40 $$log; echo "tb-sched: $$test failed"; exit 1; }; \
+	  grep -h "tb_sched:" $$log; \
+	done
