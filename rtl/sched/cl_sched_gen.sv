@@ -70,23 +70,28 @@ module cl_sched_gen
   logic    [CL_JOBS-1:0] queued_q;
   logic    [CL_JOBS-1:0] held_q;
   logic                  queued_push;
-  logic                  queued_pop;
-  cl_job_t               pop_job;
+  cl_job_t               soft_head_job;
+  cl_job_t               xor_head_job;
   logic                  hold;
+  logic                  soft_head_held;
+  logic                  xor_head_held;
   logic                  release_d;
   logic                  release_q;
   cl_job_t               release_job_q;
 
   assign queued_push = queue_push_i[CL_QUEUE_SOFT] || queue_push_i[CL_QUEUE_XOR];
-  assign queued_pop = queue_pop_i[CL_QUEUE_SOFT] || queue_pop_i[CL_QUEUE_XOR];
-  assign pop_job = queue_pop_i[CL_QUEUE_SOFT] ? queue_head_i[CL_QUEUE_SOFT].job
-                                              : queue_head_i[CL_QUEUE_XOR].job;
+  assign soft_head_job = queue_head_i[CL_QUEUE_SOFT].job;
+  assign xor_head_job = queue_head_i[CL_QUEUE_XOR].job;
 
   // A context freed while its entry waits is held until the entry is popped.
   // The popped entry is the next step event, which never frees a context, so
-  // the release has the free list's push to itself in the next cycle.
+  // the release has the free list's push to itself in the next cycle. The
+  // lookups use the heads alone and the late pop only picks between them.
   assign hold = free_i && queued_q[step_job];
-  assign release_d = queued_pop && (held_q[pop_job] || (hold && (step_job == pop_job)));
+  assign soft_head_held = held_q[soft_head_job] || (hold && (step_job == soft_head_job));
+  assign xor_head_held = held_q[xor_head_job] || (hold && (step_job == xor_head_job));
+  assign release_d = (queue_pop_i[CL_QUEUE_SOFT] && soft_head_held)
+      || (queue_pop_i[CL_QUEUE_XOR] && xor_head_held);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,11 +101,15 @@ module cl_sched_gen
       release_job_q <= '0;
     end else begin
       if (queued_push) queued_q[step_job] <= 1'b1;
-      if (queued_pop) queued_q[pop_job] <= 1'b0;
+      if (queue_pop_i[CL_QUEUE_SOFT]) queued_q[soft_head_job] <= 1'b0;
+      if (queue_pop_i[CL_QUEUE_XOR]) queued_q[xor_head_job] <= 1'b0;
       if (hold) held_q[step_job] <= 1'b1;
-      if (release_d) held_q[pop_job] <= 1'b0;
+      if (queue_pop_i[CL_QUEUE_SOFT] && soft_head_held) held_q[soft_head_job] <= 1'b0;
+      if (queue_pop_i[CL_QUEUE_XOR] && xor_head_held) held_q[xor_head_job] <= 1'b0;
       release_q <= release_d;
-      if (release_d) release_job_q <= pop_job;
+      if (release_d) begin
+        release_job_q <= queue_pop_i[CL_QUEUE_SOFT] ? soft_head_job : xor_head_job;
+      end
     end
   end
 
@@ -165,10 +174,10 @@ module cl_sched_gen
   logic xor_known_q;
   logic xor_waits_q;
 
-  assign soft_waits_d = jobs_open_i[queue_head_i[CL_QUEUE_SOFT].job]
-      && (gen_q[queue_head_i[CL_QUEUE_SOFT].job] == queue_head_i[CL_QUEUE_SOFT].gen);
-  assign xor_waits_d = jobs_open_i[queue_head_i[CL_QUEUE_XOR].job]
-      && (gen_q[queue_head_i[CL_QUEUE_XOR].job] == queue_head_i[CL_QUEUE_XOR].gen);
+  assign soft_waits_d = jobs_open_i[soft_head_job]
+      && (gen_q[soft_head_job] == queue_head_i[CL_QUEUE_SOFT].gen);
+  assign xor_waits_d = jobs_open_i[xor_head_job]
+      && (gen_q[xor_head_job] == queue_head_i[CL_QUEUE_XOR].gen);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,14 +218,15 @@ module cl_sched_gen
   `CL_ASSERT(cl_sched_gen_alloc_unqueued, alloc_i |-> !(queued_q[step_job] || held_q[step_job]))
   `CL_ASSERT(cl_sched_gen_one_entry, queued_push |-> !queued_q[step_job])
   `CL_ASSERT(cl_sched_gen_one_pop, !(queue_pop_i[CL_QUEUE_SOFT] && queue_pop_i[CL_QUEUE_XOR]))
-  `CL_ASSERT(cl_sched_gen_pop_queued, queued_pop |-> queued_q[pop_job])
+  `CL_ASSERT(cl_sched_gen_soft_pop_queued, queue_pop_i[CL_QUEUE_SOFT] |-> queued_q[soft_head_job])
+  `CL_ASSERT(cl_sched_gen_xor_pop_queued, queue_pop_i[CL_QUEUE_XOR] |-> queued_q[xor_head_job])
   // verilog_format: off
   `CL_ASSERT(cl_sched_gen_soft_head_current,
              queue_valid_i[CL_QUEUE_SOFT]
-             |-> (gen_q[queue_head_i[CL_QUEUE_SOFT].job] == queue_head_i[CL_QUEUE_SOFT].gen))
+             |-> (gen_q[soft_head_job] == queue_head_i[CL_QUEUE_SOFT].gen))
   `CL_ASSERT(cl_sched_gen_xor_head_current,
              queue_valid_i[CL_QUEUE_XOR]
-             |-> (gen_q[queue_head_i[CL_QUEUE_XOR].job] == queue_head_i[CL_QUEUE_XOR].gen))
+             |-> (gen_q[xor_head_job] == queue_head_i[CL_QUEUE_XOR].gen))
   // verilog_format: on
   `CL_ASSERT(cl_sched_gen_release_alone, release_q |-> !free_i)
 
