@@ -326,7 +326,8 @@ decode fails.
 8. cl_sched frees the staging slot, writes the entry back to the history
    table, latches the outcome and queues the completion. cl_regs writes it
    into the ring when there is room, and the context goes back to the free
-   list, or into quarantine while senses of the job are still outstanding.
+   list, or into quarantine while senses of the job are still outstanding
+   or its entry is still in the soft slot or XOR start queue.
 
 Flow control and ordering
 -------------------------
@@ -368,13 +369,30 @@ assertions over shadow state in ``cl_sched_rules``, which is left out when
 assertions are off.
 
 An entry of the soft slot or XOR start queue whose job has ended by the time
-it reaches the head leaves the queue without a slot or lane. Whether the head still waits is a
-64-way lookup behind the queue's own read, too slow for the pick, so it is
-registered. A new head (after a pop, or a push into an empty queue) is
-therefore held for one cycle before it can be granted, and a job stays one
-cycle longer in SOFT_WAIT or XOR_WAIT than the slot or lane alone would
-keep it. The flag can only go stale from waiting to ended, which at worst
-holds a head for one more cycle.
+it reaches the head leaves the queue without a slot or lane. Whether the
+head still waits is a 64-way lookup behind the queue's own read, too slow
+for the pick, so it is registered. A new head (after a pop, or a push into
+an empty queue) is therefore held for one cycle before it can be granted,
+and a job stays one cycle longer in SOFT_WAIT or XOR_WAIT than the slot or
+lane alone would keep it. The flag can only go stale from waiting to ended,
+which at worst holds a head for one more cycle.
+
+The lookup compares the entry's generation with its context's, which is
+only sound while the context has not been reused since the entry was
+pushed. Generations have 4 bits, so an entry left behind a long wait would
+otherwise look live again to the 16th later job of its context, and that job
+would get a slot or lane ahead of the jobs that asked before it. We avoid
+this by never reusing such a context. ``cl_sched_gen`` keeps a bit per
+context that says it has an entry in either queue (a job is in at most one
+of them at a time). A context freed while its bit is set is held off the
+free list and counted as quarantined, and it goes onto the free list in the
+cycle after its entry is popped. The free list's push is always available
+in that cycle, because the popped entry is the step stage's next event and
+a pop never frees a context. For example, a SOFT2 job aborted while it waits
+behind a live head keeps its context quarantined until that head has been
+given a slot and the dead entry has left the queue. The scheduler's unit
+testbench (``make tb-sched``) runs this case for both queues, with enough
+descriptors after the abort that a freed context would be reused 16 times.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and

@@ -25,6 +25,11 @@ Testbenches
        fills the banks at a random rate, and a post player with random
        back-pressure and late bank releases; every decode is compared with
        ``cl_decode`` (decoded bits, channel bits, iterations, converged flag)
+   * - scheduler (``dv/tb/sched``, ``make tb-sched``)
+     - cl_sched
+     - directed drivers of descriptors, aborts, sense results and list
+       errors that keep the other inputs idle and every output ready, and
+       acknowledge each abort two cycles after it goes out
    * - top level (``dv/tb/top``, ``make tb-top``)
      - cl_top
      - a channel sequencer model driven by the NAND model (per-die queues,
@@ -34,7 +39,7 @@ Testbenches
        AXI4-Lite driver, a completion-ring reader and a scoreboard that runs
        the ladder model for every job
 
-Both start from a random initial state (``+verilator+rand+reset+2``), run
+All three start from a random initial state (``+verilator+rand+reset+2``), run
 with assertions on and stop on a cycle watchdog. Each run ends with a line
 ``N passed, N failed``. In the top-level testbench each test sets a cycle
 budget of about twice what a passing run at Z = 256 uses, a quarter more
@@ -216,6 +221,14 @@ Tests
      - the same checks with the model told which options are built, so a
        walk starts at entry 0 without history and the XOR bit is ignored
        without XOR
+   * - scheduler ``soft_wrap``, ``xor_wrap``
+     - every soft slot (or XOR lane) held, three jobs waiting for one and
+       the middle one aborted, then up to 1,088 bad descriptors one at a time, so
+       that a freed context would be reused 16 times and its next job would
+       carry the aborted job's generation. The waiting jobs must get their
+       slots (lanes) in the order in which they asked, the aborted job's
+       context must be quarantined until the queue has passed its entry,
+       and the block must end idle with nothing quarantined
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND

@@ -511,7 +511,7 @@ module cl_tb_sched;
     endcase
     drain();
 
-    $display("tb_sched: test %s, %0d checks, %0d failures", test, checks, failures);
+    $display("tb_sched: test %s, %0d passed, %0d failed", test, checks - failures, failures);
     if (failures != 0) $fatal(1, "FAIL");
     $finish;
   end

@@ -36,7 +36,7 @@ tb-sched: $(TB_SCHED_BIN)
 	mkdir -p $(TB_SCHED_OUT)/run
 	for test in $(TB_SCHED_TESTS); do \
 	  log=$(TB_SCHED_OUT)/run/$$test.log; \
-	  $(TB_SCHED_BIN) +test=$$test > $$log 2>&1 \
+	  $(TB_SCHED_BIN) +verilator+rand+reset+2 +verilator+seed+1 +test=$$test > $$log 2>&1 \
 	    || { tail -n 40 $$log; echo "tb-sched: $$test failed"; exit 1; }; \
 	  grep -h "tb_sched:" $$log; \
 	done
