@@ -1,11 +1,4 @@
-// Unit testbench of cl_sched: jobs that wait for a soft slot or an XOR lane
-//
-// Each test fills the slots or lanes, queues three waiting jobs and aborts
-// the middle one, so its entry is left dead behind a live head. Bad
-// descriptors then go through one at a time until the aborted job's context
-// has been reused 15 times, and the next job lands there with the aborted
-// job's generation whenever the context is reused at all. The waiting jobs
-// must still get their slots or lanes in the order in which they asked.
+// Unit testbench of cl_sched
 `timescale 1ns / 100ps
 
 module cl_tb_sched;
@@ -358,6 +351,11 @@ module cl_tb_sched;
           "%s in request order: expected %p, given %p", what, expected, seen));
   endtask
 
+  // Each test fills the slots or lanes, queues three waiting jobs and aborts
+  // the middle one, so its entry is left dead behind a live head. If the
+  // aborted job's context is freed, the rotation reuses it until its next job
+  // carries the aborted job's generation again. The waiting jobs must still
+  // be served in the order in which they asked.
   task automatic test_soft();
     int unsigned holder [CL_SOFT_SLOTS];
     int unsigned first;
@@ -384,10 +382,8 @@ module cl_tb_sched;
     wait_done(dead);
     check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
     settle();
-    check(
-        quarantined == 1, $sformatf(
-        "context of the aborted job quarantined while its entry waits, %0d quarantined", quarantined
-        ));
+    check(quarantined == 1, $sformatf(
+          "aborted job's context quarantined, %0d quarantined", quarantined));
 
     rotate(jobs[dead].context_index, reuses);
     send_desc(CL_STEP_SOFT2, 1'b0, third);
@@ -432,10 +428,8 @@ module cl_tb_sched;
     wait_done(dead);
     check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
     settle();
-    check(
-        quarantined == 1, $sformatf(
-        "context of the aborted job quarantined while its entry waits, %0d quarantined", quarantined
-        ));
+    check(quarantined == 1, $sformatf(
+          "aborted job's context quarantined, %0d quarantined", quarantined));
 
     rotate(jobs[dead].context_index, reuses);
     send_desc(CL_STEP_XOR, 1'b0, third);
