@@ -13,7 +13,6 @@ module fv_arb_rr (
   localparam int unsigned AcceptWait = 2;
   localparam int unsigned Bound = N * (AcceptWait + 1);
 
-  logic              init_q = 1'b1;
   logic              rst_ni;
   logic [N-1:0]      grant;
   logic [  1:0]      grant_index;
@@ -22,11 +21,11 @@ module fv_arb_rr (
   logic [N-1:0][3:0] wait_q;
   logic [  1:0]      unaccepted_q;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   cl_arb_rr #(
       .N(N)

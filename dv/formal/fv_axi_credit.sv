@@ -16,7 +16,6 @@ module fv_axi_credit
   localparam int unsigned Cap = 24;
   localparam int unsigned Clients = CL_RD_CLIENTS + CL_WR_CLIENTS;
 
-  logic                          init_q = 1'b1;
   logic                          rst_ni;
   logic [CL_RD_CLIENTS-1:0]      rd_allow;
   logic [CL_WR_CLIENTS-1:0]      wr_allow;
@@ -25,11 +24,11 @@ module fv_axi_credit
   logic [      Clients-1:0]      allow;
   logic [      Clients-1:0][5:0] held_q;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   cl_axi_credit #(
       .OUTSTANDING(Outstanding),

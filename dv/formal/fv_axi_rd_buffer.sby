@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_ram_1r1w.sv cl_fifo.sv cl_axi_rd_buffer.sv fv_axi_rd_buffer.sv --top fv_axi_rd_buffer
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_ram_1r1w.sv cl_fifo.sv cl_axi_rd_buffer.sv fv_reset.sv fv_axi_rd_buffer.sv --top fv_axi_rd_buffer
 prep -top fv_axi_rd_buffer
 
 [files]
@@ -18,4 +18,5 @@ fv_assert.svh
 ../../rtl/common/cl_ram_1r1w.sv
 ../../rtl/common/cl_fifo.sv
 ../../rtl/axi/cl_axi_rd_buffer.sv
+fv_reset.sv
 fv_axi_rd_buffer.sv

@@ -7,7 +7,7 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_fifo.sv cl_ram_1r1w.sv cl_axi_split.sv cl_axi_front.sv cl_arb_rr.sv cl_axi_addr.sv cl_axi_request.sv cl_axi_wr_buffer.sv cl_axi_wr.sv fv_axi_wr.sv --top fv_axi_wr
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_fifo.sv cl_ram_1r1w.sv cl_axi_split.sv cl_axi_front.sv cl_arb_rr.sv cl_axi_addr.sv cl_axi_request.sv cl_axi_wr_buffer.sv cl_axi_wr.sv fv_reset.sv fv_axi_wr.sv --top fv_axi_wr
 prep -top fv_axi_wr
 
 [files]
@@ -24,4 +24,5 @@ fv_assert.svh
 ../../rtl/axi/cl_axi_request.sv
 ../../rtl/axi/cl_axi_wr_buffer.sv
 ../../rtl/axi/cl_axi_wr.sv
+fv_reset.sv
 fv_axi_wr.sv

@@ -23,14 +23,13 @@ module fv_axi_wr
   localparam int unsigned Clients = CL_WR_CLIENTS;
   localparam int unsigned Depth = 4;
 
-  logic init_q = 1'b1;
   logic rst_ni;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   logic                                    awvalid;
   logic        [  CL_AXI_ID_BITS-1:0]      awid;

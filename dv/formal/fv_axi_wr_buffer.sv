@@ -20,15 +20,17 @@ module fv_axi_wr_buffer
 
   typedef logic [CountBits-1:0] count_t;
 
-  logic       init_q = 1'b1;
   logic       rst_ni;
   logic [3:0] pick_q;
 
   // A restart resets the block and the checks, with a new pick
-  assign rst_ni = !(init_q || restart_i);
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(restart_i),
+      .rst_no   (rst_ni)
+  );
 
   always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
     if (!rst_ni) pick_q <= pick_i;
   end
 

@@ -27,14 +27,13 @@ module fv_dmem_dispatch
   localparam int unsigned PerEngine = CL_BANKS_PER_ENGINE;
   localparam int unsigned Banks = Engines * PerEngine;
 
-  logic init_q = 1'b1;
   logic rst_ni;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   logic                        dec_req_ready;
   logic                        dmem_evt_valid;

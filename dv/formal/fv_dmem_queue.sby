@@ -7,7 +7,7 @@ timeout 900
 abc pdr
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_ram_1r1w.sv cl_dmem_queue.sv fv_dmem_queue.sv --top fv_dmem_queue
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_ram_1r1w.sv cl_dmem_queue.sv fv_reset.sv fv_dmem_queue.sv --top fv_dmem_queue
 prep -top fv_dmem_queue
 
 [files]
@@ -15,4 +15,5 @@ prep -top fv_dmem_queue
 fv_assert.svh
 ../../rtl/common/cl_ram_1r1w.sv
 ../../rtl/dmem/cl_dmem_queue.sv
+fv_reset.sv
 fv_dmem_queue.sv

@@ -13,7 +13,6 @@ module fv_fifo (
   localparam int unsigned CountBits = 5;
 
   // Reset in the first cycle, then a pick held for the whole run
-  logic                 init_q = 1'b1;
   logic                 rst_ni;
   logic [          3:0] pick_q;
   logic                 push_ready;
@@ -27,11 +26,14 @@ module fv_fifo (
   logic                 push;
   logic                 pop;
 
-  assign rst_ni = !init_q;
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-    if (init_q) pick_q <= pick_i;
+    if (!rst_ni) pick_q <= pick_i;
   end
 
   cl_fifo #(

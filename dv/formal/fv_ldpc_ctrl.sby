@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_ldpc_pkg.sv cl_ldpc_issue.sv cl_ldpc_rows.sv cl_ldpc_ctrl.sv fv_ldpc_ctrl.sv --top fv_ldpc_ctrl
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_ldpc_pkg.sv cl_ldpc_issue.sv cl_ldpc_rows.sv cl_ldpc_ctrl.sv fv_reset.sv fv_ldpc_ctrl.sv --top fv_ldpc_ctrl
 prep -top fv_ldpc_ctrl
 
 [files]
@@ -19,4 +19,5 @@ fv_assert.svh
 ../../rtl/ldpc/cl_ldpc_issue.sv
 ../../rtl/ldpc/cl_ldpc_rows.sv
 ../../rtl/ldpc/cl_ldpc_ctrl.sv
+fv_reset.sv
 fv_ldpc_ctrl.sv

@@ -21,14 +21,13 @@ module fv_sched_abort
     input logic                 done_grant_i
 );
 
-  logic init_q = 1'b1;
   logic rst_ni;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   logic                        abort_req_ready;
   logic                        request;

@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv fv_ram_ecc_free.sv cl_soft_slots.sv fv_soft_slots.sv --top fv_soft_slots
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv fv_ram_ecc_free.sv cl_soft_slots.sv fv_reset.sv fv_soft_slots.sv --top fv_soft_slots
 setundef -undriven -anyseq
 prep -top fv_soft_slots
 
@@ -18,4 +18,5 @@ fv_assert.svh
 ../../rtl/pkg/cl_pkg.sv
 fv_ram_ecc_free.sv
 ../../rtl/soft/cl_soft_slots.sv
+fv_reset.sv
 fv_soft_slots.sv

@@ -25,14 +25,13 @@ module fv_soft_slots
   localparam int unsigned Planes = CL_SOFT_PLANES;
   localparam int unsigned Senses = CL_SOFT_SENSES;
 
-  logic init_q = 1'b1;
   logic rst_ni;
 
-  assign rst_ni = !init_q;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk_i    (clk_i),
+      .restart_i(1'b0),
+      .rst_no   (rst_ni)
+  );
 
   logic                        tap_ready;
   cl_soft_valid_t [ Slots-1:0] valid;
