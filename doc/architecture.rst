@@ -254,9 +254,8 @@ pass with the table built from the ASAP7 macro models, whose read data is
 random outside the cycle after a read (``make tb-vref TB_VREF_MACROS=1``).
 ``make fv-vref`` proves for one search at Z = 256, with free counts, center
 and sweep step, that the request is taken, the response comes at exactly 27
-cycles and carries the request's owner. The same run with the best vector
-compared to a reference (``TB_VREF_FV_VALUE=1``) was still undecided after
-30 minutes, so the arithmetic rests on the simulation alone.
+cycles with the request's owner, and its best vector is the one the VALLEY
+step defines, ties and saturation included.
 
 Valley and soft steps (cl_sched)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -557,9 +557,9 @@ Proofs
 ``dv/formal`` around one unit, and then runs the same properties as
 concurrent assertions in Verilator for 200,000 cycles of random stimulus
 (``fv_sim`` for the first three harnesses, ``fv_sim_block`` for the rest).
-It ends with ``make fv-vref``. A proof that ends UNKNOWN, FAIL, ERROR or in
-its time-out fails the target, and so does a failed assertion in either
-simulation. ``make formal`` is part of ``make ci``.
+A proof that ends UNKNOWN, FAIL, ERROR or in its time-out fails the target,
+and so does a failed assertion in either simulation. ``make formal`` is part
+of ``make ci``, and ``make fv-vref`` runs the valley search proof alone.
 
 A harness drives the unit from free inputs and keeps them to the unit's
 rules itself, for example by passing a claim only for a free slot, so the
@@ -569,11 +569,23 @@ drivers keep only to what the harnesses require. Data properties follow one
 item picked by a free input that is fixed after reset (push number k), with
 counters of pushes and pops and 4-bit data. Where a harness needs the
 unit's internal state to make the induction go through, it asserts that
-state against its own counters, so those lines are checked too.
+state against its own counters, so those lines are checked too. Every
+harness takes its reset from ``fv_reset``, which holds reset in the first
+cycle and whenever the harness's restart input is high.
 
 Most proofs are unbounded: k-induction with smtbmc and Yices, or PDR in ABC
 where the induction would need the tracked item's place in the storage. The
 depth given for a k-induction is that of its base case and induction step.
+The valley search proof is a BMC of one search from reset, which ends with
+its response, so 32 cycles cover the whole search. Its harness also asserts
+every pipeline stage against the same step of the reference (each bin, each
+smoothed bin, the running minimum and its bin, and the best bin of each
+level). smtbmc assumes an assertion in the later cycles once it has been
+proven, so each cycle's check only relates one stage to the next. With the
+best vector compared alone, Yices had not finished after 30 minutes. With
+the stage checks, Yices took 42 s for the first cycle that compares two
+smoothed bins and longer for each cycle after it, while Bitwuzla finishes
+the whole proof in about 35 s, so the proof runs on Bitwuzla.
 The times are the process time of each proof in one ``make formal`` run on
 the shared 8-core machine, on which the whole target took 174 s of CPU time.
 
@@ -701,12 +713,18 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        ID
      - PDR
      - 3 s
-   * - ``cl_fv_vref_search`` (``make fv-vref``)
-     - cl_vref_search at Z = 256, one search
-     - the handshake, the 27-cycle latency and the owner of the response
-     - as in ``dv/tb/vref``
-     - BMC, 32 cycles
-     - 2 s
+   * - ``fv_vref_search``
+     - cl_vref_search at Z = 256 (15-bit counts), one search from reset
+     - the request is taken, the response comes exactly 27 cycles later
+       with the request's owner, and its best vector is the one the VALLEY
+       step defines from the 21 counts, the center and the sweep step, ties
+       and saturation included
+     - page type 0 to 2; the job's table words are read one cycle after
+       the read enable, with the request's generation; counts, center,
+       owner and sweep step are free and held for the search, and the data
+       registers of the pipeline start with free values
+     - BMC, 32 cycles, Bitwuzla
+     - 35 s
 
 Each proof was also run against a planted fault in a copy of its unit
 under ``build/``, and each failed: for the new harnesses, a slot write kept
@@ -716,11 +734,12 @@ popped together with a soft one, a completion requested after the first
 acknowledge, an abort ignored while the decode runs, the earlier
 beats' errors dropped from a burst record, a write pointer held on a
 simultaneous read, and a request's error taken from its last burst only.
+The valley search proof fails on a tie given to the higher bin and on a
+wrong midpoint for the last bin, and its Verilator run fails on the tie.
 The decode bank proof does not cover the request queues, which are proven
 on their own at 2 RAM entries, so that a queued decode reaches exactly one
 load through the two proofs together. The hard queue's 64 entries are not
-proven at that size. The search result of the valley search
-(``TB_VREF_FV_VALUE=1``) is not proved, as listed in the README. The
+proven at that size. The
 scheduler's exclusive ownership of contexts and slots and its exactly-once
 completion are checked by assertions and the scoreboard only.
 

@@ -5,6 +5,7 @@ module fv_sim_block
   import cl_code_pkg::*;
   import cl_pkg::*;
   import cl_ldpc_pkg::*;
+  import cl_valley_pkg::*;
 ;
 
   localparam int unsigned Cycles = 200000;
@@ -234,6 +235,20 @@ module fv_sim_block
       .allow_i            (axi_allow)
   );
 
+  // cl_vref_search
+  logic                                       vref_restart = 1'b0;
+  cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] vref_ones = '0;
+  cl_valley_req_t                             vref_request = '0;
+  cl_valley_sweep_t                           vref_sweep = '0;
+
+  fv_vref_search u_vref (
+      .clk_i    (clk),
+      .restart_i(vref_restart),
+      .ones_i   (vref_ones),
+      .request_i(vref_request),
+      .sweep_i  (vref_sweep)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -250,6 +265,8 @@ module fv_sim_block
   int rd_picks = 0;
   int wr_picks = 0;
   int write_responses = 0;
+  int vref_searches = 0;
+  int vref_ties = 0;
 
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
@@ -260,6 +277,19 @@ module fv_sim_block
     if (u_rd.pop && (u_rd.beats_out_q == 5'(u_rd.pick_q))) rd_picks++;
     if (u_wr.pick_read_q) wr_picks++;
     if ((u_axi_wr.resp_valid & u_axi_wr.wr_resp_ready_i) != '0) write_responses++;
+    if (u_vref.rst_ni && u_vref.response_due) begin
+      logic tied;
+      tied = 1'b0;
+      for (int slot = 0; slot < u_vref.levels; slot++) begin
+        for (int k = 0; k < CL_VALLEY_BINS; k++) begin
+          if ((k != u_vref.best_of[slot][CL_VALLEY_BINS])
+              && (u_vref.smoothed[slot][k] == u_vref.smoothed[slot][u_vref.best_of[slot][CL_VALLEY_BINS]]))
+            tied = 1'b1;
+        end
+      end
+      vref_searches++;
+      if (tied) vref_ties++;
+    end
   end
 
   // Inputs change after the rising edge
@@ -382,12 +412,38 @@ module fv_sim_block
     axi_hold_b = ($urandom_range(0, 7) == 0);
     axi_allow = CL_WR_CLIENTS'($urandom);
 
+    // One search every 32 cycles. Counts of a narrow range make ties common,
+    // and centers near the ends make the offsets saturate.
+    vref_restart = (cycle % 32 == 8);
+    begin
+      int spread;
+      spread = ($urandom_range(0, 1) == 0) ? 3 : (1 << CL_ZERO_COUNT_BITS) - 1;
+      for (int i = 0; i < CL_SWEEP_SENSES_MAX; i++) begin
+        vref_ones[i] = cl_count_t'($urandom_range(0, spread));
+      end
+    end
+    vref_request = cl_valley_req_t'({$urandom, $urandom});
+    vref_request.page_type = cl_page_type_e'($urandom_range(0, 2));
+    for (int level = 0; level < CL_LEVELS; level++) begin
+      unique case ($urandom_range(
+          0, 3
+      ))
+        0: vref_request.center[level] = cl_offset_t'(127 - $urandom_range(0, 3));
+        1: vref_request.center[level] = cl_offset_t'(-128 + $urandom_range(0, 3));
+        default: ;
+      endcase
+    end
+    vref_sweep = ($urandom_range(0, 1) == 0) ? cl_valley_sweep_t'($urandom_range(0, 8)) :
+        cl_valley_sweep_t'($urandom);
+
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
       $display(
           "fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
           ctrl_aborts, rd_picks, wr_picks, write_responses);
+      $display("fv_sim_block: %0d valley searches, %0d of them with a tie", vref_searches,
+               vref_ties);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end

@@ -61,22 +61,3 @@ tb-vref: $(TB_VREF_BIN)
 	  done; \
 	  echo "tb-vref: $$run count caught by $(TB_VREF_ASSERTS)"; \
 	done
-
-# Formal run of one search of cl_vref_search at Z = 256, 32 cycles deep. It
-# proves the handshake, the 27-cycle latency and the owner of the response.
-# TB_VREF_FV_VALUE=1 adds the best vector against a reference written from
-# doc/ladder.rst, which the solver has not decided within its 30 minutes.
-TB_VREF_FV_OUT := $(BUILD)/fv_vref/run
-TB_VREF_FV_VALUE ?= 0
-TB_VREF_FV_FILES := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
-  rtl/vref/cl_valley_pkg.sv rtl/vref/cl_vref_search.sv $(TB_VREF_DIR)/cl_fv_vref_search.sv
-
-.PHONY: fv-vref
-
-fv-vref:
-	rm -rf $(TB_VREF_FV_OUT)
-	mkdir -p $(TB_VREF_FV_OUT)
-	printf '%s\n' +incdir+$(abspath rtl/common) $(abspath $(TB_VREF_FV_FILES)) > $(TB_VREF_FV_OUT)/files.f
-	sed 's/@DEFINES@/$(if $(filter 1,$(TB_VREF_FV_VALUE)),-DCL_FV_VALUE)/' \
-	  $(TB_VREF_DIR)/cl_fv_vref_search.sby > $(TB_VREF_FV_OUT)/search.sby
-	cd $(TB_VREF_FV_OUT) && TMPDIR=/tmp sby -f search.sby
