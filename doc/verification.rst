@@ -569,7 +569,11 @@ drivers keep only to what the harnesses require. Data properties follow one
 item picked by a free input that is fixed after reset (push number k), with
 counters of pushes and pops and 4-bit data. Where a harness needs the
 unit's internal state to make the induction go through, it asserts that
-state against its own counters, so those lines are checked too. Every
+state against its own counters, so those lines are checked too. The
+request queue harness, for example, asserts that pushes minus pops equal
+the entries in the head, the RAM read in flight and the RAM, and where the
+picked entry sits with its data, key and alive bit, which lets a
+k-induction of depth 4 prove the queue at its full 64 entries. Every
 harness takes its reset from ``fv_reset``, which holds reset in the first
 cycle and whenever the harness's restart input is high.
 
@@ -582,12 +586,15 @@ every pipeline stage against the same step of the reference (each bin, each
 smoothed bin, the running minimum and its bin, and the best bin of each
 level). smtbmc assumes an assertion in the later cycles once it has been
 proven, so each cycle's check only relates one stage to the next. With the
-best vector compared alone, Yices had not finished after 30 minutes. With
-the stage checks, Yices took 42 s for the first cycle that compares two
-smoothed bins and longer for each cycle after it, while Bitwuzla finishes
-the whole proof in about 35 s, so the proof runs on Bitwuzla.
-The times are the process time of each proof in one ``make formal`` run on
-the shared 8-core machine, on which the whole target took 174 s of CPU time.
+best vector compared alone, Yices had not finished after 30 minutes and
+Bitwuzla not after 12 minutes. With the stage checks, Yices took 42 s for
+the first cycle that compares two smoothed bins and longer for each cycle
+after it, while Bitwuzla finishes the whole proof in about 40 s, so the
+proof runs on Bitwuzla.
+
+The times are the process time of each proof in one ``make -j2 formal`` run
+on the shared 8-core machine, on which the whole target took 211 s of CPU
+time.
 
 .. list-table::
    :header-rows: 1
@@ -614,7 +621,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a request stays up until it is served, and a grant is accepted within
        two cycles
      - k-induction, 16
-     - 1 s
+     - 0 s
    * - ``fv_axi_credit``
      - cl_axi_credit with the shipped sizes
      - at most 32 bursts outstanding, at most 24 per client, the shared pool
@@ -623,7 +630,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        asserts), a burst issues only when allowed and ends only when one is
        outstanding
      - k-induction, 8
-     - 10 s
+     - 11 s
    * - ``fv_soft_slots``
      - cl_soft_slots, 4 slots at Z = 256, taps of any owner to any slot
      - a claimed slot reports exactly its claimer as owner; every plane
@@ -635,7 +642,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        claimed slot, and a slot is not claimed and released together. The
        plane RAMs are stand-ins with free read data and check flags
      - k-induction, 6
-     - 1 s
+     - 2 s
    * - ``fv_dmem_queue``
      - cl_dmem_queue with 2 RAM entries (the soft request queue), 4-bit
        entries and 2-bit keys
@@ -645,8 +652,14 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        and the head is never empty for two cycles in a row while entries
        are held
      - none; checked over the first 15 pushes
-     - PDR
-     - 43 s
+     - k-induction, 4
+     - 1 s
+   * - ``fv_dmem_queue_hard``
+     - the same harness with 64 RAM entries (the hard request queue)
+     - as above for any k below 128, with at most 66 entries held
+     - none; checked over the first 255 pushes
+     - k-induction, 4
+     - 11 s
    * - ``fv_dmem_dispatch``
      - cl_dmem_dispatch, 2 engines of 2 banks, with stand-ins for its two
        request queues whose outputs are free
@@ -672,7 +685,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        the job is open (its outcome not latched), closing it as it takes it;
        each unit acknowledges once; a job opens only when closed
      - k-induction, 10
-     - 5 s
+     - 7 s
    * - ``fv_ldpc_ctrl``
      - cl_ldpc_ctrl at Z = 256, one lane group
      - after an abort no APP read for an edge, no Q FIFO read and no done,
@@ -692,7 +705,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 34 s
+     - 39 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
@@ -701,7 +714,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a burst claims only buffered beats, and the W side reads only
        claimed ones
      - PDR
-     - 34 s
+     - 50 s
    * - ``fv_axi_wr``
      - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
        per client, requests of 1 to 4 beats near a 4 KB boundary
@@ -712,7 +725,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a B response only for a burst whose address was taken, in order per
        ID
      - PDR
-     - 3 s
+     - 4 s
    * - ``fv_vref_search``
      - cl_vref_search at Z = 256 (15-bit counts), one search from reset
      - the request is taken, the response comes exactly 27 cycles later
@@ -724,7 +737,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        owner and sweep step are free and held for the search, and the data
        registers of the pipeline start with free values
      - BMC, 32 cycles, Bitwuzla
-     - 35 s
+     - 41 s
 
 Each proof was also run against a planted fault in a copy of its unit
 under ``build/``, and each failed: for the new harnesses, a slot write kept
@@ -735,11 +748,12 @@ acknowledge, an abort ignored while the decode runs, the earlier
 beats' errors dropped from a burst record, a write pointer held on a
 simultaneous read, and a request's error taken from its last burst only.
 The valley search proof fails on a tie given to the higher bin and on a
-wrong midpoint for the last bin, and its Verilator run fails on the tie.
+wrong midpoint for the last bin, and its Verilator run fails on the tie. A
+kill that misses RAM entry 63 of the request queue passes the proof at 2
+entries but fails the one at 64 entries and its Verilator run.
 The decode bank proof does not cover the request queues, which are proven
-on their own at 2 RAM entries, so that a queued decode reaches exactly one
-load through the two proofs together. The hard queue's 64 entries are not
-proven at that size. The
+on their own at 2 and 64 RAM entries, so that a queued decode reaches exactly
+one load through the proofs together. The
 scheduler's exclusive ownership of contexts and slots and its exactly-once
 completion are checked by assertions and the scoreboard only.
 

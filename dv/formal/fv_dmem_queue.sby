@@ -1,10 +1,10 @@
 [options]
 mode prove
-depth 12
+depth 4
 timeout 900
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_ram_1r1w.sv cl_dmem_queue.sv fv_reset.sv fv_dmem_queue.sv --top fv_dmem_queue

@@ -1,26 +1,28 @@
 // Order, no loss or duplication, and withdrawal by key through cl_dmem_queue
 `include "fv_assert.svh"
 
-module fv_dmem_queue (
-    input logic       clk_i,
-    input logic       restart_i,
-    input logic       push_valid_i,
-    input logic [3:0] push_data_i,
-    input logic [1:0] push_key_i,
-    input logic       pop_ready_i,
-    input logic       kill_valid_i,
-    input logic [1:0] kill_key_i,
-    input logic [2:0] pick_i
+module fv_dmem_queue #(
+    parameter int unsigned DEPTH = 2,
+    parameter int unsigned PICK_BITS = 3
+) (
+    input logic                 clk_i,
+    input logic                 restart_i,
+    input logic                 push_valid_i,
+    input logic [          3:0] push_data_i,
+    input logic [          1:0] push_key_i,
+    input logic                 pop_ready_i,
+    input logic                 kill_valid_i,
+    input logic [          1:0] kill_key_i,
+    input logic [PICK_BITS-1:0] pick_i
 );
 
-  // Two RAM entries, as in the soft request queue, plus the two-entry head
-  localparam int unsigned Depth = 2;
-  localparam int unsigned CountBits = 4;
+  localparam int unsigned Depth = DEPTH;
+  localparam int unsigned CountBits = PICK_BITS + 1;
 
   typedef logic [CountBits-1:0] count_t;
 
-  logic       rst_ni;
-  logic [2:0] pick_q;
+  logic                 rst_ni;
+  logic [PICK_BITS-1:0] pick_q;
 
   // A restart resets the block and the checks, with a new pick
   fv_reset u_reset (
@@ -128,6 +130,58 @@ module fv_dmem_queue (
       assert (within_depth);
       assert (in_time);
       assert (pick_match);
+    end
+  end
+
+  // The induction needs the queue's state against the counters, and the
+  // picked entry's place: in the head, in the RAM read in flight or in the
+  // RAM behind them
+  localparam int unsigned PtrBits = $clog2(Depth);
+
+  typedef logic [PtrBits-1:0] ptr_t;
+
+  count_t held;
+  count_t ahead;
+  count_t in_ram;
+  ptr_t   place;
+  logic   head_place;
+  logic   picked_held;
+
+  assign held = count_t'(u_queue.head_count_q) + count_t'(u_queue.read_pending_q)
+      + count_t'(u_queue.ram_count_q);
+  assign ahead = count_t'(pick_q) - pops_q;
+  assign in_ram = ahead - count_t'(u_queue.head_count_q) - count_t'(u_queue.read_pending_q);
+  assign place = ptr_t'((int'(u_queue.read_ptr_q) + int'(in_ram)) % Depth);
+  assign head_place = u_queue.head_read_q ^ ahead[0];
+  assign picked_held = seen_q && (pops_q <= count_t'(pick_q));
+
+  always_comb begin
+    if (rst_ni && live) begin
+      assert (pushes_q - pops_q == held);
+      assert (int'(u_queue.ram_count_q) <= Depth);
+      assert (int'(u_queue.head_count_q) + int'(u_queue.read_pending_q) <= 2);
+      assert (int'(u_queue.write_ptr_q)
+          == (int'(u_queue.read_ptr_q) + int'(u_queue.ram_count_q)) % Depth);
+      assert (u_queue.head_write_q == (u_queue.head_read_q ^ (u_queue.head_count_q == 2'd1)));
+      assert ((u_queue.head_count_q != '0) || u_queue.read_pending_q
+          || (u_queue.ram_count_q == '0));
+      assert ((wait_q == '0) || (u_queue.head_count_q != '0));
+      assert (seen_q == (pushes_q > count_t'(pick_q)));
+      if (picked_held) begin
+        if (ahead < count_t'(u_queue.head_count_q)) begin
+          assert (u_queue.head_data_q[head_place] == seen_data_q);
+          assert (u_queue.head_key_q[head_place] == seen_key_q);
+          assert (u_queue.head_alive_q[head_place] == !seen_killed_q);
+        end else if (u_queue.read_pending_q && (ahead == count_t'(u_queue.head_count_q))) begin
+          assert (u_queue.ram_rdata == seen_data_q);
+          assert (u_queue.pending_key_q == seen_key_q);
+          assert (u_queue.pending_alive_q == !seen_killed_q);
+        end else begin
+          assert (u_queue.u_ram.g_flop.mem_q[place] == seen_data_q);
+          assert (u_queue.key_q[place] == seen_key_q);
+          assert (u_queue.alive_q[place] == !seen_killed_q);
+        end
+      end
     end
   end
 `else

@@ -66,6 +66,32 @@ module fv_sim_block
       .pick_i      (queue_pick)
   );
 
+  // cl_dmem_queue with the hard queue's 64 RAM entries
+  logic       hard_push_valid = 1'b0;
+  logic [3:0] hard_push_data = '0;
+  logic [1:0] hard_push_key = '0;
+  logic       hard_pop_ready = 1'b0;
+  logic       hard_kill_valid = 1'b0;
+  logic [1:0] hard_kill_key = '0;
+  logic       hard_restart = 1'b0;
+  logic [6:0] hard_pick = '0;
+  int         hard_pop_rate = 1;
+
+  fv_dmem_queue #(
+      .DEPTH    (64),
+      .PICK_BITS(7)
+  ) u_queue_hard (
+      .clk_i       (clk),
+      .restart_i   (hard_restart),
+      .push_valid_i(hard_push_valid),
+      .push_data_i (hard_push_data),
+      .push_key_i  (hard_push_key),
+      .pop_ready_i (hard_pop_ready),
+      .kill_valid_i(hard_kill_valid),
+      .kill_key_i  (hard_kill_key),
+      .pick_i      (hard_pick)
+  );
+
   // cl_dmem_dispatch
   cl_cfg_t                        dispatch_cfg = '0;
   logic                           dispatch_req_valid = 1'b0;
@@ -259,6 +285,8 @@ module fv_sim_block
   // Events that show the properties were exercised
   int soft_writes = 0;
   int queue_kills = 0;
+  int hard_picks = 0;
+  int hard_full = 0;
   int dispatch_loads = 0;
   int abort_completions = 0;
   int ctrl_aborts = 0;
@@ -271,6 +299,8 @@ module fv_sim_block
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
     if (u_queue.pick_pop && u_queue.seen_killed_q) queue_kills++;
+    if (u_queue_hard.pick_pop) hard_picks++;
+    if (u_queue_hard.push_valid_i && !u_queue_hard.push_ready) hard_full++;
     if (u_dispatch.load_take) dispatch_loads++;
     if (u_abort.done_grant) abort_completions++;
     if (u_ctrl.abort) ctrl_aborts++;
@@ -325,6 +355,20 @@ module fv_sim_block
     rd_pick = 4'($urandom);
     wr_restart = (cycle % 64 == 16);
     wr_pick = 4'($urandom);
+
+    // The hard queue restarts every 512 cycles with a pop rate of its own,
+    // so some runs fill all 66 entries and wrap the RAM
+    hard_restart = (cycle % 512 == 0);
+    if (hard_restart) begin
+      hard_pick = 7'($urandom);
+      hard_pop_rate = $urandom_range(1, 8);
+    end
+    hard_push_valid = ($urandom_range(0, 1) == 0);
+    hard_push_data = 4'($urandom);
+    hard_push_key = 2'($urandom);
+    hard_pop_ready = ($urandom_range(0, 15) < hard_pop_rate);
+    hard_kill_valid = ($urandom_range(0, 31) == 0);
+    hard_kill_key = 2'($urandom);
 
     queue_push_valid = ($urandom_range(0, 1) == 0);
     queue_push_data = 4'($urandom);
@@ -442,6 +486,8 @@ module fv_sim_block
       $display(
           "fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
           ctrl_aborts, rd_picks, wr_picks, write_responses);
+      $display("fv_sim_block: %0d hard queue picks popped, %0d pushes refused by a full hard queue",
+               hard_picks, hard_full);
       $display("fv_sim_block: %0d valley searches, %0d of them with a tie", vref_searches,
                vref_ties);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
