@@ -252,10 +252,11 @@ seed 1, ``make tb-vref``). Two further runs give the search a stale and a
 missing count and pass only when both assertions fail. The same runs also
 pass with the table built from the ASAP7 macro models, whose read data is
 random outside the cycle after a read (``make tb-vref TB_VREF_MACROS=1``).
-``make fv-vref`` proves for one search at Z = 256, with free counts, center
-and sweep step, that the request is taken, the response comes at exactly 27
-cycles with the request's owner, and its best vector is the one the VALLEY
-step defines, ties and saturation included.
+``make fv-vref`` proves at Z = 256, with free counts, center and sweep
+step, that the request is taken, the response comes at exactly 27 cycles
+with the request's owner, and its best vector is the one the VALLEY step
+defines, ties and saturation included. It does so for a search alone after
+reset and for one taken right behind another search.
 
 Valley and soft steps (cl_sched)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -580,8 +580,11 @@ cycle and whenever the harness's restart input is high.
 Most proofs are unbounded: k-induction with smtbmc and Yices, or PDR in ABC
 where the induction would need the tracked item's place in the storage. The
 depth given for a k-induction is that of its base case and induction step.
-The valley search proof is a BMC of one search from reset, which ends with
-its response, so 32 cycles cover the whole search. Its harness also asserts
+The valley search proofs are BMCs that end with the checked search's
+response, so their depths cover the whole search: 32 cycles for a search
+alone after reset, and 52 for a search taken right behind another, while
+the one ahead is still in the smoothing stages and its response is on its
+way. The harness also asserts
 every pipeline stage against the same step of the reference (each bin, each
 smoothed bin, the running minimum and its bin, and the best bin of each
 level). smtbmc assumes an assertion in the later cycles once it has been
@@ -590,10 +593,10 @@ best vector compared alone, Yices had not finished after 30 minutes and
 Bitwuzla not after 12 minutes. With the stage checks, Yices took 42 s for
 the first cycle that compares two smoothed bins and longer for each cycle
 after it, while Bitwuzla finishes the whole proof in about 40 s, so the
-proof runs on Bitwuzla.
+proofs run on Bitwuzla.
 
 The times are the process time of each proof in one ``make -j2 formal`` run
-on the shared 8-core machine, on which the whole target took 211 s of CPU
+on the shared 8-core machine, on which the whole target took 224 s of CPU
 time.
 
 .. list-table::
@@ -614,7 +617,7 @@ time.
      - none besides a reset in the first cycle; the properties are checked
        over the first 30 pushes, where the push counter is exact
      - k-induction, 12
-     - 2 s
+     - 1 s
    * - ``fv_arb_rr``
      - cl_arb_rr, 4 requesters
      - progress within a bound: a request held up is served within 12 cycles
@@ -630,7 +633,7 @@ time.
        asserts), a burst issues only when allowed and ends only when one is
        outstanding
      - k-induction, 8
-     - 11 s
+     - 10 s
    * - ``fv_soft_slots``
      - cl_soft_slots, 4 slots at Z = 256, taps of any owner to any slot
      - a claimed slot reports exactly its claimer as owner; every plane
@@ -642,7 +645,7 @@ time.
        claimed slot, and a slot is not claimed and released together. The
        plane RAMs are stand-ins with free read data and check flags
      - k-induction, 6
-     - 2 s
+     - 1 s
    * - ``fv_dmem_queue``
      - cl_dmem_queue with 2 RAM entries (the soft request queue), 4-bit
        entries and 2-bit keys
@@ -659,7 +662,7 @@ time.
      - as above for any k below 128, with at most 66 entries held
      - none; checked over the first 255 pushes
      - k-induction, 4
-     - 11 s
+     - 9 s
    * - ``fv_dmem_dispatch``
      - cl_dmem_dispatch, 2 engines of 2 banks, with stand-ins for its two
        request queues whose outputs are free
@@ -685,7 +688,7 @@ time.
        the job is open (its outcome not latched), closing it as it takes it;
        each unit acknowledges once; a job opens only when closed
      - k-induction, 10
-     - 7 s
+     - 5 s
    * - ``fv_ldpc_ctrl``
      - cl_ldpc_ctrl at Z = 256, one lane group
      - after an abort no APP read for an edge, no Q FIFO read and no done,
@@ -695,7 +698,7 @@ time.
        reads and initialization writes come only when idle, and a decode is
        aborted at most once while it runs
      - k-induction, 14
-     - 14 s
+     - 11 s
    * - ``fv_axi_rd_buffer``
      - cl_axi_rd_buffer, 4 beats, 2 burst records, bursts of 1 to 4 beats
      - beat number k (any k below 16) reaches the client as output number k
@@ -705,7 +708,7 @@ time.
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 39 s
+     - 32 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
@@ -714,7 +717,7 @@ time.
      - a burst claims only buffered beats, and the W side reads only
        claimed ones
      - PDR
-     - 50 s
+     - 29 s
    * - ``fv_axi_wr``
      - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
        per client, requests of 1 to 4 beats near a 4 KB boundary
@@ -737,6 +740,15 @@ time.
        owner and sweep step are free and held for the search, and the data
        registers of the pipeline start with free values
      - BMC, 32 cycles, Bitwuzla
+     - 37 s
+   * - ``fv_vref_search_behind``
+     - the same harness with a free search ahead, taken 22 cycles before
+       the checked one (as soon as the table port is free)
+     - as above for the checked search, and the response of the search
+       ahead comes at 27 cycles with its own owner
+     - as above, with counts and a request of its own for the search
+       ahead
+     - BMC, 52 cycles, Bitwuzla
      - 41 s
 
 Each proof was also run against a planted fault in a copy of its unit
@@ -747,15 +759,20 @@ popped together with a soft one, a completion requested after the first
 acknowledge, an abort ignored while the decode runs, the earlier
 beats' errors dropped from a burst record, a write pointer held on a
 simultaneous read, and a request's error taken from its last burst only.
-The valley search proof fails on a tie given to the higher bin and on a
-wrong midpoint for the last bin, and its Verilator run fails on the tie. A
-kill that misses RAM entry 63 of the request queue passes the proof at 2
-entries but fails the one at 64 entries and its Verilator run.
+The valley search proofs fail on a tie given to the higher bin and on a
+wrong midpoint for the last bin, and their Verilator run fails on the tie.
+When the response's copy of the request (``tail_req_q``) is taken with the
+request instead of after the reads, the proof of a search alone still
+passes, but the one behind another search fails because the search ahead
+answers with the wrong owner. A kill that misses RAM entry 63 of the
+request queue passes the proof at 2 entries but fails the one at 64 entries
+and its Verilator run.
+
 The decode bank proof does not cover the request queues, which are proven
-on their own at 2 and 64 RAM entries, so that a queued decode reaches exactly
-one load through the proofs together. The
-scheduler's exclusive ownership of contexts and slots and its exactly-once
-completion are checked by assertions and the scoreboard only.
+on their own at 2 and 64 RAM entries, so that a queued decode reaches
+exactly one load through the proofs together. The scheduler's exclusive
+ownership of contexts and slots and its exactly-once completion are checked
+by assertions and the scoreboard only.
 
 Coverage
 --------

@@ -3,7 +3,7 @@
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := fv_fifo fv_arb_rr fv_axi_credit fv_soft_slots fv_dmem_queue fv_dmem_queue_hard \
   fv_dmem_dispatch fv_sched_abort fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer fv_axi_wr \
-  fv_vref_search
+  fv_vref_search fv_vref_search_behind
 FORMAL_SIM_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
   rtl/common/cl_arb_rr.sv rtl/axi/cl_axi_credit.sv \
   dv/formal/fv_reset.sv dv/formal/fv_fifo.sv dv/formal/fv_arb_rr.sv dv/formal/fv_axi_credit.sv \
@@ -28,7 +28,7 @@ FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_ld
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim formal-sim-block
 
-fv-vref: formal-fv_vref_search
+fv-vref: formal-fv_vref_search formal-fv_vref_search_behind
 
 # sby prints PASS only for a finished proof; UNKNOWN, FAIL, ERROR and
 # TIMEOUT fail here

@@ -261,18 +261,35 @@ module fv_sim_block
       .allow_i            (axi_allow)
   );
 
-  // cl_vref_search
+  // cl_vref_search, a search alone and one behind another
   logic                                       vref_restart = 1'b0;
+  logic                                       vref_behind_restart = 1'b0;
   cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] vref_ones = '0;
   cl_valley_req_t                             vref_request = '0;
+  cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] vref_lead_ones = '0;
+  cl_valley_req_t                             vref_lead_request = '0;
   cl_valley_sweep_t                           vref_sweep = '0;
 
   fv_vref_search u_vref (
-      .clk_i    (clk),
-      .restart_i(vref_restart),
-      .ones_i   (vref_ones),
-      .request_i(vref_request),
-      .sweep_i  (vref_sweep)
+      .clk_i         (clk),
+      .restart_i     (vref_restart),
+      .ones_i        (vref_ones),
+      .request_i     (vref_request),
+      .lead_ones_i   ('0),
+      .lead_request_i('0),
+      .sweep_i       (vref_sweep)
+  );
+
+  fv_vref_search #(
+      .BEHIND(1'b1)
+  ) u_vref_behind (
+      .clk_i         (clk),
+      .restart_i     (vref_behind_restart),
+      .ones_i        (vref_ones),
+      .request_i     (vref_request),
+      .lead_ones_i   (vref_lead_ones),
+      .lead_request_i(vref_lead_request),
+      .sweep_i       (vref_sweep)
   );
 
   initial begin
@@ -294,6 +311,7 @@ module fv_sim_block
   int wr_picks = 0;
   int write_responses = 0;
   int vref_searches = 0;
+  int vref_behind_searches = 0;
   int vref_ties = 0;
 
   always @(posedge clk) begin
@@ -320,6 +338,7 @@ module fv_sim_block
       vref_searches++;
       if (tied) vref_ties++;
     end
+    if (u_vref_behind.rst_ni && u_vref_behind.response_due) vref_behind_searches++;
   end
 
   // Inputs change after the rising edge
@@ -456,16 +475,21 @@ module fv_sim_block
     axi_hold_b = ($urandom_range(0, 7) == 0);
     axi_allow = CL_WR_CLIENTS'($urandom);
 
-    // One search every 32 cycles. Counts of a narrow range make ties common,
-    // and centers near the ends make the offsets saturate.
+    // One search every 32 cycles, and a pair every 64. Counts of a narrow
+    // range make ties common, and centers near the ends make the offsets
+    // saturate.
     vref_restart = (cycle % 32 == 8);
+    vref_behind_restart = (cycle % 64 == 40);
     begin
       int spread;
       spread = ($urandom_range(0, 1) == 0) ? 3 : (1 << CL_ZERO_COUNT_BITS) - 1;
       for (int i = 0; i < CL_SWEEP_SENSES_MAX; i++) begin
         vref_ones[i] = cl_count_t'($urandom_range(0, spread));
+        vref_lead_ones[i] = cl_count_t'($urandom_range(0, spread));
       end
     end
+    vref_lead_request = cl_valley_req_t'({$urandom, $urandom});
+    vref_lead_request.page_type = cl_page_type_e'($urandom_range(0, 2));
     vref_request = cl_valley_req_t'({$urandom, $urandom});
     vref_request.page_type = cl_page_type_e'($urandom_range(0, 2));
     for (int level = 0; level < CL_LEVELS; level++) begin
@@ -488,8 +512,8 @@ module fv_sim_block
           ctrl_aborts, rd_picks, wr_picks, write_responses);
       $display("fv_sim_block: %0d hard queue picks popped, %0d pushes refused by a full hard queue",
                hard_picks, hard_full);
-      $display("fv_sim_block: %0d valley searches, %0d of them with a tie", vref_searches,
-               vref_ties);
+      $display("fv_sim_block: %0d valley searches, %0d of them with a tie, %0d behind another",
+               vref_searches, vref_ties, vref_behind_searches);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end

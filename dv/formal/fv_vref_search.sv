@@ -1,26 +1,38 @@
-// One valley search of cl_vref_search against the ladder's valley arithmetic
+// One valley search of cl_vref_search against the ladder's valley arithmetic,
+// alone after reset or right behind another search (BEHIND)
 `include "fv_assert.svh"
 
 module fv_vref_search
   import cl_pkg::*, cl_valley_pkg::*;
-(
+#(
+    parameter bit BEHIND = 1'b0
+) (
     input logic                                       clk_i,
     input logic                                       restart_i,
     input cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] ones_i,
     input cl_valley_req_t                             request_i,
+    input cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] lead_ones_i,
+    input cl_valley_req_t                             lead_request_i,
     input cl_valley_sweep_t                           sweep_i
 );
 
-  localparam int unsigned RequestCycle = 1;
+  // The search ahead is taken first, and the checked one as soon as the
+  // table port is free again
+  localparam int unsigned LeadCycle = 1;
+  localparam int unsigned LeadReadEnd = LeadCycle + CL_SWEEP_SENSES_MAX;
+  localparam int unsigned LeadResponseCycle = LeadCycle + CL_VALLEY_SEARCH_LATENCY;
+  localparam int unsigned RequestCycle = BEHIND ? LeadReadEnd + 1 : 1;
   localparam int unsigned ResponseCycle = RequestCycle + CL_VALLEY_SEARCH_LATENCY;
   localparam int unsigned Bins = CL_VALLEY_BINS;
 
-  typedef logic [4:0] cycle_t;
+  typedef logic [5:0] cycle_t;
 
-  // Counts, request and sweep step taken in reset, one search after it
+  // Counts, requests and sweep step taken in reset, the searches after it
   logic                                       rst_ni;
   cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] ones_q;
   cl_valley_req_t                             request_q;
+  cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] lead_ones_q;
+  cl_valley_req_t                             lead_request_q;
   cl_valley_sweep_t                           sweep_q;
   cycle_t                                     cycle_q;
 
@@ -34,6 +46,8 @@ module fv_vref_search
     if (!rst_ni) begin
       ones_q <= ones_i;
       request_q <= request_i;
+      lead_ones_q <= lead_ones_i;
+      lead_request_q <= lead_request_i;
       sweep_q <= sweep_i;
       cycle_q <= '0;
     end else if (cycle_q != '1) begin
@@ -42,17 +56,24 @@ module fv_vref_search
   end
 
   // Design
+  logic             request_due;
+  logic             lead_due;
   logic             req_valid;
+  cl_valley_req_t   req;
   logic             req_ready;
   logic             rsp_valid;
   cl_valley_rsp_t   rsp;
   logic             read_en;
   cl_valley_addr_t  read_addr;
   cl_valley_entry_t read_entry;
+  logic             lead_reading;
   cl_valley_addr_t  base;
   cl_valley_addr_t  position;
 
-  assign req_valid = rst_ni && (cycle_q == cycle_t'(RequestCycle));
+  assign request_due = (cycle_q == cycle_t'(RequestCycle));
+  assign lead_due = BEHIND && (cycle_q == cycle_t'(LeadCycle));
+  assign req_valid = rst_ni && (request_due || lead_due);
+  assign req = lead_due ? lead_request_q : request_q;
 
   cl_vref_search dut (
       .clk_i             (clk_i),
@@ -60,7 +81,7 @@ module fv_vref_search
       .sweep_step_i      (sweep_q),
       .valley_req_valid_i(req_valid),
       .valley_req_ready_o(req_ready),
-      .valley_req_i      (request_q),
+      .valley_req_i      (req),
       .valley_rsp_valid_o(rsp_valid),
       .valley_rsp_ready_i(1'b1),
       .valley_rsp_o      (rsp),
@@ -69,12 +90,17 @@ module fv_vref_search
       .read_entry_i      (read_entry)
   );
 
-  // The job's words of the count table
-  assign base = cl_valley_addr_t'(request_q.owner.job) * cl_valley_addr_t'(CL_SWEEP_SENSES_MAX);
+  // The job's words of the count table, those of the search ahead while it
+  // reads
+  assign lead_reading = BEHIND && (cycle_q <= cycle_t'(LeadReadEnd));
+  assign base = cl_valley_addr_t'(lead_reading ? lead_request_q.owner.job : request_q.owner.job)
+      * cl_valley_addr_t'(CL_SWEEP_SENSES_MAX);
   assign position = read_addr - base;
 
   always_ff @(posedge clk_i) begin
-    if (read_en) begin
+    if (read_en && lead_reading) begin
+      read_entry <= '{gen: lead_request_q.owner.gen, ones: lead_ones_q[position]};
+    end else if (read_en) begin
       read_entry <= '{gen: request_q.owner.gen, ones: ones_q[position]};
     end
   end
@@ -150,21 +176,29 @@ module fv_vref_search
     end
   end
 
-  logic request_due;
   logic response_due;
+  logic lead_response_due;
+  logic stage_checked;
+  logic done_checked;
 
-  assign request_due  = (cycle_q == cycle_t'(RequestCycle));
   assign response_due = (cycle_q == cycle_t'(ResponseCycle));
+  assign lead_response_due = BEHIND && (cycle_q == cycle_t'(LeadResponseCycle));
+
+  // The checked search's first bin comes 4 cycles after its request, and
+  // the search ahead is done a cycle later
+  assign stage_checked = (cycle_q >= cycle_t'(RequestCycle + 4));
+  assign done_checked = (cycle_q >= cycle_t'(RequestCycle + 5));
 
 `ifdef FORMAL
   // A restart leaves only stale data in the pipeline, and data registers
   // start free, so the proof runs without one
   always_comb begin
     assume (!restart_i);
-    if (!rst_ni) assume (request_i.page_type != 2'd3);
+    if (!rst_ni) assume ((request_i.page_type != 2'd3) && (lead_request_i.page_type != 2'd3));
     if (rst_ni) begin
-      if (request_due) assert (req_ready);
-      if (!response_due) assert (!rsp_valid);
+      if (req_valid) assert (req_ready);
+      if (!response_due && !lead_response_due) assert (!rsp_valid);
+      if (lead_response_due) assert (rsp_valid && (rsp.owner == lead_request_q.owner));
       if (response_due) begin
         assert (rsp_valid && (rsp.owner == request_q.owner));
         assert (rsp.best == reference);
@@ -178,8 +212,8 @@ module fv_vref_search
   logic bin_read;
   logic smooth_read;
 
-  assign bin_read = int'(dut.bin_slot_q) < levels;
-  assign smooth_read = int'(dut.smooth_slot_q) < levels;
+  assign bin_read = stage_checked && (int'(dut.bin_slot_q) < levels);
+  assign smooth_read = stage_checked && (int'(dut.smooth_slot_q) < levels);
 
   always_comb begin
     if (rst_ni) begin
@@ -194,7 +228,7 @@ module fv_vref_search
           assert (int'(dut.min_q) == smoothed[dut.smooth_slot_q][dut.min_bin_q]);
         end
       end
-      if (dut.done_q) begin
+      if (dut.done_q && done_checked) begin
         for (int slot = 0; slot < CL_PAGE_LEVELS_MAX; slot++) begin
           if (slot < levels) begin
             assert (int'(dut.best_bin_q[slot]) == best_of[slot][Bins]);
@@ -204,8 +238,10 @@ module fv_vref_search
     end
   end
 `else
-  `FV_ASSERT(fv_vref_search_ready, request_due |-> req_ready)
-  `FV_ASSERT(fv_vref_search_quiet, !response_due |-> !rsp_valid)
+  `FV_ASSERT(fv_vref_search_ready, req_valid |-> req_ready)
+  `FV_ASSERT(fv_vref_search_quiet, !(response_due || lead_response_due) |-> !rsp_valid)
+  `FV_ASSERT(fv_vref_search_lead_owner,
+             lead_response_due |-> (rsp_valid && (rsp.owner == lead_request_q.owner)))
   `FV_ASSERT(fv_vref_search_owner, response_due |-> (rsp_valid && (rsp.owner == request_q.owner)))
   `FV_ASSERT(fv_vref_search_best, response_due |-> (rsp.best == reference))
 `endif

@@ -78,7 +78,7 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make gate-xreset UNIT=<unit>` | reset of the unit's routed netlist (or `GATE_XRESET_NETLIST`) from X in Icarus, with every valid, ready, enable and interrupt output known afterwards (outside CI) |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound, cl_axi_credit's burst limits, the soft slots' ownership, the decode banks, the abort handshake, the engine's abort, the AXI buffers and write responses, both request queue sizes and the valley search's result, and the same properties as assertions in two Verilator runs (part of `make ci`) |
 | `make coverage` | line and branch coverage of the RTL at Z = 256 from the runs of the CI list that reach records no other run reaches and the directed coverage tests, with the cover points of the test plan; fails on a short figure, a failed run, a missed cover point or an RTL line it can no longer find (part of `make ci`) |
-| `make fv-vref` | the valley search proof alone: handshake, latency and best vector (run by `make formal`) |
+| `make fv-vref` | the valley search proofs alone: handshake, latency and best vector of a search alone and of one behind another (run by `make formal`) |
 
 ### CI time
 
@@ -106,7 +106,7 @@ last timed one by one on an earlier tree:
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
-| `make formal` | 211 s | `make -j2 formal` on the shared machine under heavy load, 13 proofs and both simulations (3 min 35 s wall); the tree before the valley search result and the 64-entry queue proofs, run the same way, took 231 s |
+| `make formal` | 224 s | `make -j2 formal` on the shared machine under heavy load, 14 proofs and both simulations (3 min 0 s wall); the tree before the valley search result and the 64-entry queue proofs, run the same way, took 231 s |
 | coverage build at `-O1` and its 12 runs | 1,127 s (build 493 s, runs 634 s) | `make coverage`, 2 build jobs and 2 runs at a time, on this tree |
 
 
@@ -202,17 +202,18 @@ requirements.
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 21 of the 21 runs of the CI list pass, with 1,425 completions equal to the model in every field, behind them 1,103 HARD, 969 RETRY, 27 VALLEY, 51 SOFT2, 43 SOFT3 and 110 XOR member decodes; 1,126 delivered payloads compared byte for byte, 12 of them rebuilt by XOR | `make tb-top` (CI list, in `.ci/run`) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
-| proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and the valley search BMC passed, 211 s of CPU time (3 min 35 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
-| soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 2 s | `make formal` |
+| proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and both valley search BMCs passed, 224 s of CPU time (3 min 0 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
+| soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 1 s | `make formal` |
 | request queue with 2 RAM entries (soft queue): order, no loss or duplication, withdrawal by key (`fv_dmem_queue`) | proven | k-induction, depth 4, 1 s | `make formal` |
-| the same with 64 RAM entries (hard queue, `fv_dmem_queue_hard`) | proven | k-induction, depth 4, 11 s | `make formal` |
+| the same with 64 RAM entries (hard queue, `fv_dmem_queue_hard`) | proven | k-induction, depth 4, 9 s | `make formal` |
 | decode banks: one decode per bank, one load per request taken (`fv_dmem_dispatch`) | proven | k-induction, depth 4, 1 s | `make formal` |
-| abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 7 s | `make formal` |
-| engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 14 s | `make formal` |
-| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 39 s | `make formal` |
-| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 50 s | `make formal` |
+| abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 5 s | `make formal` |
+| engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 11 s | `make formal` |
+| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 32 s | `make formal` |
+| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 29 s | `make formal` |
 | write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 4 s | `make formal` |
-| valley search handshake, latency and best vector, ties and saturation included (`fv_vref_search`) | proven | BMC, 32 cycles (bounded, one whole search from reset), 41 s | `make fv-vref` |
+| valley search handshake, latency and best vector, ties and saturation included (`fv_vref_search`) | proven | BMC, 32 cycles (bounded, one whole search from reset), 37 s | `make fv-vref` |
+| the same for a search taken right behind another (`fv_vref_search_behind`) | proven | BMC, 52 cycles (bounded, both searches whole), 41 s | `make fv-vref` |
 | RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.56% (4,298 of 4,361 lines) | `make coverage` (in `.ci/run`) |
 | RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.07% (2,649 of 2,729 branch arms) | `make coverage` (in `.ci/run`) |
 | cover points of the test plan hit | all | 7 of 7 | `make coverage` |
@@ -352,7 +353,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
-| proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for one search from reset, with free values in its data registers. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
+| proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The run of the 32-lane lane group was ended in global routing, so it has no routed result. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
 | gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
