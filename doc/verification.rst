@@ -559,7 +559,7 @@ concurrent assertions in Verilator for 200,000 cycles of random stimulus
 (``fv_sim`` for the first three harnesses, ``fv_sim_block`` for the rest).
 A proof that ends UNKNOWN, FAIL, ERROR or in its time-out fails the target,
 and so does a failed assertion in either simulation. ``make formal`` is part
-of ``make ci``, and ``make fv-vref`` runs the valley search proof alone.
+of ``make ci``, and ``make fv-vref`` runs the valley search proofs alone.
 
 A harness drives the unit from free inputs and keeps them to the unit's
 rules itself, for example by passing a claim only for a free slot, so the
@@ -584,10 +584,9 @@ The valley search proofs are BMCs that end with the checked search's
 response, so their depths cover the whole search: 32 cycles for a search
 alone after reset, and 52 for a search taken right behind another, while
 the one ahead is still in the smoothing stages and its response is on its
-way. The harness also asserts
-every pipeline stage against the same step of the reference (each bin, each
-smoothed bin, the running minimum and its bin, and the best bin of each
-level). smtbmc assumes an assertion in the later cycles once it has been
+way. The harness also asserts every pipeline stage against the same step
+of the reference (each bin, each smoothed bin, the running minimum and its
+bin, and the best bin of each level). smtbmc assumes an assertion in the later cycles once it has been
 proven, so each cycle's check only relates one stage to the next. With the
 best vector compared alone, Yices had not finished after 30 minutes and
 Bitwuzla not after 12 minutes. With the stage checks, Yices took 42 s for
