@@ -52,7 +52,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 
 The test command is `make ci`, which runs `make lint`, `make elab`,
 `make test`, `make formal`, `make coverage` and the planted-fault stage. It needs Verilator
-5.052, slang, Yosys with `read_slang`, GCC, zlib and Python 3 with venv; `make setup` installs NumPy and galois into
+5.052, slang, Yosys with `read_slang`, SymbiYosys with Yices, Bitwuzla and ABC, GCC, zlib and Python 3 with venv; `make setup` installs NumPy and galois into
 `build/venv`. `.ci/run` installs the rest, including ccache, and calls
 `make -j$(nproc) ci` with Verilator's C++ compiles going through ccache
 (`OBJCACHE`).
