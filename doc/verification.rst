@@ -589,10 +589,10 @@ of the reference (each bin, each smoothed bin, the running minimum and its
 bin, and the best bin of each level). smtbmc assumes an assertion in the later cycles once it has been
 proven, so each cycle's check only relates one stage to the next. With the
 best vector compared alone, Yices had not finished after 30 minutes and
-Bitwuzla not after 12 minutes. With the stage checks, Yices took 42 s for
-the first cycle that compares two smoothed bins and longer for each cycle
-after it, while Bitwuzla finishes the whole proof in about 40 s, so the
-proofs run on Bitwuzla.
+Bitwuzla not after 12 minutes. With the stage checks, Yices took 41 s for
+the first cycle that compares two smoothed bins and had not finished the
+next one after 52 s, while Bitwuzla finishes the whole proof in about 40 s,
+so the proofs run on Bitwuzla.
 
 The times are the process time of each proof in one ``make -j2 formal`` run
 on the shared 8-core machine, on which the whole target took 224 s of CPU
