@@ -184,8 +184,8 @@ module fv_vref_search
   assign response_due = (cycle_q == cycle_t'(ResponseCycle));
   assign lead_response_due = BEHIND && (cycle_q == cycle_t'(LeadResponseCycle));
 
-  // The checked search's first bin comes 4 cycles after its request, and
-  // the search ahead is done a cycle later
+  // The checked search's first bin comes 4 cycles after its request, in the
+  // cycle in which the search ahead is done
   assign stage_checked = (cycle_q >= cycle_t'(RequestCycle + 4));
   assign done_checked = (cycle_q >= cycle_t'(RequestCycle + 5));
 
