@@ -570,9 +570,9 @@ Proofs
 ``dv/formal`` around one unit, and then runs the same properties as
 concurrent assertions in Verilator for 200,000 cycles of random stimulus
 (``fv_sim`` for the first three harnesses, ``fv_sim_block`` for the rest).
-It ends with ``make fv-vref``. A proof that ends UNKNOWN, FAIL, ERROR or in
-its time-out fails the target, and so does a failed assertion in either
-simulation. ``make formal`` is part of ``make ci``.
+A proof that ends UNKNOWN, FAIL, ERROR or in its time-out fails the target,
+and so does a failed assertion in either simulation. ``make formal`` is part
+of ``make ci``, and ``make fv-vref`` runs the valley search proofs alone.
 
 A harness drives the unit from free inputs and keeps them to the unit's
 rules itself, for example by passing a claim only for a free slot, so the
@@ -582,13 +582,34 @@ drivers keep only to what the harnesses require. Data properties follow one
 item picked by a free input that is fixed after reset (push number k), with
 counters of pushes and pops and 4-bit data. Where a harness needs the
 unit's internal state to make the induction go through, it asserts that
-state against its own counters, so those lines are checked too.
+state against its own counters, so those lines are checked too. The
+request queue harness, for example, asserts that pushes minus pops equal
+the entries in the head, the RAM read in flight and the RAM, and where the
+picked entry sits with its data, key and alive bit, which lets a
+k-induction of depth 4 prove the queue at its full 64 entries. Every
+harness takes its reset from ``fv_reset``, which holds reset in the first
+cycle and whenever the harness's restart input is high.
 
 Most proofs are unbounded: k-induction with smtbmc and Yices, or PDR in ABC
 where the induction would need the tracked item's place in the storage. The
 depth given for a k-induction is that of its base case and induction step.
-The times are the process time of each proof in one ``make formal`` run on
-the shared 8-core machine, on which the whole target took 174 s of CPU time.
+The valley search proofs are BMCs that end with the checked search's
+response, so their depths cover the whole search: 32 cycles for a search
+alone after reset, and 52 for a search taken right behind another, while
+the one ahead is still in the smoothing stages and its response is on its
+way. The harness also asserts every pipeline stage against the same step
+of the reference (each bin, each smoothed bin, the running minimum and its
+bin, and the best bin of each level). smtbmc assumes an assertion in the later cycles once it has been
+proven, so each cycle's check only relates one stage to the next. With the
+best vector compared alone, Yices had not finished after 30 minutes and
+Bitwuzla not after 12 minutes. With the stage checks, Yices took 41 s for
+the first cycle that compares two smoothed bins and had not finished the
+next one after 52 s, while Bitwuzla finishes the whole proof in about 40 s,
+so the proofs run on Bitwuzla.
+
+The times are the process time of each proof in one ``make -j2 formal`` run
+on the shared 8-core machine, on which the whole target took 224 s of CPU
+time.
 
 .. list-table::
    :header-rows: 1
@@ -608,14 +629,14 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - none besides a reset in the first cycle; the properties are checked
        over the first 30 pushes, where the push counter is exact
      - k-induction, 12
-     - 2 s
+     - 1 s
    * - ``fv_arb_rr``
      - cl_arb_rr, 4 requesters
      - progress within a bound: a request held up is served within 12 cycles
      - a request stays up until it is served, and a grant is accepted within
        two cycles
      - k-induction, 16
-     - 1 s
+     - 0 s
    * - ``fv_axi_credit``
      - cl_axi_credit with the shipped sizes
      - at most 32 bursts outstanding, at most 24 per client, the shared pool
@@ -646,8 +667,14 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        and the head is never empty for two cycles in a row while entries
        are held
      - none; checked over the first 15 pushes
-     - PDR
-     - 43 s
+     - k-induction, 4
+     - 1 s
+   * - ``fv_dmem_queue_hard``
+     - the same harness with 64 RAM entries (the hard request queue)
+     - as above for any k below 128, with at most 66 entries held
+     - none; checked over the first 255 pushes
+     - k-induction, 4
+     - 9 s
    * - ``fv_dmem_dispatch``
      - cl_dmem_dispatch, 2 engines of 2 banks, with stand-ins for its two
        request queues whose outputs are free
@@ -683,7 +710,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
        reads and initialization writes come only when idle, and a decode is
        aborted at most once while it runs
      - k-induction, 14
-     - 14 s
+     - 11 s
    * - ``fv_axi_rd_buffer``
      - cl_axi_rd_buffer, 4 beats, 2 burst records, bursts of 1 to 4 beats
      - beat number k (any k below 16) reaches the client as output number k
@@ -693,7 +720,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 34 s
+     - 32 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
@@ -702,7 +729,7 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a burst claims only buffered beats, and the W side reads only
        claimed ones
      - PDR
-     - 34 s
+     - 29 s
    * - ``fv_axi_wr``
      - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
        per client, requests of 1 to 4 beats near a 4 KB boundary
@@ -713,13 +740,28 @@ the shared 8-core machine, on which the whole target took 174 s of CPU time.
      - a B response only for a burst whose address was taken, in order per
        ID
      - PDR
-     - 3 s
-   * - ``cl_fv_vref_search`` (``make fv-vref``)
-     - cl_vref_search at Z = 256, one search
-     - the handshake, the 27-cycle latency and the owner of the response
-     - as in ``dv/tb/vref``
-     - BMC, 32 cycles
-     - 2 s
+     - 4 s
+   * - ``fv_vref_search``
+     - cl_vref_search at Z = 256 (15-bit counts), one search from reset
+     - the request is taken, the response comes exactly 27 cycles later
+       with the request's owner, and its best vector is the one the VALLEY
+       step defines from the 21 counts, the center and the sweep step, ties
+       and saturation included
+     - page type 0 to 2; the job's table words are read one cycle after
+       the read enable, with the request's generation; counts, center,
+       owner and sweep step are free and held for the search, and the data
+       registers of the pipeline start with free values
+     - BMC, 32 cycles, Bitwuzla
+     - 37 s
+   * - ``fv_vref_search_behind``
+     - the same harness with a free search ahead, taken 22 cycles before
+       the checked one (as soon as the table port is free)
+     - as above for the checked search, and the response of the search
+       ahead comes at 27 cycles with its own owner
+     - as above, with counts and a request of its own for the search
+       ahead
+     - BMC, 52 cycles, Bitwuzla
+     - 41 s
 
 Each proof was also run against a planted fault in a copy of its unit
 under ``build/``, and each failed: for the new harnesses, a slot write kept
@@ -729,13 +771,20 @@ popped together with a soft one, a completion requested after the first
 acknowledge, an abort ignored while the decode runs, the earlier
 beats' errors dropped from a burst record, a write pointer held on a
 simultaneous read, and a request's error taken from its last burst only.
+The valley search proofs fail on a tie given to the higher bin and on a
+wrong midpoint for the last bin, and their Verilator run fails on the tie.
+When the response's copy of the request (``tail_req_q``) is taken with the
+request instead of after the reads, the proof of a search alone still
+passes, but the one behind another search fails because the search ahead
+answers with the wrong owner. A kill that misses RAM entry 63 of the
+request queue passes the proof at 2 entries but fails the one at 64 entries
+and its Verilator run.
+
 The decode bank proof does not cover the request queues, which are proven
-on their own at 2 RAM entries, so that a queued decode reaches exactly one
-load through the two proofs together. The hard queue's 64 entries are not
-proven at that size. The search result of the valley search
-(``TB_VREF_FV_VALUE=1``) is not proved, as listed in the README. The
-scheduler's exclusive ownership of contexts and slots and its exactly-once
-completion are checked by assertions and the scoreboard only.
+on their own at 2 and 64 RAM entries, so that a queued decode reaches
+exactly one load through the proofs together. The scheduler's exclusive
+ownership of contexts and slots and its exactly-once completion are checked
+by assertions and the scoreboard only.
 
 Coverage
 --------

@@ -5,6 +5,7 @@ module fv_sim_block
   import cl_code_pkg::*;
   import cl_pkg::*;
   import cl_ldpc_pkg::*;
+  import cl_valley_pkg::*;
 ;
 
   localparam int unsigned Cycles = 200000;
@@ -63,6 +64,32 @@ module fv_sim_block
       .kill_valid_i(queue_kill_valid),
       .kill_key_i  (queue_kill_key),
       .pick_i      (queue_pick)
+  );
+
+  // cl_dmem_queue with the hard queue's 64 RAM entries
+  logic       hard_push_valid = 1'b0;
+  logic [3:0] hard_push_data = '0;
+  logic [1:0] hard_push_key = '0;
+  logic       hard_pop_ready = 1'b0;
+  logic       hard_kill_valid = 1'b0;
+  logic [1:0] hard_kill_key = '0;
+  logic       hard_restart = 1'b0;
+  logic [6:0] hard_pick = '0;
+  int         hard_pop_rate = 1;
+
+  fv_dmem_queue #(
+      .DEPTH    (64),
+      .PICK_BITS(7)
+  ) u_queue_hard (
+      .clk_i       (clk),
+      .restart_i   (hard_restart),
+      .push_valid_i(hard_push_valid),
+      .push_data_i (hard_push_data),
+      .push_key_i  (hard_push_key),
+      .pop_ready_i (hard_pop_ready),
+      .kill_valid_i(hard_kill_valid),
+      .kill_key_i  (hard_kill_key),
+      .pick_i      (hard_pick)
   );
 
   // cl_dmem_dispatch
@@ -234,6 +261,37 @@ module fv_sim_block
       .allow_i            (axi_allow)
   );
 
+  // cl_vref_search, a search alone and one behind another
+  logic                                       vref_restart = 1'b0;
+  logic                                       vref_behind_restart = 1'b0;
+  cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] vref_ones = '0;
+  cl_valley_req_t                             vref_request = '0;
+  cl_count_t        [CL_SWEEP_SENSES_MAX-1:0] vref_lead_ones = '0;
+  cl_valley_req_t                             vref_lead_request = '0;
+  cl_valley_sweep_t                           vref_sweep = '0;
+
+  fv_vref_search u_vref (
+      .clk_i         (clk),
+      .restart_i     (vref_restart),
+      .ones_i        (vref_ones),
+      .request_i     (vref_request),
+      .lead_ones_i   ('0),
+      .lead_request_i('0),
+      .sweep_i       (vref_sweep)
+  );
+
+  fv_vref_search #(
+      .BEHIND(1'b1)
+  ) u_vref_behind (
+      .clk_i         (clk),
+      .restart_i     (vref_behind_restart),
+      .ones_i        (vref_ones),
+      .request_i     (vref_request),
+      .lead_ones_i   (vref_lead_ones),
+      .lead_request_i(vref_lead_request),
+      .sweep_i       (vref_sweep)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -244,22 +302,43 @@ module fv_sim_block
   // Events that show the properties were exercised
   int soft_writes = 0;
   int queue_kills = 0;
+  int hard_picks = 0;
+  int hard_full = 0;
   int dispatch_loads = 0;
   int abort_completions = 0;
   int ctrl_aborts = 0;
   int rd_picks = 0;
   int wr_picks = 0;
   int write_responses = 0;
+  int vref_searches = 0;
+  int vref_behind_searches = 0;
+  int vref_ties = 0;
 
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
     if (u_queue.pick_pop && u_queue.seen_killed_q) queue_kills++;
+    if (u_queue_hard.pick_pop) hard_picks++;
+    if (u_queue_hard.push_valid_i && !u_queue_hard.push_ready) hard_full++;
     if (u_dispatch.load_take) dispatch_loads++;
     if (u_abort.done_grant) abort_completions++;
     if (u_ctrl.abort) ctrl_aborts++;
     if (u_rd.pop && (u_rd.beats_out_q == 5'(u_rd.pick_q))) rd_picks++;
     if (u_wr.pick_read_q) wr_picks++;
     if ((u_axi_wr.resp_valid & u_axi_wr.wr_resp_ready_i) != '0) write_responses++;
+    if (u_vref.rst_ni && u_vref.response_due) begin
+      logic tied;
+      tied = 1'b0;
+      for (int slot = 0; slot < u_vref.levels; slot++) begin
+        for (int k = 0; k < CL_VALLEY_BINS; k++) begin
+          if ((k != u_vref.best_of[slot][CL_VALLEY_BINS])
+              && (u_vref.smoothed[slot][k] == u_vref.smoothed[slot][u_vref.best_of[slot][CL_VALLEY_BINS]]))
+            tied = 1'b1;
+        end
+      end
+      vref_searches++;
+      if (tied) vref_ties++;
+    end
+    if (u_vref_behind.rst_ni && u_vref_behind.response_due) vref_behind_searches++;
   end
 
   // Inputs change after the rising edge
@@ -295,6 +374,20 @@ module fv_sim_block
     rd_pick = 4'($urandom);
     wr_restart = (cycle % 64 == 16);
     wr_pick = 4'($urandom);
+
+    // The hard queue restarts every 512 cycles with a pop rate of its own,
+    // so some runs fill all 66 entries and wrap the RAM
+    hard_restart = (cycle % 512 == 0);
+    if (hard_restart) begin
+      hard_pick = 7'($urandom);
+      hard_pop_rate = $urandom_range(1, 8);
+    end
+    hard_push_valid = ($urandom_range(0, 1) == 0);
+    hard_push_data = 4'($urandom);
+    hard_push_key = 2'($urandom);
+    hard_pop_ready = ($urandom_range(0, 15) < hard_pop_rate);
+    hard_kill_valid = ($urandom_range(0, 31) == 0);
+    hard_kill_key = 2'($urandom);
 
     queue_push_valid = ($urandom_range(0, 1) == 0);
     queue_push_data = 4'($urandom);
@@ -382,12 +475,45 @@ module fv_sim_block
     axi_hold_b = ($urandom_range(0, 7) == 0);
     axi_allow = CL_WR_CLIENTS'($urandom);
 
+    // One search every 32 cycles, and a pair every 64. Counts of a narrow
+    // range make ties common, and centers near the ends make the offsets
+    // saturate.
+    vref_restart = (cycle % 32 == 8);
+    vref_behind_restart = (cycle % 64 == 40);
+    begin
+      int spread;
+      spread = ($urandom_range(0, 1) == 0) ? 3 : (1 << CL_ZERO_COUNT_BITS) - 1;
+      for (int i = 0; i < CL_SWEEP_SENSES_MAX; i++) begin
+        vref_ones[i] = cl_count_t'($urandom_range(0, spread));
+        vref_lead_ones[i] = cl_count_t'($urandom_range(0, spread));
+      end
+    end
+    vref_lead_request = cl_valley_req_t'({$urandom, $urandom});
+    vref_lead_request.page_type = cl_page_type_e'($urandom_range(0, 2));
+    vref_request = cl_valley_req_t'({$urandom, $urandom});
+    vref_request.page_type = cl_page_type_e'($urandom_range(0, 2));
+    for (int level = 0; level < CL_LEVELS; level++) begin
+      unique case ($urandom_range(
+          0, 3
+      ))
+        0: vref_request.center[level] = cl_offset_t'(127 - $urandom_range(0, 3));
+        1: vref_request.center[level] = cl_offset_t'(-128 + $urandom_range(0, 3));
+        default: ;
+      endcase
+    end
+    vref_sweep = ($urandom_range(0, 1) == 0) ? cl_valley_sweep_t'($urandom_range(0, 8)) :
+        cl_valley_sweep_t'($urandom);
+
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
       $display(
           "fv_sim_block: %0d engine aborts, %0d read picks, %0d write picks, %0d write responses",
           ctrl_aborts, rd_picks, wr_picks, write_responses);
+      $display("fv_sim_block: %0d hard queue picks popped, %0d pushes refused by a full hard queue",
+               hard_picks, hard_full);
+      $display("fv_sim_block: %0d valley searches, %0d of them with a tie, %0d behind another",
+               vref_searches, vref_ties, vref_behind_searches);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end
