@@ -3,7 +3,8 @@
 // round robin whenever an output buffer is free, and runs the syndrome, CRC,
 // shortened-bit and corrected-bit checks on the fly while all 72 columns go
 // into one of two output buffers. A decode that its engine stopped on a
-// double-bit error skips the checks and is answered MEMORY. An abort marks
+// double-bit error skips the checks and is answered MEMORY, and so is a
+// rebuild with a column that cl_xor read uncorrectable. An abort marks
 // every codeword of the job for dropping, including one that arrives after
 // our acknowledge, until cl_dmem and cl_xor have acknowledged it too.
 `include "cl_assert.svh"
@@ -24,6 +25,7 @@ module cl_post
     output logic                             rebuild_ready_o,
     input  cl_dec_head_t                     rebuild_head_i,
     input  cl_dec_beat_t                     rebuild_beat_i,
+    input  logic                             rebuild_error_i,
     // Bank release to cl_dmem
     output logic                             bank_release_valid_o,
     output cl_bank_t                         bank_release_o,
@@ -160,6 +162,26 @@ module cl_post
     end
   end
 
+  // Rebuild columns that cl_xor read with a double-bit error. The column
+  // still goes through the checks, and the mark turns the decision into
+  // MEMORY, which is known only after the last beat anyway.
+  logic [Buffers-1:0] rebuild_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_bad_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Buffers; b++) begin
+        if (grant && (write_buffer_q == BufferBits'(b))) begin
+          rebuild_bad_q[b] <= 1'b0;
+        end else if (in_take && (grant_q == SourceBits'(Rebuild)) && rebuild_error_i
+                     && (write_buffer_q == BufferBits'(b))) begin
+          rebuild_bad_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Registered column for the checks and the buffer. A stopped decode sends
   // a single beat, which goes to neither.
   logic                          beat_valid_q;
@@ -230,6 +252,7 @@ module cl_post
   logic                              count_seen_q;
   logic                              decide_checked;
   logic                              decide_stopped;
+  logic                              decide_bad;
   logic                              decide;
   logic             [BufferBits-1:0] decide_buffer_q;
   cl_dec_head_t                      decide_head;
@@ -238,12 +261,13 @@ module cl_post
 
   assign decide_checked = syndrome_seen_q && crc_seen_q && count_seen_q;
   assign decide_stopped = stopped_q[decide_buffer_q];
+  assign decide_bad = rebuild_bad_q[decide_buffer_q];
   assign decide = decide_checked || decide_stopped;
   assign decide_head = head_q[decide_buffer_q];
 
   always_comb begin
     decide_outcome = CL_POST_ITER_LIMIT;
-    if (decide_stopped) begin
+    if (decide_stopped || decide_bad) begin
       decide_outcome = CL_POST_MEMORY;
     end else if (syndrome_zero) begin
       if (decide_head.ctx.xor_member) begin
@@ -454,6 +478,9 @@ module cl_post
   `CL_ASSERT(cl_post_in_head_constant, in_take |-> (in_head == head_q[write_buffer_q]))
   `CL_ASSERT(cl_post_rebuild_no_stop,
              (in_take && (grant_q == SourceBits'(Rebuild))) |-> !in_stopped)
+  `CL_ASSERT_KNOWN(cl_post_rebuild_error_known, rebuild_valid_i ? rebuild_error_i : 1'b0)
+  `CL_ASSERT(cl_post_rebuild_bad_decided_whole,
+             (decide && decide_bad) |-> (decide_checked && !banked_q[decide_buffer_q]))
   `CL_ASSERT(cl_post_grant_free_buffer, grant |-> !busy_q[write_buffer_q])
   `CL_ASSERT(cl_post_free_after_codeword, buffer_free_valid |-> filled_q[buffer_free])
   `CL_ASSERT(cl_post_release_after_codeword,

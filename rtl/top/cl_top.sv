@@ -296,6 +296,7 @@ module cl_top
   logic rebuild_ready;
   cl_dec_head_t rebuild_head;
   cl_dec_beat_t rebuild_beat;
+  logic rebuild_error;
 
   // cl_sense holds a soft-role tap until cl_soft takes it and passes every
   // other tap at once, so cl_soft sees soft roles only and cl_vref counts a
@@ -629,6 +630,7 @@ module cl_top
       .rebuild_ready_o     (rebuild_ready),
       .rebuild_head_i      (rebuild_head),
       .rebuild_beat_i      (rebuild_beat),
+      .rebuild_error_i     (rebuild_error),
       .bank_release_valid_o(bank_release_valid),
       .bank_release_o      (bank_release),
       .post_result_valid_o (post_result_valid),
@@ -679,6 +681,7 @@ module cl_top
         .rebuild_ready_i  (rebuild_ready),
         .rebuild_head_o   (rebuild_head),
         .rebuild_beat_o   (rebuild_beat),
+        .rebuild_error_o  (rebuild_error),
         .rd_req_valid_o   (rd_req_valid[CL_RD_CLIENT_XOR]),
         .rd_req_ready_i   (rd_req_ready[CL_RD_CLIENT_XOR]),
         .rd_req_o         (rd_req[CL_RD_CLIENT_XOR]),
@@ -713,6 +716,7 @@ module cl_top
     assign rebuild_valid = 1'b0;
     assign rebuild_head = '0;
     assign rebuild_beat = '0;
+    assign rebuild_error = 1'b0;
     assign xor_inject_done = 1'b0;
     assign xor_mem_corrected = '0;
     assign xor_mem_uncorrected = '0;

@@ -4,7 +4,9 @@
 // the whole accumulator for double-bit errors and then sends it, with K added
 // for an even member count, to cl_post as a decode result of its own.
 // A double-bit error in the accumulator gives one MEMORY event and silences
-// the job; an abort frees the job's accumulator and drains its list reads.
+// the job, unless the stream pass is the first to find it, in which case the
+// column goes out with rebuild_error_o and cl_post answers MEMORY. An abort
+// frees the job's accumulator and drains its list reads.
 `include "cl_assert.svh"
 
 module cl_xor
@@ -31,6 +33,7 @@ module cl_xor
     input  logic         rebuild_ready_i,
     output cl_dec_head_t rebuild_head_o,
     output cl_dec_beat_t rebuild_beat_o,
+    output logic         rebuild_error_o,
 
     // Stripe list reads
     output logic        rd_req_valid_o,
@@ -142,6 +145,7 @@ module cl_xor
   logic                         out_valid;
   cl_column_t                   out_column;
   logic                         out_last;
+  logic                         out_error;
   logic        [CL_Z-1:0]       out_data;
 
   // List reader and events
@@ -437,6 +441,7 @@ module cl_xor
       .out_ready_i    (rebuild_ready_i),
       .out_column_o   (out_column),
       .out_last_o     (out_last),
+      .out_error_o    (out_error),
       .out_data_o     (out_data),
       .inject_armed_i (inject_armed),
       .inject_double_i(inject_i.double_bit),
@@ -468,10 +473,13 @@ module cl_xor
       .evt_o          (list_evt)
   );
 
-  // Rebuilt codeword
+  // Rebuilt codeword. The head names the accumulator as the memory for a
+  // MEMORY answer, and mem_error stays clear because the stream is whole.
   assign rebuild_valid_o = out_valid;
+  assign rebuild_error_o = out_error;
   always_comb begin
     rebuild_head_o = '0;
+    rebuild_head_o.mem = CL_MEM_XOR;
     rebuild_head_o.ctx.owner = owner_q[pass_acc_q];
     rebuild_head_o.ctx.step = CL_STEP_XOR;
     rebuild_head_o.ctx.out_addr = out_addr_q[pass_acc_q];
@@ -581,8 +589,8 @@ module cl_xor
   `CL_ASSERT_KNOWN(cl_xor_handshakes_known, {xor_cmd_valid_i, xor_evt_ready_i, xor_beat_valid_i,
                                              rebuild_ready_i, abort_i.valid, abort_ack_o})
   `CL_ASSERT_STABLE(cl_xor_evt_stable, xor_evt_valid_o, xor_evt_ready_i, xor_evt_o)
-  `CL_ASSERT_STABLE(cl_xor_rebuild_stable, rebuild_valid_o, rebuild_ready_i, {rebuild_head_o,
-                                                                              rebuild_beat_o})
+  `CL_ASSERT_STABLE(cl_xor_rebuild_stable, rebuild_valid_o, rebuild_ready_i, {
+                    rebuild_head_o, rebuild_beat_o, rebuild_error_o})
   `CL_ASSERT(cl_xor_one_holder, (held[0] && held[1]) |-> (owner_q[0] != owner_q[1]))
   `CL_ASSERT(cl_xor_start_new_owner, start |-> (cmd_match == '0))
   `CL_ASSERT(cl_xor_start_members, start |-> (xor_cmd_i.members != '0))

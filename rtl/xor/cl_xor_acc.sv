@@ -5,7 +5,9 @@
 // column stands in for clearing: a column never written since START reads as
 // zero. A rebuild is two passes over one accumulator, a check pass that only
 // looks for double-bit errors and a stream pass that sends the columns, with
-// K added, through a short output FIFO.
+// K added, through a short output FIFO. A word that goes bad between the two
+// passes can no longer stop the stream, so its column leaves with an error
+// mark.
 `include "cl_assert.svh"
 
 module cl_xor_acc
@@ -44,6 +46,7 @@ module cl_xor_acc
     input  logic                  out_ready_i,
     output cl_column_t            out_column_o,
     output logic                  out_last_o,
+    output logic                  out_error_o,
     output logic       [CL_Z-1:0] out_data_o,
 
     // Error injection and read events
@@ -84,6 +87,7 @@ module cl_xor_acc
   typedef struct packed {
     cl_column_t      column;
     logic            last;
+    logic            error;
     logic [CL_Z-1:0] data;
   } out_beat_t;
 
@@ -131,6 +135,7 @@ module cl_xor_acc
   bank_t                                          pass_bank;
   logic                                           pass_room;
   logic        [        CL_Z-1:0]                 pass_old;
+  logic                                           pass2_uncorrected;
   logic                                           pass2_error;
 
   // Output queue
@@ -258,8 +263,9 @@ module cl_xor_acc
   end
 
   assign pass_old = pass2_q.written ? bank_rdata[pass2_q.column[BankBits-1:0]] : '0;
-  assign pass2_error = pass2_q.valid && pass2_q.written && !pass_stream_q
+  assign pass2_uncorrected = pass2_q.valid && pass2_q.written
       && bank_uncorrected[pass2_q.column[BankBits-1:0]];
+  assign pass2_error = pass2_uncorrected && !pass_stream_q;
 
   // A check pass ends with the data of its last column, a stream pass when
   // its last column leaves the queue
@@ -274,6 +280,7 @@ module cl_xor_acc
   assign out_push_data = '{
           column: pass2_q.column,
           last: (pass2_q.column == LastColumn),
+          error: pass2_uncorrected,
           data: pass_old ^ pass_k_q
       };
 
@@ -295,6 +302,7 @@ module cl_xor_acc
   assign out_take = out_valid_o && out_ready_i;
   assign out_column_o = out_head.column;
   assign out_last_o = out_head.last;
+  assign out_error_o = out_head.error;
   assign out_data_o = out_head.data;
 
   // Bank ports: the write of stage 2, else the member read, else the pass read

@@ -61,6 +61,7 @@ module cl_tb_xor;
   logic           rebuild_ready;
   cl_dec_head_t   rebuild_head;
   cl_dec_beat_t   rebuild_beat;
+  logic           rebuild_error;
   logic           rd_req_valid;
   logic           rd_req_ready;
   cl_axi_req_t    rd_req;
@@ -92,6 +93,7 @@ module cl_tb_xor;
       .rebuild_ready_i  (rebuild_ready),
       .rebuild_head_o   (rebuild_head),
       .rebuild_beat_o   (rebuild_beat),
+      .rebuild_error_o  (rebuild_error),
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
       .rd_req_o         (rd_req),
@@ -221,10 +223,14 @@ module cl_tb_xor;
     end
   end
 
-  // Rebuilt codewords, the last of each owner
+  // Rebuilt codewords, the last of each owner, with the columns marked as
+  // read uncorrectable. Only an owner listed in marks_allowed may see a mark.
   codeword_t rebuilt_data[key_t];
+  bit [Columns-1:0] rebuilt_marks[key_t];
   int unsigned rebuilt_count[key_t];
+  bit marks_allowed[key_t];
   codeword_t rebuild_now;
+  bit [Columns-1:0] rebuild_marks_now;
   cl_dec_head_t rebuild_head_first;
   int unsigned rebuild_column;
   longint unsigned rebuild_start_cycle;
@@ -240,9 +246,10 @@ module cl_tb_xor;
         check(
             rebuild_head.ctx.step == CL_STEP_XOR && rebuild_head.ctx.deliver
               && !rebuild_head.ctx.xor_member && rebuild_head.converged && !rebuild_head.mem_error
-              && rebuild_head.bank == 0 && rebuild_head.iterations == 0
-              && rebuild_head.zero_count == 0,
+              && rebuild_head.mem == CL_MEM_XOR && rebuild_head.bank == 0
+              && rebuild_head.iterations == 0 && rebuild_head.zero_count == 0,
             "rebuild head fields");
+        rebuild_marks_now = '0;
         check(!aborted.exists(rebuild_head.ctx.owner), "rebuild of an aborted job");
       end
       check(rebuild_head == rebuild_head_first, "rebuild head constant over the codeword");
@@ -250,8 +257,14 @@ module cl_tb_xor;
       check(rebuild_beat.last == (rebuild_column == Columns - 1), "rebuild last beat");
       check(rebuild_beat.channel == rebuild_beat.hard, "rebuild channel equals hard");
       rebuild_now[rebuild_column] = rebuild_beat.hard;
+      if (rebuild_error) begin
+        rebuild_marks_now[rebuild_column] = 1'b1;
+        check(marks_allowed.exists(rebuild_head_first.ctx.owner), $sformatf(
+              "error mark on rebuild column %0d", rebuild_column));
+      end
       if (rebuild_beat.last) begin
-        rebuilt_data[rebuild_head_first.ctx.owner] = rebuild_now;
+        rebuilt_data[rebuild_head_first.ctx.owner]  = rebuild_now;
+        rebuilt_marks[rebuild_head_first.ctx.owner] = rebuild_marks_now;
         if ($test$plusargs("trace"))
           $display("[%0d] rebuilt %h", cycle, rebuild_head_first.ctx.owner);
         if (rebuilt_count.exists(rebuild_head_first.ctx.owner)) begin
@@ -1028,7 +1041,9 @@ module cl_tb_xor;
 
   // One stripe of two members with an upset in the last column, planted
   // before REBUILD or once the stream pass has started behind a stalled
-  // cl_post. Every case must count its word exactly once.
+  // cl_post. Every case must count its word exactly once. A double upset
+  // after the check pass must leave without a MEMORY event, on a stream
+  // whose last column alone is marked, so that cl_post answers MEMORY.
   task automatic upset_stripe(key_t owner, int unsigned list_addr, bit double_bit, bit after_check,
                               string name);
     bit [255:0] records[$];
@@ -1044,6 +1059,7 @@ module cl_tb_xor;
 
     corrected_before   = corrected_count;
     uncorrected_before = uncorrected_count;
+    if (double_bit && after_check) marks_allowed[owner] = 1'b1;
     write_list(list_addr, 2, records);
     send_cmd(CL_XOR_START, owner, list_addr, 2, 1'b0, 32'h1000_0000 + owner);
     check_members(owner, records);
@@ -1088,8 +1104,12 @@ module cl_tb_xor;
         if (result[c] != expected[c]) wrong++;
       end
       check(wrong == 0, $sformatf("%s: %0d columns wrong", name, wrong));
+      if (found) begin
+        check(rebuilt_marks[owner] == (double_bit ? {1'b1, (Columns - 1)'(0)} : '0), $sformatf(
+              "%s: columns marked %h", name, rebuilt_marks[owner]));
+      end
       idle(20);
-      if (!double_bit) check(event_count(owner) == 0, $sformatf("%s: no event", name));
+      check(event_count(owner) == 0, $sformatf("%s: no event", name));
     end
 
     idle(10);
