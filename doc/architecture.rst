@@ -641,6 +641,10 @@ it holds no bank and is never logged as an internal error (it reports
    * - head with ``mem_error`` (the engine stopped the decode)
      - its single beat skips the checks and the buffer, nothing is logged
      - MEMORY with the head's memory
+   * - rebuild with a column marked by ``rebuild_error_i``
+     - taken whole through the checks and the buffer, nothing is sent or
+       logged
+     - MEMORY with the head's memory (``CL_MEM_XOR``)
 
 Data out is split into requests of at most 16 beats (512 bytes), nine per
 codeword at Z = 512 (eight of 16 beats and one of 2) and five at Z = 256. The
@@ -1121,14 +1125,16 @@ Rebuild
 
 A rebuild makes two passes over the accumulator, each reading one column
 per cycle when its bank is free. The check pass only looks for double-bit
-errors. It exists because cl_post takes a codeword whole from its first
-beat, so an error found halfway through the stream could no longer stop the
-result. When the check pass is clean, the stream pass reads the columns
+errors, so that a bad accumulator fails the step with a MEMORY event before
+anything reaches cl_post, which takes a codeword whole from its first beat.
+When the check pass is clean, the stream pass reads the columns
 again, adds K, and pushes them into a four-entry output queue. A read is
 issued only when the queue has room for every read in flight, so the stream
 runs at one column per cycle while cl_post is ready. The head carries the
 job, step XOR, the output address and ``deliver`` = 1, with
-``converged`` = 1 and every count zero, and ``channel`` equals ``hard``.
+``converged`` = 1, every count zero and ``mem`` = ``CL_MEM_XOR``, and
+``channel`` equals ``hard``. Beside each beat, ``rebuild_error_o`` marks a
+column that the stream pass read with a double-bit error.
 K is the generated constant ``CL_XOR_K`` of ``cl_code_pkg``, one Z-bit
 column per entry.
 
@@ -1147,10 +1153,15 @@ After that the job gets no further event and no rebuild, its member beats
 are dropped, and the accumulator stays held until RELEASE, REBUILD or
 abort. A REBUILD of such an accumulator frees it without a stream. Error
 injection (``CL_MEM_XOR``) flips the next accumulator write, which is
-always a member write. A word that goes bad in the array after the check
-pass has read it is still counted by the stream pass, but the stream can no
-longer be stopped, so the rebuilt codeword reaches cl_post with that column
-uncorrected and fails on its syndrome instead of with MEMORY.
+always a member write, so the check pass finds it.
+
+A word can still go bad in the array after the check pass has read it. The
+stream pass counts it and, since the stream can no longer be stopped, sends
+the column as it was read with ``rebuild_error_o`` set. cl_post answers such
+a rebuild with MEMORY instead of a check result, so the step fails with
+reason MEMORY as for any other accumulator error, and the codeword never
+leaves the block. The good path pays nothing for this, because the mark
+travels with its column and cl_post decides only after the last beat.
 
 An abort frees the job's accumulator, stops its list read and drops the
 data of the bursts still outstanding. A rebuild stream already started is
