@@ -191,7 +191,11 @@ Tests
        data-out beats. A single-bit and a double-bit error in the
        accumulator of a one-member stripe, which the rebuild reads in its
        check pass and again in its stream pass, must each add exactly 1 to
-       ``MEM_CORRECTED`` or ``MEM_UNCORRECTED`` of the XOR accumulators
+       ``MEM_CORRECTED`` or ``MEM_UNCORRECTED`` of the XOR accumulators.
+       Last, the testbench flips two bits of the last accumulator word of a
+       one-member stripe in the array once the stream pass has begun, which
+       ``ERR_INJECT`` cannot do. The step must fail with reason MEMORY and
+       the word must count once
    * - top ``random_stops``
      - the ``random`` mix with 200 jobs, a 3-unit watchdog over its middle
        third, ABORT writes to one job in ten after a random delay, and

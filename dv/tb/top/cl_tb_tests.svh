@@ -2457,6 +2457,53 @@
     void'(tb_check(taken, "double-bit error in a later column of OUT taken by one of four jobs"));
   endtask
 
+  // A double-bit upset in the accumulator array once the rebuild's stream pass has begun, so
+  // the check pass read the word clean. ERR_INJECT flips only writes and cannot reach this
+  // case, so the testbench flips code bits 0 and 1 of the last column's word in the array.
+  // The stream pass marks that column and cl_post must answer MEMORY, which the model gives
+  // as an accumulator error found at the rebuild of a one-member stripe.
+  task automatic memory_xor_upset();
+    /* verilator no_inline_task */
+`ifndef CL_NO_XOR
+    localparam int XorUpsetBank = (CL_COLUMNS - 1) % 4;
+    tb_job job;
+    logic [31:0] value;
+    logic [31:0] uncorrected_before;
+    logic [31:0] uncorrected_after;
+    int waited;
+    int address;
+    reg_read(REG_MEM_UNCORRECTED + 16'(4 * CL_MEM_XOR), uncorrected_before);
+    xor_job(job, MaskXor, 1'b0, 1);
+    job.mem_kind = MEM_FAULT_XOR;
+    job.mem_decode = 1;
+    job.mem_target = int'(CL_MEM_XOR);
+    job.mem_events = 1;
+    job.members_ahead = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_MEMORY,
+                   "accumulator upset after the check pass");
+    waited = 0;
+    while (!u_dut.rebuild_valid && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    void'(tb_check(u_dut.rebuild_valid && u_dut.g_xor.u_xor.u_acc.pass_stream_q
+                   && int'(u_dut.g_xor.u_xor.u_acc.pass_column_q) < CL_COLUMNS - 1,
+                   "accumulator upset planted in the stream pass ahead of its last read"));
+    address = int'(u_dut.g_xor.u_xor.pass_acc_q) * (CL_COLUMNS / 4) + (CL_COLUMNS - 1) / 4;
+    u_dut.g_xor.u_xor.u_acc.g_bank[XorUpsetBank].u_ram.u_ram.g_group[0].u_group.g_one_port.u_ram
+        .g_flop.mem_q[address][1:0] ^= 2'b11;
+    await_job(job, 200_000, "accumulator upset after the check pass");
+    repeat (8) @(posedge clk);
+    reg_read(REG_MEM_UNCORRECTED + 16'(4 * CL_MEM_XOR), uncorrected_after);
+    void'(tb_check_eq(uncorrected_after - uncorrected_before, 1,
+                      "MEM_UNCORRECTED of XOR counts of an accumulator upset after the check pass"));
+    reg_read(CL_REG_IRQ_STATUS, value);
+    void'(tb_check(value[4], "IRQ_STATUS.MEMORY after an accumulator upset"));
+    reg_write(CL_REG_IRQ_STATUS, 32'h10);
+`endif
+  endtask
+
   task automatic test_memory();
     /* verilator no_inline_task */
     tb_job job;
@@ -2600,6 +2647,7 @@
                           $sformatf("MEM_UNCORRECTED of XOR counts of a %s-bit accumulator word read by the rebuild",
                                     d == 1 ? "double" : "single")));
       end
+      memory_xor_upset();
     end
 
     wait_done("memory");
