@@ -5,8 +5,10 @@ Before design work started, the architecture was given with the requirements
 to reviewers who had no part in it, and they worked concrete cases through it
 (operations meeting on the same state, full queues, errors and resets in
 mid-operation, the budgets) and reported only faults they could show with a
-failing case. Rows R1 to R12 come from that review and rows S1 to S4 from a
-second review of the same kind.
+failing case. Rows R1 to R12 come from that review, rows S1 to S4 from a
+second review of the same kind, and rows S5 and S6 from a review of the change
+that holds a context while its job has a place in the soft slot or XOR start
+queue.
 
 Tests are named as they are selected with ``+test=NAME`` in the engine
 testbench (``dv/tb/engine``, run by ``make tb-engine``) and the top-level
@@ -230,3 +232,44 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``memory`` (top) plants single-bit and double-bit errors in a soft
        slot, and the double-bit error must repeat the step's senses into a
        fresh slot.
+   * - S5
+     - The Interface page does not say when a job stops counting as active
+       in ``STATUS``, when its context starts to count as quarantined, or
+       when a context with no hold on it is free. A testbench that sees
+       ``CPL_TAIL`` advance over the ABORTED completion of a job with no
+       sense outstanding and then reads ``STATUS`` may find that job counted
+       as active, as quarantined or as neither, and cannot tell how soon a
+       descriptor posted at once can take its context.
+     - low
+     - Define the counts by what the ports show. A job is active from the
+       fetch that advances ``DESC_HEAD`` to the write that advances
+       ``CPL_TAIL``. Its context is then quarantined while a sense of the job
+       is outstanding or a queue place holds it, and is otherwise free
+       within a stated number of cycles of that write. ``STATUS`` follows
+       the rule of the counters, so a read that follows a ``CPL_TAIL`` read
+       includes every completion it showed.
+     - Not yet written. ``status_counts`` (top) would read ``STATUS`` after
+       each change of ``CPL_TAIL`` in the ``abort`` and ``soft_slots`` runs
+       and check both counts against the fetches, the completions and the
+       senses still outstanding.
+   * - S6
+     - The new hold of a job aborted while it waits for a soft slot or an
+       XOR lane ends when the jobs that started to wait before it have their
+       slot or lane and its turn has passed, and none of that is seen at the
+       ports. For example, four SOFT2 jobs hold the four slots with their
+       senses withheld, SOFT2 jobs A, B and C are posted in that order, and
+       B is aborted. When a slot frees, B's context is free a few cycles
+       after A's grant, but A's first soft sense request comes out only
+       after the four stages of the sense plan. A testbench can therefore
+       neither predict when ``STATUS[14:8]`` drops nor catch a context that
+       is held too long or freed too early.
+     - low
+     - State the hold in port terms as a bound, and leave the cycle inside
+       it free. Such a context stays quarantined at most until every job
+       that was active when its completion was written has sent a soft
+       sense request after that write (for a lane, read its stripe list) or
+       has had its own completion written, plus a stated number of cycles.
+     - Not yet written. ``soft_hold`` and ``xor_hold`` (top) would run the
+       case above at the ports, with the other contexts quarantined by
+       withheld senses so that only B's context can take a new descriptor,
+       and check ``STATUS`` and that fetch against the bound.
