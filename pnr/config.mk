@@ -1,8 +1,8 @@
-# One unit on ASAP7, its build given by pnr/pnr.sh from pnr/units.txt
+# One build of a unit on ASAP7, given by pnr/pnr.sh from pnr/units.txt
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-PNR_UNIT ?= cl_vref
-PNR_TOP ?= $(PNR_UNIT)
+PNR_BUILD ?= cl_vref
+PNR_TOP ?= $(PNR_BUILD)
 PNR_Z ?= 512
 PNR_PARAMS ?=
 PNR_DEFINES ?=
@@ -12,7 +12,7 @@ PNR_FILE_LIST ?= $(PNR_REPO)/rtl/$(if $(filter 256,$(PNR_Z)),cl_top_z256.f,cl_to
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
-export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_BUILD)
 
 # Sources from the project's file list and the lists it nests, whose paths
 # start at the repository, macros behind the RAM wrappers
@@ -25,6 +25,10 @@ export SDC_FILE = $(PNR_REPO)/pnr/cl_pnr.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The code's constant tables are read as ROMs of up to 128 x Z bits, which the
+# flow's memory check counts like RAMs. Writable arrays over 4,096 bits are
+# macros by the RAM wrappers' own rule.
+export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
 PNR_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \

@@ -1,15 +1,17 @@
 # Layout of each unit with the stock flow on ASAP7 at 384 MHz, and the
 # gate-level checks of a unit's netlist, outside CI
 PNR_WORK ?= $(abspath ../pnr_runs)
+# PNR_UNIT names builds or units of pnr/units.txt, all of them if empty
 PNR_UNIT ?=
-PNR_LIST = $(shell awk '!/^\#/ && NF { print $$1 }' pnr/units.txt)
+PNR_LIST = $(shell awk -v only=" $(PNR_UNIT) " '!/^\#/ && NF && (only == "  " \
+  || index(only, " " $$1 " ") || index(only, " " $$2 " ")) { print $$1 }' pnr/units.txt)
 
 .PHONY: pnr pnr-report gate-netlist gate-smoke gate-xreset
 
 pnr:
 	@status=0; \
-	for unit in $(or $(PNR_UNIT),$(PNR_LIST)); do \
-	  PNR_WORK=$(PNR_WORK) pnr/pnr.sh $$unit || status=1; \
+	for build in $(PNR_LIST); do \
+	  PNR_WORK=$(PNR_WORK) pnr/pnr.sh $$build || status=1; \
 	done; \
 	$(MAKE) --no-print-directory pnr-report PNR_UNIT="$(PNR_UNIT)" || status=1; \
 	exit $$status

@@ -75,12 +75,12 @@ def main():
     header += ["routed nets", "DRC", "run (min)", "result"]
     rows = [header]
     status = 0
-    for unit, top, z, params, defines, *_ in read_units(args.units):
-        if args.only and unit not in args.only:
+    for name, unit, top, z, params, defines, *_ in read_units(args.units):
+        if args.only and name not in args.only and unit not in args.only:
             continue
-        base = os.path.join(args.work, unit)
-        log_dir = os.path.join(base, "logs", "asap7", unit, "base")
-        results_dir = os.path.join(base, "results", "asap7", unit, "base")
+        base = os.path.join(args.work, name)
+        log_dir = os.path.join(base, "logs", "asap7", name, "base")
+        results_dir = os.path.join(base, "results", "asap7", name, "base")
         build = ", ".join([top, f"Z = {z}"] + [o for o in (params, defines) if o != "-"])
         value = metrics(log_dir)
         try:
