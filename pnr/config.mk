@@ -50,9 +50,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # Every macro gets a clock buffer of its own beside its two clock pins. A
 # macro clock pin is 25 fF, about fifty flop clock pins, and at the default of
-# four pins to a buffer over up to 56 um the clock reached cl_axi's macros
-# about 390 ps after the edge. The tree before repair is kept so that its
-# latencies can be measured.
+# up to four pins to a buffer over up to 56 um the clock reached cl_axi's
+# macros 360 to 390 ps after the edge. The tree before repair is kept so that
+# its latencies can be measured.
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
   -macro_clustering_size 2 -macro_clustering_max_diameter 5
 export CTS_SNAPSHOTS = 1
