@@ -1,8 +1,8 @@
-# One unit on ASAP7, its build given by pnr/pnr.sh from pnr/units.txt
+# One build of a unit on ASAP7, given by pnr/pnr.sh from pnr/units.txt
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-PNR_UNIT ?= cl_vref
-PNR_TOP ?= $(PNR_UNIT)
+PNR_BUILD ?= cl_vref
+PNR_TOP ?= $(PNR_BUILD)
 PNR_Z ?= 512
 PNR_PARAMS ?=
 PNR_DEFINES ?=
@@ -12,7 +12,7 @@ PNR_FILE_LIST ?= $(PNR_REPO)/rtl/$(if $(filter 256,$(PNR_Z)),cl_top_z256.f,cl_to
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
-export DESIGN_NICKNAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_BUILD)
 
 # Sources from the project's file list and the lists it nests, whose paths
 # start at the repository, macros behind the RAM wrappers
@@ -25,6 +25,10 @@ export SDC_FILE = $(PNR_REPO)/pnr/cl_pnr.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# The code's constant tables are read as ROMs of up to 128 x Z bits, which the
+# flow's memory check counts like RAMs. Writable arrays over 4,096 bits are
+# macros by the RAM wrappers' own rule.
+export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
 PNR_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
@@ -43,6 +47,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 2 2
+
+# Every macro gets a clock buffer of its own beside its two clock pins. A
+# macro clock pin is 25 fF, about fifty flop clock pins, and at the default of
+# up to four pins to a buffer over up to 56 um the clock reached cl_axi's
+# macros 360 to 390 ps after the edge. The tree before repair is kept so that
+# its latencies can be measured.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 5
+export CTS_SNAPSHOTS = 1
 
 # Worst slack of each corner into the final metrics
 export POST_FINAL_REPORT_TCL = $(PNR_REPO)/pnr/corners.tcl
