@@ -317,6 +317,7 @@ module cl_sched
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .step_valid_i     (e1_valid_q),
+      .step_kind_i      (e1_evt_q.kind),
       .alloc_i          (alloc),
       .free_i           (step_act.free),
       .active_dec_i     (step_act.active_dec),
@@ -331,7 +332,6 @@ module cl_sched
       .free_job_i       (free_job),
       .free_owner_o     (free_owner),
       .free_push_o      (free_push),
-      .free_push_job_o  (free_push_job),
       .abort_job_i      (abort_job),
       .abort_owner_o    (abort_request_owner),
       .jobs_open_i      (jobs_open),
@@ -448,6 +448,7 @@ module cl_sched
       .log_o          (step_log_data)
   );
 
+  assign free_push_job = e1_job;
   assign queue_push[CL_QUEUE_DECODE] = step_act.dec_push;
   assign queue_push[CL_QUEUE_SENSE] = step_act.sense_push;
   assign queue_push[CL_QUEUE_VALLEY] = step_act.valley_push;

@@ -3,45 +3,45 @@
 // Every context keeps the generation of its last job and whether it is
 // allocated. An event belongs to the live job of its context when its
 // generation matches, which we find as the event is picked and register with
-// it. The soft slot and XOR start queues let a head whose job has ended leave
-// without a slot or lane, and a context with an entry in either queue goes
-// back to the free list only once that entry has left, so a dead entry can
-// never meet a later job of its context with the same generation.
+// it. A context with an entry in a job queue goes back to the free list only
+// once that entry has left, so a dead entry can never meet a later job of its
+// context with the same generation, and the soft slot and XOR start queues
+// can let a head whose job has ended leave without a slot or lane.
 `include "cl_assert.svh"
 
 module cl_sched_gen
   import cl_pkg::*;
   import cl_job_pkg::*;
 (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               step_valid_i,
-    input  logic                               alloc_i,
-    input  logic                               free_i,
-    input  logic                               active_dec_i,
-    input  logic                               quarantine_inc_i,
-    input  logic                               quarantine_dec_i,
-    output logic       [CL_JOB_COUNT_BITS-1:0] active_o,
-    output logic       [CL_JOB_COUNT_BITS-1:0] quarantined_o,
-    input  cl_jobref_t                         step_owner_i,
-    input  logic                               read_i,
-    input  cl_jobref_t                         read_owner_i,
-    output logic                               live_o,
-    input  cl_job_t                            free_job_i,
-    output cl_jobref_t                         free_owner_o,
-    input  cl_job_t                            abort_job_i,
-    output cl_jobref_t                         abort_owner_o,
-    input  logic       [          CL_JOBS-1:0] jobs_open_i,
-    output logic                               free_push_o,
-    output cl_job_t                            free_push_job_o,
-    input  logic       [        CL_QUEUES-1:0] queue_push_i,
-    input  logic       [        CL_QUEUES-1:0] queue_valid_i,
-    input  logic       [        CL_QUEUES-1:0] queue_pop_i,
-    input  cl_jobref_t [        CL_QUEUES-1:0] queue_head_i,
-    output logic                               soft_head_known_o,
-    output logic                               soft_head_waits_o,
-    output logic                               xor_head_known_o,
-    output logic                               xor_head_waits_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                step_valid_i,
+    input  cl_job_evt_e                         step_kind_i,
+    input  logic                                alloc_i,
+    input  logic                                free_i,
+    input  logic                                active_dec_i,
+    input  logic                                quarantine_inc_i,
+    input  logic                                quarantine_dec_i,
+    output logic        [CL_JOB_COUNT_BITS-1:0] active_o,
+    output logic        [CL_JOB_COUNT_BITS-1:0] quarantined_o,
+    input  cl_jobref_t                          step_owner_i,
+    input  logic                                read_i,
+    input  cl_jobref_t                          read_owner_i,
+    output logic                                live_o,
+    input  cl_job_t                             free_job_i,
+    output cl_jobref_t                          free_owner_o,
+    input  cl_job_t                             abort_job_i,
+    output cl_jobref_t                          abort_owner_o,
+    input  logic        [          CL_JOBS-1:0] jobs_open_i,
+    output logic                                free_push_o,
+    input  logic        [        CL_QUEUES-1:0] queue_push_i,
+    input  logic        [        CL_QUEUES-1:0] queue_valid_i,
+    input  logic        [        CL_QUEUES-1:0] queue_pop_i,
+    input  cl_jobref_t  [        CL_QUEUES-1:0] queue_head_i,
+    output logic                                soft_head_known_o,
+    output logic                                soft_head_waits_o,
+    output logic                                xor_head_known_o,
+    output logic                                xor_head_waits_o
 );
 
   cl_gen_t [CL_JOBS-1:0] gen_q;
@@ -65,56 +65,45 @@ module cl_sched_gen
     end
   end
 
-  // Contexts with an entry in the soft slot or XOR start queue. A job is in at
-  // most one of them at a time, so one bit per context covers both.
-  logic    [CL_JOBS-1:0] queued_q;
-  logic    [CL_JOBS-1:0] held_q;
-  logic                  queued_push;
-  cl_job_t               soft_head_job;
-  cl_job_t               xor_head_job;
-  logic                  hold;
-  logic                  soft_head_held;
-  logic                  xor_head_held;
-  logic                  release_d;
-  logic                  release_q;
-  cl_job_t               release_job_q;
+  // Contexts with an entry in a job queue. A job waits for one thing at a
+  // time, so it has at most one entry outside the completion queue, and one
+  // bit per context covers those queues. The completion queue needs no bit,
+  // because a context is freed only once its completion has been written.
+  localparam logic [CL_QUEUES-1:0] HeldQueues = ~(CL_QUEUES'(1) << CL_QUEUE_CPL);
 
-  assign queued_push = queue_push_i[CL_QUEUE_SOFT] || queue_push_i[CL_QUEUE_XOR];
-  assign soft_head_job = queue_head_i[CL_QUEUE_SOFT].job;
-  assign xor_head_job = queue_head_i[CL_QUEUE_XOR].job;
+  logic [CL_JOBS-1:0] queued_q;
+  logic [CL_JOBS-1:0] held_q;
+  logic               queued_push;
+  logic               leave;
+  logic               hold;
+  logic               release_context;
 
-  // A context freed while its entry waits is held until the entry is popped.
-  // The popped entry is the next step event, which never frees a context, so
-  // the release has the free list's push to itself in the next cycle. The
-  // lookups use the heads alone and the late pop only picks between them.
+  assign queued_push = (queue_push_i & HeldQueues) != '0;
+
+  // Every pop of those queues is the next step event, so the entry is taken
+  // off when the step stage sees it rather than on the late pop. That event
+  // never frees a context, so a held context has the free list's push to
+  // itself as it leaves.
+  assign leave = step_valid_i && ((step_kind_i == CL_EVT_ISSUE_DECODE)
+      || (step_kind_i == CL_EVT_ISSUE_SENSE) || (step_kind_i == CL_EVT_ISSUE_VALLEY)
+      || (step_kind_i == CL_EVT_SOFT_GRANT) || (step_kind_i == CL_EVT_XOR_START));
   assign hold = free_i && queued_q[step_job];
-  assign soft_head_held = held_q[soft_head_job] || (hold && (step_job == soft_head_job));
-  assign xor_head_held = held_q[xor_head_job] || (hold && (step_job == xor_head_job));
-  assign release_d = (queue_pop_i[CL_QUEUE_SOFT] && soft_head_held)
-      || (queue_pop_i[CL_QUEUE_XOR] && xor_head_held);
+  assign release_context = leave && held_q[step_job];
 
+  // A soft grant pushes the job's sense command as its slot entry leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
-      held_q <= '0;
-      release_q <= 1'b0;
-      release_job_q <= '0;
+      held_q   <= '0;
     end else begin
+      if (leave) queued_q[step_job] <= 1'b0;
       if (queued_push) queued_q[step_job] <= 1'b1;
-      if (queue_pop_i[CL_QUEUE_SOFT]) queued_q[soft_head_job] <= 1'b0;
-      if (queue_pop_i[CL_QUEUE_XOR]) queued_q[xor_head_job] <= 1'b0;
       if (hold) held_q[step_job] <= 1'b1;
-      if (queue_pop_i[CL_QUEUE_SOFT] && soft_head_held) held_q[soft_head_job] <= 1'b0;
-      if (queue_pop_i[CL_QUEUE_XOR] && xor_head_held) held_q[xor_head_job] <= 1'b0;
-      release_q <= release_d;
-      if (release_d) begin
-        release_job_q <= queue_pop_i[CL_QUEUE_SOFT] ? soft_head_job : xor_head_job;
-      end
+      if (release_context) held_q[step_job] <= 1'b0;
     end
   end
 
-  assign free_push_o = (free_i && !queued_q[step_job]) || release_q;
-  assign free_push_job_o = release_q ? release_job_q : step_job;
+  assign free_push_o = (free_i && !queued_q[step_job]) || release_context;
 
   // Job counts. A held context counts as quarantined.
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
@@ -128,7 +117,7 @@ module cl_sched_gen
       active_q <= active_q + CL_JOB_COUNT_BITS'(alloc_i) - CL_JOB_COUNT_BITS'(active_dec_i);
       quarantined_q <= quarantined_q + CL_JOB_COUNT_BITS'(quarantine_inc_i)
           + CL_JOB_COUNT_BITS'(hold) - CL_JOB_COUNT_BITS'(quarantine_dec_i)
-          - CL_JOB_COUNT_BITS'(release_q);
+          - CL_JOB_COUNT_BITS'(release_context);
     end
   end
 
@@ -167,13 +156,17 @@ module cl_sched_gen
   // before it is used, because the two 64-way selects behind the queue head
   // are too slow for the event pick. A flag can only go stale from waiting to
   // ended (the job is closed), which merely holds the head one more cycle.
-  logic soft_waits_d;
-  logic xor_waits_d;
-  logic soft_known_q;
-  logic soft_waits_q;
-  logic xor_known_q;
-  logic xor_waits_q;
+  cl_job_t soft_head_job;
+  cl_job_t xor_head_job;
+  logic    soft_waits_d;
+  logic    xor_waits_d;
+  logic    soft_known_q;
+  logic    soft_waits_q;
+  logic    xor_known_q;
+  logic    xor_waits_q;
 
+  assign soft_head_job = queue_head_i[CL_QUEUE_SOFT].job;
+  assign xor_head_job = queue_head_i[CL_QUEUE_XOR].job;
   assign soft_waits_d = jobs_open_i[soft_head_job]
       && (gen_q[soft_head_job] == queue_head_i[CL_QUEUE_SOFT].gen);
   assign xor_waits_d = jobs_open_i[xor_head_job]
@@ -214,20 +207,20 @@ module cl_sched_gen
   `CL_ASSERT(cl_sched_gen_soft_waits_kept, (soft_known_q && soft_waits_d) |-> soft_waits_q)
   `CL_ASSERT(cl_sched_gen_xor_waits_kept, (xor_known_q && xor_waits_d) |-> xor_waits_q)
 
-  // Soft and XOR queue entries keep their context and generation
+  // Queued entries keep their context and generation
   `CL_ASSERT(cl_sched_gen_alloc_unqueued, alloc_i |-> !(queued_q[step_job] || held_q[step_job]))
-  `CL_ASSERT(cl_sched_gen_one_entry, queued_push |-> !queued_q[step_job])
-  `CL_ASSERT(cl_sched_gen_one_pop, !(queue_pop_i[CL_QUEUE_SOFT] && queue_pop_i[CL_QUEUE_XOR]))
-  `CL_ASSERT(cl_sched_gen_soft_pop_queued, queue_pop_i[CL_QUEUE_SOFT] |-> queued_q[soft_head_job])
-  `CL_ASSERT(cl_sched_gen_xor_pop_queued, queue_pop_i[CL_QUEUE_XOR] |-> queued_q[xor_head_job])
-  // verilog_format: off
-  `CL_ASSERT(cl_sched_gen_soft_head_current,
-             queue_valid_i[CL_QUEUE_SOFT]
-             |-> (gen_q[soft_head_job] == queue_head_i[CL_QUEUE_SOFT].gen))
-  `CL_ASSERT(cl_sched_gen_xor_head_current,
-             queue_valid_i[CL_QUEUE_XOR]
-             |-> (gen_q[xor_head_job] == queue_head_i[CL_QUEUE_XOR].gen))
-  // verilog_format: on
-  `CL_ASSERT(cl_sched_gen_release_alone, release_q |-> !free_i)
+  `CL_ASSERT(cl_sched_gen_one_push, $onehot0(queue_push_i & HeldQueues))
+  `CL_ASSERT(cl_sched_gen_one_entry, queued_push |-> (!queued_q[step_job] || leave))
+  `CL_ASSERT(cl_sched_gen_leave_queued, leave |-> queued_q[step_job])
+  `CL_ASSERT(cl_sched_gen_hold_once, hold |-> !held_q[step_job])
+  `CL_ASSERT(cl_sched_gen_release_alone, release_context |-> !free_i)
+
+  for (genvar q = 0; q < CL_QUEUES; q++) begin : g_queue
+    if (HeldQueues[q]) begin : g_held
+      `CL_ASSERT(cl_sched_gen_pop_queued, queue_pop_i[q] |-> queued_q[queue_head_i[q].job])
+    end
+    `CL_ASSERT(cl_sched_gen_head_current,
+               queue_valid_i[q] |-> (gen_q[queue_head_i[q].job] == queue_head_i[q].gen))
+  end
 
 endmodule
