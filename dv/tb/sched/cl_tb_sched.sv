@@ -30,8 +30,10 @@ module cl_tb_sched;
   logic                                    desc_ready;
   cl_desc_t                                desc;
   logic                                    cpl_valid;
+  logic                                    cpl_ready;
   cl_cpl_t                                 cpl;
   logic                                    sense_cmd_valid;
+  logic                                    sense_cmd_ready;
   cl_sense_cmd_t                           sense_cmd;
   logic                                    sense_done_valid;
   logic                                    sense_done_ready;
@@ -41,10 +43,12 @@ module cl_tb_sched;
   logic                                    hist_upd_valid;
   cl_hist_update_t                         hist_upd;
   logic                                    dec_req_valid;
+  logic                                    dec_req_ready;
   cl_dec_req_t                             dec_req;
   logic                                    dmem_evt_ready;
   logic                                    post_result_ready;
   logic                                    valley_req_valid;
+  logic                                    valley_req_ready;
   cl_valley_req_t                          valley_req;
   logic                                    valley_rsp_ready;
   logic                                    abort_req_valid;
@@ -75,10 +79,10 @@ module cl_tb_sched;
       .desc_ready_o        (desc_ready),
       .desc_i              (desc),
       .cpl_valid_o         (cpl_valid),
-      .cpl_ready_i         (1'b1),
+      .cpl_ready_i         (cpl_ready),
       .cpl_o               (cpl),
       .sense_cmd_valid_o   (sense_cmd_valid),
-      .sense_cmd_ready_i   (1'b1),
+      .sense_cmd_ready_i   (sense_cmd_ready),
       .sense_cmd_o         (sense_cmd),
       .sense_done_valid_i  (sense_done_valid),
       .sense_done_ready_o  (sense_done_ready),
@@ -90,7 +94,7 @@ module cl_tb_sched;
       .hist_upd_ready_i    (1'b1),
       .hist_upd_o          (hist_upd),
       .dec_req_valid_o     (dec_req_valid),
-      .dec_req_ready_i     (1'b1),
+      .dec_req_ready_i     (dec_req_ready),
       .dec_req_o           (dec_req),
       .dmem_evt_valid_i    (1'b0),
       .dmem_evt_ready_o    (dmem_evt_ready),
@@ -99,7 +103,7 @@ module cl_tb_sched;
       .post_result_ready_o (post_result_ready),
       .post_result_i       ('0),
       .valley_req_valid_o  (valley_req_valid),
-      .valley_req_ready_i  (1'b1),
+      .valley_req_ready_i  (valley_req_ready),
       .valley_req_o        (valley_req),
       .valley_rsp_valid_i  (1'b0),
       .valley_rsp_ready_o  (valley_rsp_ready),
@@ -140,8 +144,8 @@ module cl_tb_sched;
     end
   endtask
 
-  // Jobs by tag. The block field of a descriptor (and the list address of a
-  // stripe) is the tag too, so commands name their job.
+  // Jobs by tag. The block field and output address of a descriptor (and the
+  // list address of a stripe) are the tag too, so commands name their job.
   typedef struct {
     cl_step_e   step;
     bit         done;
@@ -149,15 +153,27 @@ module cl_tb_sched;
     cl_job_t    context_index;
     bit         owned;
     cl_jobref_t owner;
+    int         commands;
+    int         decodes;
+    int         searches;
+    cl_role_t   first_role;
     int         senses;
   } job_t;
 
   job_t jobs[int unsigned];
   int unsigned next_tag;
 
-  // Tags in the order their slot or lane was given, and the owners of the
-  // slot claims not yet matched to a job
+  // A valley search request names its owner only, which maps to the job that
+  // last sent a command under it
+  int unsigned owner_tag[int unsigned];
+
+  // Tags in the order their requests went out, and the owners of the slot
+  // claims not yet matched to a job
   int unsigned granted[$];
+  int unsigned sensed[$];
+  int unsigned decoded[$];
+  int unsigned searched[$];
+  int unsigned completed[$];
   cl_jobref_t claims[$];
 
   function automatic cl_desc_t make_desc(int unsigned tag, cl_step_e step, bit bad);
@@ -165,6 +181,8 @@ module cl_tb_sched;
     value = '0;
     value.desc_tag = 16'(tag);
     value.block = cl_block_t'(tag);
+    value.out_addr = 32'(tag) << CL_ADDR_LSB;
+    value.hard_addr = 32'(tag) << CL_ADDR_LSB;
     value.step_mask = bad ? '0 : cl_step_mask_t'(1 << int'(step));
     if (step == CL_STEP_XOR) begin
       value.stripe_addr = 32'(tag) << CL_ADDR_LSB;
@@ -173,8 +191,21 @@ module cl_tb_sched;
     return value;
   endfunction
 
-  // Descriptors, one handshake each
-  task automatic send_desc(cl_step_e step, bit bad, output int unsigned tag);
+  // Sweep senses of one valley command, lower and upper pages
+  localparam int unsigned SweepSenses = 2 * CL_SWEEP_POSITIONS;
+
+  function automatic int command_senses(cl_sense_cmd_t command);
+    int count;
+    count = 1;
+    if (command.role == CL_ROLE_VALLEY_BASE) count = SweepSenses;
+    if (command.step == CL_STEP_SOFT2) count = 3;
+    return count;
+  endfunction
+
+  // Descriptors. An offer that is not taken within the limit stays up.
+  task automatic offer_desc(cl_step_e step, bit bad, int unsigned limit, output int unsigned tag,
+                            output bit taken);
+    int unsigned waited;
     tag = next_tag++;
     jobs[tag] = '{
         step: step,
@@ -183,18 +214,47 @@ module cl_tb_sched;
         context_index: '0,
         owned: 1'b0,
         owner: '0,
+        commands: 0,
+        decodes: 0,
+        searches: 0,
+        first_role: CL_ROLE_READ,
         senses: 0
     };
     @(negedge clk);
     desc_valid = 1'b1;
     desc = make_desc(tag, step, bad);
     #4;
-    while (!desc_ready) begin
+    waited = 0;
+    while (!desc_ready && (waited < limit)) begin
       @(negedge clk);
       #4;
+      waited++;
     end
+    taken = desc_ready;
+    if (taken) begin
+      @(negedge clk);
+      desc_valid = 1'b0;
+    end
+  endtask
+
+  task automatic take_desc();
+    int unsigned waited;
+    waited = 0;
+    #4;
+    while (!desc_ready && (waited < Wait)) begin
+      @(negedge clk);
+      #4;
+      waited++;
+    end
+    check(desc_ready, "offered descriptor taken");
     @(negedge clk);
     desc_valid = 1'b0;
+  endtask
+
+  task automatic send_desc(cl_step_e step, bit bad, output int unsigned tag);
+    bit taken;
+    offer_desc(step, bad, Wait, tag, taken);
+    if (!taken) take_desc();
   endtask
 
   task automatic wait_done(int unsigned tag);
@@ -236,6 +296,14 @@ module cl_tb_sched;
     sense_done_valid = 1'b0;
   endtask
 
+  // Every sense of the job's commands so far comes back good
+  task automatic return_senses(int unsigned tag);
+    for (int r = 0; r < jobs[tag].senses; r++) begin
+      send_sense_done(jobs[tag].owner, cl_role_t'(int'(jobs[tag].first_role) + r));
+    end
+    jobs[tag].senses = 0;
+  endtask
+
   task automatic send_list_error(cl_jobref_t owner);
     @(negedge clk);
     xor_evt_valid = 1'b1;
@@ -253,7 +321,7 @@ module cl_tb_sched;
 
   // Monitors
   always @(posedge clk) begin
-    if (rst_n && cpl_valid) begin
+    if (rst_n && cpl_valid && cpl_ready) begin
       int unsigned tag;
       tag = cpl.desc_tag;
       check(jobs.exists(tag) && !jobs[tag].done, $sformatf("one completion of job %0d", tag));
@@ -261,6 +329,7 @@ module cl_tb_sched;
         jobs[tag].done = 1'b1;
         jobs[tag].status = cpl.status;
         jobs[tag].context_index = cpl.job;
+        completed.push_back(tag);
       end
     end
     if (rst_n && soft_claim_valid) begin
@@ -268,19 +337,44 @@ module cl_tb_sched;
     end
     // A claim names the owner only. The SOFT2 command that follows it names
     // the job, and claims and commands go out in the same order.
-    if (rst_n && sense_cmd_valid) begin
+    if (rst_n && sense_cmd_valid && sense_cmd_ready) begin
       int unsigned tag;
       tag = sense_cmd.block;
-      check(jobs.exists(tag) && !jobs[tag].owned && (sense_cmd.step == CL_STEP_SOFT2), $sformatf(
-            "one SOFT2 command of job %0d", tag));
-      check((claims.size() != 0) && (claims[0] == sense_cmd.owner), $sformatf(
-            "SOFT2 command of job %0d after its slot claim", tag));
-      if (claims.size() != 0) void'(claims.pop_front());
-      if (jobs.exists(tag)) begin
-        jobs[tag].owned  = 1'b1;
-        jobs[tag].owner  = sense_cmd.owner;
-        jobs[tag].senses = 3;
+      check(jobs.exists(tag) && (jobs[tag].commands == 0), $sformatf(
+            "one sense command of job %0d", tag));
+      if (sense_cmd.step == CL_STEP_SOFT2) begin
+        check((claims.size() != 0) && (claims[0] == sense_cmd.owner), $sformatf(
+              "SOFT2 command of job %0d after its slot claim", tag));
+        if (claims.size() != 0) void'(claims.pop_front());
         granted.push_back(tag);
+      end
+      if (jobs.exists(tag)) begin
+        jobs[tag].commands++;
+        jobs[tag].owned = 1'b1;
+        jobs[tag].owner = sense_cmd.owner;
+        jobs[tag].first_role = sense_cmd.role;
+        jobs[tag].senses += command_senses(sense_cmd);
+        owner_tag[32'(sense_cmd.owner)] = tag;
+        sensed.push_back(tag);
+      end
+    end
+    if (rst_n && dec_req_valid && dec_req_ready) begin
+      int unsigned tag;
+      tag = dec_req.ctx.out_addr >> CL_ADDR_LSB;
+      check(jobs.exists(tag) && (jobs[tag].decodes == 0), $sformatf("one decode of job %0d", tag));
+      if (jobs.exists(tag)) begin
+        jobs[tag].decodes++;
+        jobs[tag].owner = dec_req.ctx.owner;
+        decoded.push_back(tag);
+      end
+    end
+    if (rst_n && valley_req_valid && valley_req_ready) begin
+      int unsigned tag;
+      tag = owner_tag.exists(32'(valley_req.owner)) ? owner_tag[32'(valley_req.owner)] : 0;
+      check((tag != 0) && (jobs[tag].searches == 0), $sformatf("one search of job %0d", tag));
+      if (tag != 0) begin
+        jobs[tag].searches++;
+        searched.push_back(tag);
       end
     end
     if (rst_n && xor_cmd_valid && (xor_cmd.kind == CL_XOR_START)) begin
@@ -339,23 +433,28 @@ module cl_tb_sched;
   endtask
 
   // The waiting jobs, in the order they asked
-  task automatic check_order(string what, int unsigned first, int unsigned second,
-                             int unsigned third);
+  task automatic check_order(string what, int unsigned given[$], int unsigned first,
+                             int unsigned second, int unsigned third);
     int unsigned expected[$];
     int unsigned seen[$];
     expected = '{first, second, third};
-    foreach (granted[i]) begin
-      if (granted[i] inside {first, second, third}) seen.push_back(granted[i]);
+    foreach (given[i]) begin
+      if (given[i] inside {first, second, third}) seen.push_back(given[i]);
     end
     check(seen == expected, $sformatf(
           "%s in request order: expected %p, given %p", what, expected, seen));
   endtask
 
-  // Each test fills the slots or lanes, queues three waiting jobs and aborts
-  // the middle one, so its entry is left dead behind a live head. If the
-  // aborted job's context is freed, the rotation reuses it until its next job
-  // carries the aborted job's generation again. The waiting jobs must still
-  // be served in the order in which they asked.
+  task automatic check_quarantined(int unsigned expected, string what);
+    check(quarantined == CL_JOB_COUNT_BITS'(expected), $sformatf(
+          "%s, %0d quarantined", what, quarantined));
+  endtask
+
+  // Each wrap test blocks the consumer of one queue, queues three waiting
+  // jobs and aborts the middle one, so its entry is left dead behind a live
+  // head. If the aborted job's context is freed, the rotation reuses it until
+  // its next job carries the aborted job's generation again. The waiting jobs
+  // must still be served once each, in the order in which they asked.
   task automatic test_soft();
     int unsigned holder [CL_SOFT_SLOTS];
     int unsigned first;
@@ -382,8 +481,7 @@ module cl_tb_sched;
     wait_done(dead);
     check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
     settle();
-    check(quarantined == 1, $sformatf(
-          "aborted job's context quarantined, %0d quarantined", quarantined));
+    check_quarantined(1, "aborted job's context quarantined");
 
     rotate(jobs[dead].context_index, reuses);
     send_desc(CL_STEP_SOFT2, 1'b0, third);
@@ -393,15 +491,11 @@ module cl_tb_sched;
     for (int unsigned s = 0; s < 3; s++) begin
       send_abort(holder[s]);
       wait_done(holder[s]);
-      for (int unsigned r = 0; r < 3; r++) begin
-        send_sense_done(jobs[holder[s]].owner, cl_role_t'(int'(CL_ROLE_SOFT_CENTER) + r));
-      end
-      jobs[holder[s]].senses = 0;
+      return_senses(holder[s]);
       settle();
     end
-    check(quarantined == 0, $sformatf(
-          "no context quarantined once the queue moved, %0d", quarantined));
-    check_order("soft slots", first, second, third);
+    check_quarantined(0, "no context quarantined once the queue moved");
+    check_order("soft slots", granted, first, second, third);
   endtask
 
   task automatic test_xor();
@@ -428,8 +522,7 @@ module cl_tb_sched;
     wait_done(dead);
     check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
     settle();
-    check(quarantined == 1, $sformatf(
-          "aborted job's context quarantined, %0d quarantined", quarantined));
+    check_quarantined(1, "aborted job's context quarantined");
 
     rotate(jobs[dead].context_index, reuses);
     send_desc(CL_STEP_XOR, 1'b0, third);
@@ -446,15 +539,242 @@ module cl_tb_sched;
     send_list_error(jobs[first].owner);
     wait_done(first);
     settle();
-    check(quarantined == 0, $sformatf(
-          "no context quarantined once the queue moved, %0d", quarantined));
-    check_order("XOR lanes", first, second, third);
+    check_quarantined(0, "no context quarantined once the queue moved");
+    check_order("XOR lanes", granted, first, second, third);
+  endtask
+
+  // A RETRY job sends one read and waits for it
+  task automatic test_sense();
+    int unsigned holder;
+    int unsigned first;
+    int unsigned dead;
+    int unsigned second;
+    int unsigned third;
+    int unsigned reuses;
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b0;
+    send_desc(CL_STEP_RETRY, 1'b0, holder);
+    send_desc(CL_STEP_RETRY, 1'b0, first);
+    send_desc(CL_STEP_RETRY, 1'b0, dead);
+    send_desc(CL_STEP_RETRY, 1'b0, second);
+    settle();
+    check(sense_cmd_valid && (sense_cmd.block == cl_block_t'(holder)),
+          "holder's command waits on the port");
+
+    send_abort(dead);
+    wait_done(dead);
+    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
+    settle();
+    check_quarantined(1, "aborted job's context quarantined");
+
+    rotate(jobs[dead].context_index, reuses);
+    send_desc(CL_STEP_RETRY, 1'b0, third);
+    settle();
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    settle();
+    check_quarantined(0, "no context quarantined once the queue moved");
+    foreach (jobs[tag]) begin
+      if (tag inside {holder, first, second, third}) begin
+        check(jobs[tag].commands == 1, $sformatf("job %0d sent its read", tag));
+      end
+    end
+    check(jobs[dead].commands == 0, "aborted job sent no read");
+    check_order("sense commands", sensed, first, second, third);
+  endtask
+
+  // A HARD job sends its decode request at once
+  task automatic test_decode();
+    int unsigned holder;
+    int unsigned first;
+    int unsigned dead;
+    int unsigned second;
+    int unsigned third;
+    int unsigned reuses;
+
+    @(negedge clk);
+    dec_req_ready = 1'b0;
+    send_desc(CL_STEP_HARD, 1'b0, holder);
+    send_desc(CL_STEP_HARD, 1'b0, first);
+    send_desc(CL_STEP_HARD, 1'b0, dead);
+    send_desc(CL_STEP_HARD, 1'b0, second);
+    settle();
+    check(dec_req_valid && (dec_req.ctx.out_addr == (32'(holder) << CL_ADDR_LSB)),
+          "holder's decode request waits on the port");
+
+    send_abort(dead);
+    wait_done(dead);
+    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
+    settle();
+    check_quarantined(1, "aborted job's context quarantined");
+
+    rotate(jobs[dead].context_index, reuses);
+    send_desc(CL_STEP_HARD, 1'b0, third);
+    settle();
+
+    @(negedge clk);
+    dec_req_ready = 1'b1;
+    settle();
+    check_quarantined(0, "no context quarantined once the queue moved");
+    foreach (jobs[tag]) begin
+      if (tag inside {holder, first, second, third}) begin
+        check(jobs[tag].decodes == 1, $sformatf("job %0d sent its decode", tag));
+      end
+    end
+    check(jobs[dead].decodes == 0, "aborted job sent no decode");
+    check_order("decode requests", decoded, first, second, third);
+  endtask
+
+  // A VALLEY job searches once its sweep senses are back
+  task automatic send_valley(output int unsigned tag);
+    int unsigned waited;
+    send_desc(CL_STEP_VALLEY, 1'b0, tag);
+    waited = 0;
+    while ((jobs[tag].commands == 0) && (waited < Wait)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(jobs[tag].senses == SweepSenses, $sformatf("job %0d sent its sweep", tag));
+    return_senses(tag);
+  endtask
+
+  task automatic test_valley();
+    int unsigned holder;
+    int unsigned first;
+    int unsigned dead;
+    int unsigned second;
+    int unsigned third;
+    int unsigned reuses;
+
+    @(negedge clk);
+    valley_req_ready = 1'b0;
+    send_valley(holder);
+    send_valley(first);
+    send_valley(dead);
+    send_valley(second);
+    settle();
+    check(valley_req_valid && (valley_req.owner == jobs[holder].owner),
+          "holder's search request waits on the port");
+
+    send_abort(dead);
+    wait_done(dead);
+    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
+    settle();
+    check_quarantined(1, "aborted job's context quarantined");
+
+    rotate(jobs[dead].context_index, reuses);
+    send_valley(third);
+    settle();
+
+    @(negedge clk);
+    valley_req_ready = 1'b1;
+    settle();
+    check_quarantined(0, "no context quarantined once the queue moved");
+    foreach (jobs[tag]) begin
+      if (tag inside {holder, first, second, third}) begin
+        check(jobs[tag].searches == 1, $sformatf("job %0d sent its search", tag));
+      end
+    end
+    check_order("valley searches", searched, first, second, third);
+  endtask
+
+  // Completions wait for the ring. The aborted job's completion is its own,
+  // so its context stays allocated until the completion is taken, and a
+  // reuse after that is harmless.
+  task automatic test_cpl();
+    int unsigned holder;
+    int unsigned first;
+    int unsigned aborted;
+    int unsigned second;
+    int unsigned third;
+    int unsigned reuses;
+
+    @(negedge clk);
+    cpl_ready = 1'b0;
+    send_desc(CL_STEP_HARD, 1'b1, holder);
+    send_desc(CL_STEP_HARD, 1'b1, first);
+    send_desc(CL_STEP_HARD, 1'b0, aborted);
+    settle();
+    check(jobs[aborted].decodes == 1, "job sent its decode");
+    send_abort(aborted);
+    settle();
+    send_desc(CL_STEP_HARD, 1'b1, second);
+    settle();
+    send_abort(aborted);
+    settle();
+    check(cpl_valid && (cpl.desc_tag == 16'(holder)), "holder's completion waits on the port");
+    check(active_jobs == 7'd4, $sformatf(
+          "contexts allocated while completions wait, %0d active", active_jobs));
+    check_quarantined(0, "no context quarantined while completions wait");
+
+    @(negedge clk);
+    cpl_ready = 1'b1;
+    wait_done(second);
+    check(jobs[aborted].status == CL_STATUS_ABORTED, "aborted job completes ABORTED");
+    rotate(jobs[aborted].context_index, reuses);
+    check(reuses == Reuses, $sformatf("context of the aborted job reused %0d times", reuses));
+    send_desc(CL_STEP_HARD, 1'b1, third);
+    wait_done(third);
+    settle();
+    check_order("completions", completed, first, aborted, second);
+    check(completed[0] == holder, "holder completes first");
+  endtask
+
+  // Every job aborted while its read waits keeps its context until the queue
+  // moves, so descriptors are held back once every context is taken and the
+  // sense queue never holds more than one entry per context
+  task automatic test_sense_fill();
+    int unsigned holder;
+    int unsigned blocked;
+    int unsigned aborted;
+    int unsigned waited;
+    bit          taken;
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b0;
+    send_desc(CL_STEP_RETRY, 1'b0, holder);
+    aborted = 0;
+    taken   = 1'b1;
+    for (int unsigned n = 0; (n < CL_JOBS + 8) && taken; n++) begin
+      offer_desc(CL_STEP_RETRY, 1'b0, Wait, blocked, taken);
+      if (taken) begin
+        send_abort(blocked);
+        wait_done(blocked);
+        aborted++;
+      end
+    end
+    check(!taken, "descriptor held back");
+    check(aborted == CL_JOBS - 1, $sformatf("%0d jobs aborted before that", aborted));
+    check_quarantined(CL_JOBS - 1, "aborted jobs' contexts quarantined");
+    check(active_jobs == 7'd1, $sformatf("%0d active", active_jobs));
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    take_desc();
+    waited = 0;
+    while ((quarantined != '0) && (waited < Wait)) begin
+      @(posedge clk);
+      waited++;
+    end
+    settle();
+    check_quarantined(0, "no context quarantined once the queue moved");
+    check((jobs[holder].commands == 1) && (jobs[blocked].commands == 1),
+          "held-back job and holder sent their reads");
+    check(sensed.size() == 2, $sformatf("%0d reads sent", sensed.size()));
   endtask
 
   // Every job still open is aborted or its stripe failed, every sense comes
   // back, and the block ends idle
   task automatic drain();
     int unsigned open_tags[$];
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    dec_req_ready = 1'b1;
+    valley_req_ready = 1'b1;
+    cpl_ready = 1'b1;
+    settle();
     foreach (jobs[tag]) if (!jobs[tag].done) open_tags.push_back(tag);
     foreach (open_tags[i]) begin
       int unsigned tag;
@@ -465,10 +785,7 @@ module cl_tb_sched;
         send_abort(tag);
       end
       wait_done(tag);
-      for (int unsigned r = 0; r < jobs[tag].senses; r++) begin
-        send_sense_done(jobs[tag].owner, cl_role_t'(int'(CL_ROLE_SOFT_CENTER) + r));
-      end
-      jobs[tag].senses = 0;
+      return_senses(tag);
     end
     settle();
     check(idle && (active_jobs == 0) && (quarantined == 0), $sformatf(
@@ -486,6 +803,10 @@ module cl_tb_sched;
     cfg.enable = 1'b1;
     desc_valid = 1'b0;
     desc = '0;
+    cpl_ready = 1'b1;
+    sense_cmd_ready = 1'b1;
+    dec_req_ready = 1'b1;
+    valley_req_ready = 1'b1;
     sense_done_valid = 1'b0;
     sense_done = '0;
     abort_req_valid = 1'b0;
@@ -501,6 +822,11 @@ module cl_tb_sched;
     case (test)
       "soft_wrap": test_soft();
       "xor_wrap": test_xor();
+      "sense_wrap": test_sense();
+      "decode_wrap": test_decode();
+      "valley_wrap": test_valley();
+      "cpl_wrap": test_cpl();
+      "sense_fill": test_sense_fill();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
