@@ -377,22 +377,40 @@ and a job stays one cycle longer in SOFT_WAIT or XOR_WAIT than the slot or
 lane alone would keep it. The flag can only go stale from waiting to ended,
 which at worst holds a head for one more cycle.
 
-The lookup compares the entry's generation with its context's, which is
-only sound while the context has not been reused since the entry was
-pushed. Generations have 4 bits, so an entry left behind a long wait would
-otherwise look live again to the 16th later job of its context, and that job
-would get a slot or lane ahead of the jobs that asked before it. We avoid
-this by never reusing such a context. ``cl_sched_gen`` keeps a bit per
-context that says it has an entry in either queue (a job is in at most one
-of them at a time). A context freed while its bit is set is held off the
-free list and counted as quarantined, and it goes onto the free list in the
-cycle after its entry is popped. The free list's push is always available
-in that cycle, because the popped entry is the step stage's next event and
-a pop never frees a context. For example, a SOFT2 job aborted while it waits
-behind a live head keeps its context quarantined until that head has been
-given a slot and the dead entry has left the queue. The scheduler's unit
-testbench (``make tb-sched``) runs this case for both queues, with enough
-descriptors after the abort that a freed context would be reused 16 times.
+An issue event, like the lookup behind a soft slot or XOR start head, tells
+a dead entry from a live one by comparing the entry's generation with its
+context's. That is only sound while the context has not been reused since
+the entry was pushed. Generations have 4 bits, so an entry left behind a
+long wait would otherwise look live again to the 16th later job of its
+context. A dead sense, decode or valley entry
+would then send that job's command a second time, a dead soft slot or XOR
+start entry would give it a slot or lane ahead of the jobs that asked
+before it, and dead entries could pile up past a queue's 64 places while
+the unit behind it stalls. We avoid this by never reusing such a context.
+
+``cl_sched_gen`` keeps a bit per context that says it has an entry in the
+decode, sense, valley, soft slot or XOR start queue. A job waits for one
+thing at a time, so it has at most one such entry, although a dead one can
+sit beside the job's completion in the completion queue. The completion queue
+needs no bit, because a context is freed only after its completion has been
+written. A context freed while its bit is set is held off the free list and
+counted as quarantined. Every pop becomes the step stage's next event, and
+the bit is cleared when that event reaches the step stage, so the late pop
+itself drives no lookup. A held context goes onto the free list in that
+same cycle, and the free list's push is always available then, because an
+issue or grant event never frees a context. For example, a RETRY job
+aborted while its read waits behind a stalled sense channel keeps its
+context quarantined until the channel has taken the commands ahead of it
+and the dead entry has left the queue. While the channel stays stalled,
+every such abort holds one more context, so descriptors are held back once
+all 64 are taken, and no queue ever has more entries than contexts.
+
+The scheduler's unit testbench (``make tb-sched``) runs this case for each
+of the five queues, with enough descriptors after the abort that a freed
+context would be reused 16 times, and fills every context with aborted
+jobs behind a stalled sense channel. A further test holds the completion
+port and shows that a completion waiting in its queue keeps its context
+allocated.
 
 cl_sense claims a response by its first beat only when the tag's job and
 generation match and the role is awaited. Any other response is drained and

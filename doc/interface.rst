@@ -794,10 +794,14 @@ ports as follows:
   arrives stays valid until it is taken, because a valid is never
   withdrawn, and it then counts as issued. It is taken before the
   completion is written.
-* A job aborted while it waits for a soft slot or an XOR lane also keeps
-  its context quarantined after the completion is written, until the jobs
-  that started to wait before it have their slot or lane (or have ended)
-  and its turn has passed.
+* A job aborted while it waits for a soft slot or an XOR lane, or while
+  its sense request, decode request or valley search request waits to be
+  sent, also keeps its context quarantined after the completion is
+  written. The context is freed once the requests queued before it have
+  been sent (or dropped because their jobs ended) and its turn has
+  passed. While ``sense_req_ready_i`` stays low, every job aborted with
+  its sense request queued holds one more context, and descriptors are
+  held back once all 64 are taken.
 * Bursts already issued end normally, and the completion is written only
   after every burst of the job has had its last response.
 * Data out stops before its next burst, so the output address of an

@@ -243,13 +243,13 @@ withdrawn, an engine holding the job stops at its next layer boundary and
 frees its bank, and cl_post and cl_xor discard its data. The completion is
 written once each of these units has acknowledged and the job's AXI bursts
 have drained. Senses already issued are not waited for, but they keep the
-context quarantined until they return, as does a place in the queue for a
-soft slot or an XOR lane until the queue has moved past it. Once the
-outcome is decided (delivered, erased, a delivery error, or every step
-failed) the watchdog stops and an abort is a no-op, so a job waiting for
-room in a full completion ring keeps its outcome. Which of an abort and a
-result comes first is settled in the scheduler, results first (see
-:doc:`interface`).
+context quarantined until they return. So does a place in a queue (for a
+sense, decode or valley search command to be sent, a soft slot or an XOR
+lane) until the queue has moved past it. Once the outcome is decided
+(delivered, erased, a delivery error, or every step failed) the watchdog
+stops and an abort is a no-op, so a job waiting for room in a full
+completion ring keeps its outcome. Which of an abort and a result comes
+first is settled in the scheduler, results first (see :doc:`interface`).
 
 A software abort names a descriptor tag and aborts every job with that tag
 whose outcome is not decided. Aborts are carried out one at a time. The

@@ -28,8 +28,10 @@ Testbenches
    * - scheduler (``dv/tb/sched``, ``make tb-sched``)
      - cl_sched
      - directed drivers of descriptors, aborts, sense results and list
-       errors that keep the other inputs idle and every output ready, and
-       acknowledge each abort two cycles after it goes out
+       errors that keep the other inputs idle, hold the sense, decode,
+       valley search or completion port where a test stalls that unit and
+       keep every other output ready, and acknowledge each abort two cycles
+       after it goes out
    * - top level (``dv/tb/top``, ``make tb-top``)
      - cl_top
      - a channel sequencer model driven by the NAND model (per-die queues,
@@ -229,6 +231,25 @@ Tests
        slots (lanes) in the order in which they asked, the aborted job's
        context must be quarantined until the queue has passed its entry,
        and the block must end idle with nothing quarantined
+   * - scheduler ``sense_wrap``, ``decode_wrap``, ``valley_wrap``
+     - the same sequence with the sense, decode or valley search port held
+       and RETRY, HARD or VALLEY jobs (the VALLEY jobs' sweep senses are
+       answered) waiting in its queue. Once the port is released, every
+       waiting job must send its command exactly once and in order, and the
+       aborted job none
+   * - scheduler ``cpl_wrap``
+     - the completion port held while two bad descriptors and an aborted
+       HARD job wait in the completion queue. The four contexts must stay
+       allocated and none quarantined, the completions must come out once
+       each and in order, and the aborted job's context is then reused 16
+       times
+   * - scheduler ``sense_fill``
+     - the sense port held by a first RETRY job's read, and further RETRY
+       jobs aborted one after another while their reads wait. Exactly 63
+       of them must be taken, the next descriptor must
+       be held back with 63 contexts quarantined, and once the port is
+       released every context must come back and the held-back job must
+       send its read
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND

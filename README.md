@@ -365,6 +365,6 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | CI time | `.ci/run` took 19 min 11 s of wall time on the shared 8-core machine, but 5,446 s of user and 116 s of system CPU time (about 93 minutes), so a two-core machine needs roughly 47 minutes (not measured), over the 30-minute aim. The Z = 512 top-level and engine testbench builds, the Z = 512 runs, the coverage stage and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
-| generation wrap behind a queue head | generations are 4 bits. A context whose job ended while it waited in the soft slot or XOR start queue is now held, counted as quarantined, until its entry has left the queue, so it cannot come back with the same generation (`make tb-sched`, whose two tests fail on the earlier RTL). The sense, decode and valley queues have no such hold. Their entries leave as soon as the unit takes a command, but it follows from the RTL, and was not run, that behind a sense channel the host stalls a dead sense entry could meet the 16th later job of its context and send that job's sense twice, and that dead entries could then outnumber the queue's 64 places |
+| generation wrap behind a queue head | generations are 4 bits. A context whose job ended while it had an entry in the decode, sense, valley, soft slot or XOR start queue is held, counted as quarantined, until the entry has left the queue, so a dead entry cannot meet a later job of the context with the same generation (`make tb-sched`). On the earlier RTL, which held contexts for the soft slot and XOR start queues only, `sense_wrap`, `decode_wrap` and `valley_wrap` each see the 16th later job of the aborted job's context send its command twice, and `sense_fill` overflows the sense queue's 64 places. What remains is the cost of the hold. While a unit stalls, every job aborted with a command queued for it keeps its context, so descriptors are held back once all 64 contexts are taken and flow again when the unit takes its commands |
 | testbench build folder shared between sizes | `make tb-top` builds into `build/tb_top` whatever `TB_TOP_Z` is, so building one size after the other in the same `BUILD` reuses objects of the other size (the testbench then stops with a size mismatch). Give each size its own `BUILD` |
 | repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists). The proof harnesses in `dv/formal` each repeat the same few lines that hold reset for the first cycle |
