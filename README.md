@@ -249,11 +249,13 @@ whole design meet timing:
 | cl_vref | 1 | 4,961 | 648 | 21 fakeram7_64x21 | 228.2 |
 | whole design | | 2,221,334 | 307,992 | 766 | 88.8 |
 
-The cl_sched row comes from before contexts were held for their soft and
-XOR queue entries. Since then `make synth SYNTH_UNITS=cl_sched` gives
-cl_sched 65,420 cells (9,121.1 um2) with the same worst slack alone,
-88.1 ps on the `desc_valid_i` to `desc_ready_o` port path, and the worst
-path into the free list has 318.3 ps. The whole design was not run again.
+The cl_sched row comes from before contexts were held for their queue
+entries. With every job queue but the completion queue held, `make synth
+SYNTH_UNITS=cl_sched` gives cl_sched 65,739 cells (9,138.5 um2) with the
+same worst slack alone, 88.1 ps on the `desc_valid_i` to `desc_ready_o`
+port path. The worst internal paths now end at the quarantined count
+(176.3 ps) and the free list (248.3 ps), both from the step stage's event
+register. The whole design was not run again.
 
 The whole-design run also counts 20,956 maximum-transition violations. An
 OpenSTA `report_check_types -max_slew -violators` on the same netlists put
