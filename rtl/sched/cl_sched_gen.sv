@@ -105,9 +105,16 @@ module cl_sched_gen
 
   assign free_push_o = (free_i && !queued_q[step_job]) || release_context;
 
-  // Job counts. A held context counts as quarantined.
+  // Job counts. A held context counts as quarantined. One step event moves
+  // the quarantined count by one at most (a last sense that frees a held
+  // context leaves it unchanged), so the late terms only pick the next value.
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
   logic [CL_JOB_COUNT_BITS-1:0] quarantined_q;
+  logic                         quarantine_up;
+  logic                         quarantine_down;
+
+  assign quarantine_up   = quarantine_inc_i || (hold && !quarantine_dec_i);
+  assign quarantine_down = (quarantine_dec_i && !hold) || release_context;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,9 +122,11 @@ module cl_sched_gen
       quarantined_q <= '0;
     end else begin
       active_q <= active_q + CL_JOB_COUNT_BITS'(alloc_i) - CL_JOB_COUNT_BITS'(active_dec_i);
-      quarantined_q <= quarantined_q + CL_JOB_COUNT_BITS'(quarantine_inc_i)
-          + CL_JOB_COUNT_BITS'(hold) - CL_JOB_COUNT_BITS'(quarantine_dec_i)
-          - CL_JOB_COUNT_BITS'(release_context);
+      if (quarantine_up) begin
+        quarantined_q <= quarantined_q + 1'b1;
+      end else if (quarantine_down) begin
+        quarantined_q <= quarantined_q - 1'b1;
+      end
     end
   end
 
@@ -214,6 +223,7 @@ module cl_sched_gen
   `CL_ASSERT(cl_sched_gen_leave_queued, leave |-> queued_q[step_job])
   `CL_ASSERT(cl_sched_gen_hold_once, hold |-> !held_q[step_job])
   `CL_ASSERT(cl_sched_gen_release_alone, release_context |-> !free_i)
+  `CL_ASSERT(cl_sched_gen_quarantine_one_way, !(quarantine_up && quarantine_down))
 
   for (genvar q = 0; q < CL_QUEUES; q++) begin : g_queue
     if (HeldQueues[q]) begin : g_held
