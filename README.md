@@ -251,11 +251,12 @@ whole design meet timing:
 
 The cl_sched row comes from before contexts were held for their queue
 entries. With every job queue but the completion queue held, `make synth
-SYNTH_UNITS=cl_sched` gives cl_sched 65,739 cells (9,138.5 um2) with the
+SYNTH_UNITS=cl_sched` gives cl_sched 65,809 cells (9,145.4 um2) with the
 same worst slack alone, 88.1 ps on the `desc_valid_i` to `desc_ready_o`
-port path. The worst internal paths now end at the quarantined count
-(176.3 ps) and the free list (248.3 ps), both from the step stage's event
-register. The whole design was not run again.
+port path. The worst internal paths run from the step stage's event
+register through the XOR verdict and the decode result logic into the free
+list (178.2 ps) and the quarantined count (205.4 ps). The whole design was
+not run again.
 
 The whole-design run also counts 20,956 maximum-transition violations. An
 OpenSTA `report_check_types -max_slew -violators` on the same netlists put
