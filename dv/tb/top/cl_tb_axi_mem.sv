@@ -86,6 +86,11 @@ module cl_tb_axi_mem
   bit                      check_r_stall = 1'b1;
   int                      w_gap_limit = 16;
   int                      decerr_pct = 0;
+  // A stray B and R response and every ready shown from the next reset on, and through the
+  // first three edges after it, when the block may not take them yet
+  bit                      reset_stray;
+  int                      stray_edges;
+  int                      stray_taken;
 
   // State
   logic            [255:0] mem                     [longint unsigned];
@@ -129,6 +134,9 @@ module cl_tb_axi_mem
     r_presenting = 0;
     b_presenting = 0;
     b_cur_id = -1;
+    reset_stray = 1'b0;
+    stray_edges = 0;
+    stray_taken = 0;
     rng = new(64'h1234);
     cycle = 0;
   end
@@ -389,6 +397,39 @@ module cl_tb_axi_mem
       aw_hold_q <= 1'b0;
       w_hold_q <= 1'b0;
       ar_hold_q <= 1'b0;
+      if (reset_stray) begin
+        stray_edges <= 3;
+        awready_o <= 1'b1;
+        wready_o <= 1'b1;
+        arready_o <= 1'b1;
+        bvalid_o <= 1'b1;
+        bid_o <= 4'(rng.range(0, 1));
+        bresp_o <= RESP_SLVERR;
+        rvalid_o <= 1'b1;
+        rid_o <= 4'(rng.range(0, 1));
+        rdata_o <= {8{32'hBAD5_7A7E}};
+        rresp_o <= RESP_SLVERR;
+        rlast_o <= 1'b1;
+      end
+    end else if (stray_edges > 0) begin
+      // The block must not take the stray response yet; it is withdrawn after the third edge
+      cycle++;
+      reset_stray = 1'b0;
+      if ((bvalid_o && bready_i) || (rvalid_o && rready_i)) begin
+        stray_taken++;
+        tb_fail("AXI4 response taken within three edges of the reset release");
+      end
+      if (awvalid_i || wvalid_i || arvalid_i)
+        tb_fail("AXI4 request shown within three edges of the reset release");
+      stray_edges <= stray_edges - 1;
+      if (stray_edges == 1) begin
+        awready_o <= 1'b0;
+        wready_o <= 1'b0;
+        arready_o <= 1'b0;
+        bvalid_o <= 1'b0;
+        rvalid_o <= 1'b0;
+        rlast_o <= 1'b0;
+      end
     end else begin
       cycle++;
 

@@ -36,6 +36,9 @@ module cl_tb_sense
   int              sense_max = 1500;
   bit              noisy_status = 1'b0;
   int              spurious_pct = 0;
+  // A response of an unknown tag is shown from the next reset on and held until taken
+  bit              reset_response;
+  cl_tag_t         reset_response_tag;
 
   // State
   sense_request_t  requests            [       $];
@@ -67,6 +70,7 @@ module cl_tb_sense
 
   logic            req_hold_q;
   cl_sense_req_t   req_payload_q;
+  bit              reset_response_held;
 
   initial begin
     failed_sent = 0;
@@ -78,6 +82,8 @@ module cl_tb_sense
     beat = 0;
     responses_sent = 0;
     max_queue = 0;
+    reset_response = 1'b0;
+    reset_response_held = 1'b0;
     rng = new(64'h5e25e);
     cycle = 0;
   end
@@ -261,14 +267,34 @@ module cl_tb_sense
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reset_state();
       req_ready_o <= 1'b0;
-      tvalid_o <= 1'b0;
-      tdata_o <= '0;
-      tlast_o <= 1'b0;
-      tuser_o <= '0;
-      req_hold_q <= 1'b0;
+      req_hold_q  <= 1'b0;
+      if (!reset_response_held) begin
+        reset_state();
+        tvalid_o <= 1'b0;
+        tdata_o  <= '0;
+        tlast_o  <= 1'b0;
+        tuser_o  <= '0;
+      end
+      if (reset_response && !reset_response_held) begin
+        cl_sense_user_t user;
+        reset_response = 1'b0;
+        reset_response_held = 1'b1;
+        current = make_spurious();
+        reset_response_tag = current.tag;
+        spurious_sent++;
+        load_stream(current);
+        streaming = 1'b1;
+        beat = 0;
+        user.tag = current.tag;
+        user.status = CL_SENSE_OK;
+        tvalid_o <= 1'b1;
+        tdata_o <= beat_data(0);
+        tlast_o <= 1'b0;
+        tuser_o <= user;
+      end
     end else begin
+      reset_response_held = 1'b0;
       cycle++;
 
       // Request side

@@ -482,6 +482,7 @@
   int flip_memory;
   int flip_looks;
   bit flip_double;
+  bit flip_pending;
 
   function automatic void withdraw_flip();
     flips_withdrawn++;
@@ -494,51 +495,49 @@
     end
   endfunction
 
-  task automatic random_flip();
+  // The armed request is withdrawn if still armed, and its flip counted if a write took it
+  task automatic retire_flip();
     /* verilator no_inline_task */
     logic [31:0] value;
     bit taken;
-    if (flips_armed > 0) begin
+    reg_read(REG_ERR_INJECT, value);
+    taken = !value[0] && !value[InjectMissedBit];
+    if (value[0]) begin
+      disarm_inject();
+      reg_read(CL_REG_IRQ_STATUS, value);
+      taken = value[5];
+    end
+    if (!taken) withdraw_flip();
+    else if (flip_double) doubles_taken++;
+    else expect_mem_corrected[flip_memory]++;
+    flip_pending = 1'b0;
+  endtask
+
+  task automatic random_flip(bit singles_only = 1'b0, bit with_xor = 1'b0);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    if (flip_pending) begin
       reg_read(REG_ERR_INJECT, value);
       if (value[0] && ++flip_looks < 3) return;
-      taken = !value[0] && !value[InjectMissedBit];
-      if (value[0]) begin
-        disarm_inject();
-        reg_read(CL_REG_IRQ_STATUS, value);
-        taken = value[5];
-      end
-      if (!taken) withdraw_flip();
-      else if (flip_double) doubles_taken++;
-      else expect_mem_corrected[flip_memory]++;
+      retire_flip();
       reg_write(CL_REG_IRQ_STATUS, 32'h20);
     end
     flip_looks = 0;
-    flip_memory = rng.range(0, int'(CL_MEM_OUT));
-    flip_double = flip_memory != int'(CL_MEM_SOFT) && rng.chance(30);
+    flip_memory = rng.range(0, with_xor ? int'(CL_MEM_XOR) : int'(CL_MEM_OUT));
+    flip_double = !singles_only && flip_memory != int'(CL_MEM_SOFT) && rng.chance(30);
     arm_inject(flip_memory, rng.range(0, 1), flip_double, rng.chance(30), rng.range(0, 1));
     flips_armed++;
+    flip_pending = 1'b1;
     if (flip_double) begin
       doubles_armed++;
       doubles_open.push_back(flip_memory);
     end
   endtask
 
-  task automatic test_random(bit stops = 1'b0);
+  // Random soft and sweep steps, retry limits, lengths and tables, hard LLR tables and
+  // history entries
+  task automatic random_tables();
     /* verilator no_inline_task */
-    int total;
-    int max_live;
-    int prefill;
-    bit taken;
-    logic [31:0] value;
-    total = (job_scale > 0) ? job_scale : (stops ? 200 : 300);
-    max_live = 112;
-    cycle_budget = scaled_budget(20_000 + (stops ? 2_700 : 4_500) * longint'(total));
-    reset_dut();
-    configure(rng.chance(50) ? 8 : 12);
-    reader_irq = 1'b1;
-    start_reader();
-    tune_retry_vectors();
-    randomize_traffic();
     set_steps(rng.range(2, 6), rng.range(2, 6));
     set_retry_limit(rng.range(2, 8));
     set_retry_length(rng.range(2, 8), rng.range(2, 8), rng.range(2, 8));
@@ -566,6 +565,87 @@
     end
     /* verilator unroll_disable */
     for (int i = 0; i < 32; i++) set_history(rng.range(0, CL_HISTORY_GROUPS - 1), rng.range(0, 2), rng.range(0, 31));
+  endtask
+
+  // One job of the random mix, about one in seven on a stressed wordline with any steps;
+  // fault_pct of the others get one fault on an early sense, a load, data out or the
+  // descriptor
+  task automatic random_job(output tb_job job, input int fault_pct = 5);
+    /* verilator no_inline_task */
+    int pick;
+    int mask;
+    cw_kind_e kind;
+    bit aged;
+    bit stressed;
+    pick = rng.range(0, 99);
+    kind = CW_NORMAL;
+    aged = 1'b0;
+    stressed = 1'b0;
+    mask = MaskHard;
+    if (pick < 40) begin
+      mask = rng.chance(70) ? MaskHard : (MaskHard | MaskRetry);
+    end else if (pick < 70) begin
+      aged = 1'b1;
+      mask = rng.chance(60) ? (MaskHard | MaskRetry) : MaskRetry;
+    end else if (pick < 76) begin
+      kind = CW_ERASED;
+      mask = rng.chance(50) ? (MaskHard | MaskRetry) : MaskRetry;
+    end else if (pick < 82) begin
+      kind = CW_BAD_CRC;
+      mask = rng.chance(50) ? MaskHard : (MaskHard | MaskRetry);
+    end else if (pick < 86) begin
+      // Every later step, on wordlines with retention or read-disturb shifts
+      stressed = 1'b1;
+      mask = rng.chance(40) ? (MaskHard | MaskRetry | MaskValley | MaskSoft2 | MaskSoft3)
+                            : int'(rng.range(1, 31));
+      if (rng.chance(10)) kind = CW_BAD_CRC;
+    end else begin
+      aged = rng.chance(50);
+      mask = MaskHard | MaskRetry;
+    end
+    if (stressed) begin
+      if (rng.chance(60)) new_stressed_job(job, mask, kind, real'(rng.range(120, 300)), 0.0);
+      else new_stressed_job(job, mask, kind, real'(rng.range(0, 100)), real'(rng.range(500, 750)));
+    end else begin
+      new_job(job, mask, kind, aged);
+    end
+    if (stressed && rng.chance(25)) begin
+      int n;
+      n = rng.range(0, 30);
+      case (rng.range(0, 4))
+        0: add_sense_fault(job, n, sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
+        1: job.stage_error_mask[n] = 1'b1;
+        2: job.load_error_mask[n] = 1'b1;
+        3: add_sense_fault(job, n, SENSE_DUPLICATE);
+        default: job.out_write_error = 1'b1;
+      endcase
+    end else if (rng.chance(fault_pct)) begin
+      case (rng.range(0, 5))
+        0: add_sense_fault(job, rng.range(0, 2), sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
+        1: job.stage_error_mask[rng.range(0, 2)] = 1'b1;
+        2: job.load_error_mask[rng.range(0, 2)] = 1'b1;
+        3: job.hard_load_error = 1'b1;
+        4: job.out_write_error = 1'b1;
+        default: job.words[0][22 + rng.range(0, 9)] = 1'b1;
+      endcase
+    end
+  endtask
+
+  task automatic test_random(bit stops = 1'b0);
+    /* verilator no_inline_task */
+    int total;
+    int max_live;
+    int prefill;
+    total = (job_scale > 0) ? job_scale : (stops ? 200 : 300);
+    max_live = 112;
+    cycle_budget = scaled_budget(20_000 + (stops ? 2_700 : 4_500) * longint'(total));
+    reset_dut();
+    configure(rng.chance(50) ? 8 : 12);
+    reader_irq = 1'b1;
+    start_reader();
+    tune_retry_vectors();
+    randomize_traffic();
+    random_tables();
     u_sense.spurious_pct = 1;
     u_sense.inject_spurious(rng.range(2, 6));
     flips_armed = 0;
@@ -573,6 +653,7 @@
     flips_withdrawn = 0;
     flip_looks = 0;
     flip_double = 1'b0;
+    flip_pending = 1'b0;
     log_internal_free = stops;
     // A flip in a decode that is stopped or not delivered may never be read
     mem_corrected_loose = stops;
@@ -583,69 +664,13 @@
     /* verilator unroll_disable */
     for (int i = 0; i < total; i++) begin
       tb_job job;
-      int pick;
-      int mask;
-      cw_kind_e kind;
-      bit aged;
-      bit stressed;
       if (i == prefill) reg_write(CL_REG_CTRL, 32'h1);
       while (live_count >= max_live) @(posedge clk);
       // Stops: a short watchdog over the middle third, single-bit flips throughout
       if (stops && i == total / 3) reg_write(CL_REG_WATCHDOG, 32'd3);
       if (stops && i == 2 * total / 3) reg_write(CL_REG_WATCHDOG, 32'd0);
       if (stops && i % 8 == 0) random_flip();
-      pick = rng.range(0, 99);
-      kind = CW_NORMAL;
-      aged = 1'b0;
-      stressed = 1'b0;
-      mask = MaskHard;
-      if (pick < 40) begin
-        mask = rng.chance(70) ? MaskHard : (MaskHard | MaskRetry);
-      end else if (pick < 70) begin
-        aged = 1'b1;
-        mask = rng.chance(60) ? (MaskHard | MaskRetry) : MaskRetry;
-      end else if (pick < 76) begin
-        kind = CW_ERASED;
-        mask = rng.chance(50) ? (MaskHard | MaskRetry) : MaskRetry;
-      end else if (pick < 82) begin
-        kind = CW_BAD_CRC;
-        mask = rng.chance(50) ? MaskHard : (MaskHard | MaskRetry);
-      end else if (pick < 86) begin
-        // Every later step, on wordlines with retention or read-disturb shifts
-        stressed = 1'b1;
-        mask = rng.chance(40) ? (MaskHard | MaskRetry | MaskValley | MaskSoft2 | MaskSoft3)
-                              : int'(rng.range(1, 31));
-        if (rng.chance(10)) kind = CW_BAD_CRC;
-      end else begin
-        aged = rng.chance(50);
-        mask = MaskHard | MaskRetry;
-      end
-      if (stressed) begin
-        if (rng.chance(60)) new_stressed_job(job, mask, kind, real'(rng.range(120, 300)), 0.0);
-        else new_stressed_job(job, mask, kind, real'(rng.range(0, 100)), real'(rng.range(500, 750)));
-      end else begin
-        new_job(job, mask, kind, aged);
-      end
-      if (stressed && rng.chance(25)) begin
-        int n;
-        n = rng.range(0, 30);
-        case (rng.range(0, 4))
-          0: add_sense_fault(job, n, sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
-          1: job.stage_error_mask[n] = 1'b1;
-          2: job.load_error_mask[n] = 1'b1;
-          3: add_sense_fault(job, n, SENSE_DUPLICATE);
-          default: job.out_write_error = 1'b1;
-        endcase
-      end else if (rng.chance(5)) begin
-        case (rng.range(0, 5))
-          0: add_sense_fault(job, rng.range(0, 2), sense_fault_e'(rng.range(int'(SENSE_FAIL_FIRST), int'(SENSE_LONG))));
-          1: job.stage_error_mask[rng.range(0, 2)] = 1'b1;
-          2: job.load_error_mask[rng.range(0, 2)] = 1'b1;
-          3: job.hard_load_error = 1'b1;
-          4: job.out_write_error = 1'b1;
-          default: job.words[0][22 + rng.range(0, 9)] = 1'b1;
-        endcase
-      end
+      random_job(job);
       // Any job may be stopped once stops are on; a stopped job is checked against the run
       // of the model without the stop (step reached, senses issued, nothing delivered)
       if (stops) begin
@@ -663,16 +688,7 @@
     foreach (doubles_open[i]) double_slack(doubles_open[i]);
     doubles_open.delete();
     if (stops) begin
-      reg_read(REG_ERR_INJECT, value);
-      taken = !value[0] && !value[InjectMissedBit];
-      if (value[0]) begin
-        disarm_inject();
-        reg_read(CL_REG_IRQ_STATUS, value);
-        taken = value[5];
-      end
-      if (!taken) withdraw_flip();
-      else if (flip_double) doubles_taken++;
-      else expect_mem_corrected[flip_memory]++;
+      retire_flip();
       $display("random: %0d flips armed, %0d of them double-bit, %0d withdrawn untaken; %0d double-bit flips taken, %0d matched to a restarted job, %0d to a stopped one",
                flips_armed, doubles_armed, flips_withdrawn, doubles_taken, doubles_found,
                doubles_stopped);
@@ -744,7 +760,9 @@
     scoreboard_reset();
     shadow_reset();
     // A sense response waits at the port when the reset ends; the monitor checks that
-    // tready stays low through the first cycle after the release
+    // tready stays low through the first cycle after the release. It is sent only when the
+    // model may send spurious responses, so its share is raised for this one.
+    u_sense.spurious_pct = 100;
     u_sense.inject_spurious(1);
     release_reset();
 

@@ -284,6 +284,9 @@ module cl_tb_top;
   bit reader_hold = 0;
   bit reader_irq = 0;
   int reader_delay = 0;
+  // Share of completions whose tag is aborted right after the entry is read
+  int abort_completed_pct = 0;
+  int aborts_after_completion = 0;
 
   // Staging slots: free, being written, fully staged and not yet loaded, loaded once (a
   // restart may load it again), or not tracked
@@ -403,26 +406,34 @@ module cl_tb_top;
   // resets the flops before the first clock edges; the checks start after two edges in reset
   int unsigned edges_in_reset;
   bit          reset_settled;
+  // A reset pulse that ends before the next clock edge still restarts the count
+  bit          reset_pulse_seen;
 
   initial begin
     edges_in_reset = 0;
     reset_settled  = 1'b0;
+    reset_pulse_seen = 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       edges_since_release <= 0;
+      reset_pulse_seen = 1'b0;
       if (reset_settled) check_quiet("while rst_ni is low");
       edges_in_reset++;
       if (edges_in_reset >= 2) reset_settled = 1'b1;
     end else begin
-      if (edges_since_release < 1000) edges_since_release <= edges_since_release + 1;
-      if (edges_since_release < 3 && reset_settled)
-        check_quiet($sformatf("at edge %0d after rst_ni rose", edges_since_release + 1));
+      int unsigned edges;
+      edges = reset_pulse_seen ? 0 : edges_since_release;
+      reset_pulse_seen = 1'b0;
+      if (edges < 1000) edges_since_release <= edges + 1;
+      if (edges < 3 && reset_settled)
+        check_quiet($sformatf("at edge %0d after rst_ni rose", edges + 1));
     end
   end
 
   always @(negedge rst_n) begin
+    reset_pulse_seen = 1'b1;
     #0.2;
     if (!rst_n && reset_settled) check_quiet("just after rst_ni fell");
   end
@@ -1952,6 +1963,10 @@ module cl_tb_top;
         for (int w = 0; w < 8; w++) reg_read(CL_REG_CPL_RING + 16'(32 * entry + 4 * w), words[w]);
         if (epoch != reset_epoch) break;
         check_completion(words);
+        if (abort_completed_pct > 0 && rng.chance(abort_completed_pct)) begin
+          reg_write(REG_ABORT, {16'd0, words[0][15:0]});
+          aborts_after_completion++;
+        end
         cpl_head = (cpl_head + 1) & 127;
         reg_write(CL_REG_CPL_HEAD, 32'(cpl_head));
       end
@@ -2217,6 +2232,7 @@ module cl_tb_top;
   // Test bodies
   `include "cl_tb_tests.svh"
   `include "cl_tb_tests_cov.svh"
+  `include "cl_tb_tests_stress.svh"
 
   // Cycle watchdog
   initial begin
