@@ -190,21 +190,40 @@ module cl_tb_axil
     end
   end
 
-  // Subordinate outputs hold while waiting
+  // Subordinate outputs hold while waiting, and a response comes only for an access the
+  // subordinate took since the last reset
   logic        b_hold_q;
   logic [ 1:0] b_payload_q;
   logic        r_hold_q;
   logic [33:0] r_payload_q;
+  int          aw_taken_q;
+  int          w_taken_q;
+  int          b_taken_q;
+  int          ar_taken_q;
+  int          r_taken_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_hold_q <= 1'b0;
       r_hold_q <= 1'b0;
+      aw_taken_q <= 0;
+      w_taken_q <= 0;
+      b_taken_q <= 0;
+      ar_taken_q <= 0;
+      r_taken_q <= 0;
     end else begin
       if (b_hold_q && (!bvalid_i || bresp_i != b_payload_q))
         tb_fail("AXI4-Lite B changed before bready");
       if (r_hold_q && (!rvalid_i || {rdata_i, rresp_i} != r_payload_q))
         tb_fail("AXI4-Lite R changed before rready");
+      if (bvalid_i && (b_taken_q >= aw_taken_q || b_taken_q >= w_taken_q))
+        tb_fail("AXI4-Lite B response with no write taken");
+      if (rvalid_i && r_taken_q >= ar_taken_q) tb_fail("AXI4-Lite R response with no read taken");
+      aw_taken_q <= aw_taken_q + int'(awvalid_o && awready_i);
+      w_taken_q <= w_taken_q + int'(wvalid_o && wready_i);
+      b_taken_q <= b_taken_q + int'(bvalid_i && bready_o);
+      ar_taken_q <= ar_taken_q + int'(arvalid_o && arready_i);
+      r_taken_q <= r_taken_q + int'(rvalid_i && rready_o);
       b_hold_q <= bvalid_i && !bready_o;
       b_payload_q <= bresp_i;
       r_hold_q <= rvalid_i && !rready_o;

@@ -1742,6 +1742,7 @@
 
   task automatic abort_tag(tb_job job);
     /* verilator no_inline_task */
+    tb_note($sformatf("abort of tag 0x%04h (%s)", job.tag, job.describe()));
     reg_write(REG_ABORT, 32'(job.tag));
   endtask
 

@@ -128,6 +128,7 @@
     void'(tb_check_eq(value[6:0], CL_JOBS, {"STATUS active jobs with every context held ", when}));
     reg_read(CL_REG_DESC_HEAD, value);
     void'(tb_check_eq(value[6:0], desc_tail, {"DESC_HEAD with every context held ", when}));
+    progress($sformatf("every context held %s", when));
     u_sense.release_withheld();
     wait_done(when);
   endtask
@@ -142,7 +143,7 @@
     logic [31:0] value;
     logic [1:0] resp;
     bit ok;
-    cycle_budget = scaled_budget(60_000);
+    cycle_budget = scaled_budget(150_000);
     reset_dut();
     await_idle("after the first reset");
 
@@ -189,6 +190,37 @@
     fill_contexts("after resets during initialization");
     stop_reader();
     check_counters(1'b1);
+
+    // A register read and a register write whose response is not taken when reset comes:
+    // neither response may appear after it
+    /* verilator unroll_disable */
+    for (int w = 0; w < 2; w++) begin
+      bit done;
+      done = 1'b0;
+      u_axil.ready_pct = 0;
+      fork
+        begin
+          logic [31:0] data;
+          logic [1:0] response;
+          bit served;
+          if (w == 0) regbus::read_raw(16'h0030, 1'b0, data, response, served);
+          else regbus::write_raw(CL_REG_IRQ_MASK, 32'h3, 4'hF, 1'b0, response, served);
+          void'(tb_check(!served, $sformatf("register %s cut short by a reset", w == 0 ? "read" : "write")));
+          done = 1'b1;
+        end
+      join_none
+      repeat (40) @(posedge clk);
+      scoreboard_reset();
+      shadow_reset();
+      assert_reset();
+      repeat (3) @(posedge clk);
+      u_axil.ready_pct = 80;
+      release_reset();
+      while (!done) @(posedge clk);
+      regbus::read_check(CL_REG_ID, CL_REG_ID_VALUE, '1, "ID after a reset with a register response pending");
+      regbus::read_check(CL_REG_IRQ_MASK, 0, '1, "IRQ_MASK after a reset with a register response pending");
+      repeat (64) @(posedge clk);
+    end
 
     // Every input driven through a reset: a sense response of an unknown tag that waits
     // for tready, a stray B and R response with SLVERR and every AXI4 ready high until
@@ -244,7 +276,7 @@
     tb_job last;
     logic [31:0] value;
     int delays[6];
-    cycle_budget = scaled_budget(120_000);
+    cycle_budget = scaled_budget(200_000);
     reset_dut();
     configure(8);
     start_reader();
@@ -271,6 +303,40 @@
     regbus::read_check(CL_REG_REG_ERROR, 0, '1, "REG_ERROR after aborts of posted descriptors");
     reg_write(CL_REG_CTRL, 32'h1);
     wait_done("abort_edges posted descriptors");
+
+    // Live jobs that share one tag are all aborted by it, and a live job with another tag
+    // is not, each held on a withheld first sense
+    begin
+      tb_job shared[$];
+      tb_job other;
+      logic [15:0] tag;
+      tag = 16'(next_tag ^ 16'h4000);
+      /* verilator unroll_disable */
+      for (int i = 0; i < 4; i++) begin
+        new_job(job, MaskRetry, CW_NORMAL, 1'b1);
+        job.tag = tag;
+        job.words[0][15:0] = tag;
+        add_sense_fault(job, 0, SENSE_WITHHOLD);
+        expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
+        launch(job);
+        shared.push_back(job);
+      end
+      new_job(other, MaskRetry, CW_NORMAL, 1'b1);
+      add_sense_fault(other, 0, SENSE_WITHHOLD);
+      launch(other);
+      shared.push_back(other);
+      foreach (shared[i]) begin
+        while (shared[i].senses_seen == 0 && cycle < shared[i].submit_cycle + 20_000) @(posedge clk);
+        void'(tb_check(shared[i].senses_seen != 0, {shared[i].describe(), " issued no sense"}));
+      end
+      void'(shared.pop_back());
+      reg_write(REG_ABORT, 32'(tag));
+      foreach (shared[i]) await_job(shared[i], 20_000, "abort_edges shared tag", 1'b1);
+      void'(tb_check(!other.completed, {other.describe(), " completed while its sense was withheld"}));
+      u_sense.release_withheld();
+      await_job(other, 40_000, "abort_edges job beside a shared tag", 1'b1);
+      while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    end
 
     // A tag that completed a moment ago, while a new job takes the context it freed: the
     // other 63 contexts are quarantined, and the abort comes before, with or after the new
@@ -312,6 +378,83 @@
       reg_write(REG_ABORT, 32'(next_tag ^ 16'h8000));
     end
     wait_done("abort_edges");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Erased pages beside aborts of other tags: the outcome is decided by the first hard read
+  // and no abort of another tag may change it
+  task automatic erased_next_to_abort(int mask, int delay, int kind, ref tb_job other);
+    /* verilator no_inline_task */
+    tb_job job;
+    new_job(job, mask, CW_ERASED, 1'b0);
+    launch(job);
+    repeat (delay) @(posedge clk);
+    case (kind)
+      0: reg_write(REG_ABORT, 32'(next_tag ^ 16'h8000));
+      default: abort_tag(other);
+    endcase
+    await_job(job, 40_000, "erased page beside an abort", 1'b1);
+  endtask
+
+  task automatic test_abort_erased();
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job last;
+    logic [31:0] value;
+    cycle_budget = scaled_budget(200_000);
+    reset_dut();
+    configure(8);
+    start_reader();
+    tune_retry_vectors();
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 1);
+
+    // An abort of a tag that no job has, swept across the erased job's first read
+    /* verilator unroll_disable */
+    for (int d = 0; d < 8; d++) begin
+      erased_next_to_abort(MaskHard | MaskRetry, 40 * d, 0, last);
+      erased_next_to_abort(MaskRetry, 150 * d, 0, last);
+    end
+    wait_done("abort_erased unknown tags");
+
+    // An abort of the tag of the job that held the same context just before
+    quarantine_contexts(CL_JOBS - 1);
+    /* verilator unroll_disable */
+    for (int d = 0; d < 8; d++) begin
+      new_job(last, MaskHard, CW_NORMAL, 1'b0);
+      launch(last);
+      await_job(last, 40_000, "abort_erased job before the erased one", 1'b1);
+      new_job(job, (d % 2 == 0) ? (MaskHard | MaskRetry) : MaskRetry, CW_ERASED, 1'b0);
+      launch(job);
+      repeat (30 * d) @(posedge clk);
+      abort_tag(last);
+      await_job(job, 40_000, "abort_erased erased job in the context of the completed one", 1'b1);
+      void'(tb_check(job.completed_ctx == last.completed_ctx, $sformatf(
+                     "%s: the erased job took another context than the only free one", job.describe())));
+    end
+    release_quarantine();
+
+    // An erased job whose completion waits for ring room, beside aborts of an unknown tag
+    // and of its own tag
+    reader_hold = 1'b1;
+    launch_fresh(RING_ENTRIES);
+    new_job(job, MaskHard | MaskRetry, CW_ERASED, 1'b0);
+    launch(job);
+    do begin
+      repeat (500) @(posedge clk);
+      reg_read(CL_REG_STATUS, value);
+    end while (value[6:0] != 1 && cycle < job.submit_cycle + 100_000);
+    reg_read(CL_REG_CPL_TAIL, value);
+    void'(tb_check_eq((int'(value[6:0]) - cpl_head) & 127, RING_ENTRIES, "completion ring fill before the erased job"));
+    repeat (2_000) @(posedge clk);
+    reg_write(REG_ABORT, 32'(next_tag ^ 16'h8000));
+    repeat (200) @(posedge clk);
+    abort_tag(job);
+    repeat (200) @(posedge clk);
+    reader_hold = 1'b0;
+    wait_done("abort_erased");
     stop_reader();
     check_counters(1'b1);
   endtask
@@ -358,7 +501,21 @@
       repeat (rng.range(30, 400)) @(posedge clk);
       if (!storm_run) break;
       storm_register_checks++;
-      case (rng.range(0, 9))
+      case (rng.range(0, 10))
+        10: begin
+          // Pop a few entries of the error log while units keep logging
+          int held;
+          reg_read(CL_REG_ERRLOG_COUNT, value);
+          held = int'(value[6:0]);
+          /* verilator unroll_disable */
+          for (int i = 0; i < held && i < 4; i++) begin
+            reg_read(CL_REG_ERRLOG_DATA, value);
+            if (!tb_check(value[31], $sformatf("ERRLOG_DATA during traffic 0x%08h not valid", value))) break;
+            void'(tb_check(value[3:0] <= CL_LOG_INTERNAL && value[3:0] != CL_LOG_MEM_CORRECTED,
+                           $sformatf("ERRLOG_DATA during traffic with code %0d", value[3:0])));
+            log_popped[value[3:0]]++;
+          end
+        end
         0: begin
           regbus::read_check(CL_REG_ID, CL_REG_ID_VALUE, '1, "ID during traffic");
           regbus::read_check(CL_REG_BUILD, build, '1, "BUILD during traffic");
@@ -450,15 +607,17 @@
       int waited;
       repeat (rng.range(4_000, 12_000)) @(posedge clk);
       if (!storm_run) break;
+      if (live_count < 80) continue;
       reader_hold = 1'b1;
       waited = 0;
       do begin
         repeat (400) @(posedge clk);
         waited += 400;
         reg_read(CL_REG_CPL_TAIL, value);
-      end while (((int'(value[6:0]) - cpl_head) & 127) < int'(RING_ENTRIES) && waited < 30_000 && storm_run);
+      end while (((int'(value[6:0]) - cpl_head) & 127) < int'(RING_ENTRIES) && waited < 100_000 && storm_run);
       if (((int'(value[6:0]) - cpl_head) & 127) == int'(RING_ENTRIES)) begin
         storm_ring_full++;
+        tb_note("completion ring full");
         repeat (rng.range(0, 2_000)) @(posedge clk);
         reg_read(CL_REG_CPL_TAIL, value);
         void'(tb_check_eq((int'(value[6:0]) - cpl_head) & 127, RING_ENTRIES, "completion ring stays full"));
@@ -466,6 +625,7 @@
         void'(tb_check_eq(value[CL_IRQ_CPL_BIT], 1, "IRQ_STATUS.CPL with a full ring"));
       end
       reader_hold = 1'b0;
+      tb_note("completion reader resumes");
     end
     storm_threads--;
   endtask
@@ -562,9 +722,9 @@
         retire_flip();
         reg_write(CL_REG_IRQ_STATUS, 32'h20);
       end
-      if (launched % 5 == 0) random_flip(second_half, second_half && CL_XOR_EN);
+      if (launched % 3 == 0) random_flip(second_half, second_half && CL_XOR_EN);
       if (launched == RING_ENTRIES + (total - RING_ENTRIES) / 3) fill_descriptor_ring(launched);
-      if (second_half && CL_XOR_EN && rng.chance(12)) begin
+      if (second_half && CL_XOR_EN && rng.chance(20)) begin
         xor_job(job, rng.chance(50) ? MaskXor : (MaskHard | MaskXor), rng.chance(50), rng.range(1, 6));
         stripes++;
         case (rng.range(0, 5))
@@ -577,7 +737,7 @@
       end else begin
         random_job(job, 25);
       end
-      if (rng.chance(12) && !job.members_ahead) begin
+      if (rng.chance(20) && !job.members_ahead) begin
         job.race = 1'b1;
         job.race_loose = 1'b1;
         expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
@@ -612,6 +772,7 @@
       "reset_edges": test_reset_edges();
       "abort_edges": test_abort_edges();
       "storm": test_storm();
+      "abort_erased": test_abort_erased();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

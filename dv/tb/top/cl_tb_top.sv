@@ -367,6 +367,8 @@ module cl_tb_top;
   int                               expect_mem_uncorrected          [      CL_MEMS];
   int                               expect_mem_uncorrected_slack    [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
+  // Error log entries popped by a test while jobs ran, by code
+  int                               log_popped                      [           16];
   bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
   int                               sense_failed_base;
@@ -1244,6 +1246,7 @@ module cl_tb_top;
     expect_decodes_slack = 0;
     expect_miscorrections_slack = 0;
     foreach (log_slack[i]) log_slack[i] = 0;
+    foreach (log_popped[i]) log_popped[i] = 0;
     expect_restarts = 0;
     expect_timeouts = 0;
     expect_aborts = 0;
@@ -1728,6 +1731,17 @@ module cl_tb_top;
       return;
     end
     job = jobs[live_by_tag[int'(cpl.desc_tag)]];
+    // Software may give live jobs the same tag; the context of their sense tags tells them apart
+    if (job.ctx_index >= 0 && job.ctx_index != int'(cpl.job)) begin
+      /* verilator unroll_disable */
+      foreach (jobs[i]) begin
+        if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned &&
+            jobs[i].tag == cpl.desc_tag && jobs[i].ctx_index == int'(cpl.job)) begin
+          job = jobs[i];
+          break;
+        end
+      end
+    end
     who = job.describe();
     completions++;
     // An abort racing the end of the job: either the job stopped, or it ended as if the
@@ -1759,6 +1773,7 @@ module cl_tb_top;
     job.completed_ctx = int'(cpl.job);
     job.done_cycle = cycle;
 
+    tb_note($sformatf("completion of %s: %s, context %0d", who, status_name(int'(cpl.status)), cpl.job));
     void'(tb_check_eq(cpl.status, job.result[RES_STATUS], {who, " status"}));
     if (job.race_loose && job.race_stopped) begin
       void'(tb_check(
@@ -1899,6 +1914,13 @@ module cl_tb_top;
       history_shadow[job.group_slot] = job.result[RES_HISTORY_ENTRY];
 
     live_by_tag.delete(int'(job.tag));
+    /* verilator unroll_disable */
+    foreach (jobs[i]) begin
+      if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned && jobs[i].tag == job.tag) begin
+        live_by_tag[int'(job.tag)] = i;
+        break;
+      end
+    end
     live_by_addr.delete(addr_key(job.address));
     if (job.aborted_check) stopped_by_addr[addr_key(job.address)] = job.index;
     for (int b = 0; b < CL_PAYLOAD_BEATS; b++) out_owner.delete(longint'(job.out_addr) / 32 + b);
@@ -1964,6 +1986,7 @@ module cl_tb_top;
         if (epoch != reset_epoch) break;
         check_completion(words);
         if (abort_completed_pct > 0 && rng.chance(abort_completed_pct)) begin
+          tb_note($sformatf("abort of tag 0x%04h, whose completion was just read", words[0][15:0]));
           reg_write(REG_ABORT, {16'd0, words[0][15:0]});
           aborts_after_completion++;
         end
@@ -2101,6 +2124,7 @@ module cl_tb_top;
       int counts[16];
       int total_expected;
       int total_flexible;
+      int popped;
       bit [15:0] flexible;
       logic [31:0] count_word;
       expect_log[CL_LOG_SENSE_FAIL] = u_sense.failed_sent - sense_failed_base;
@@ -2124,22 +2148,26 @@ module cl_tb_top;
           total_flexible += log_slack[i];
         end
       end
-      foreach (counts[i]) counts[i] = 0;
+      popped = 0;
+      foreach (counts[i]) begin
+        counts[i] = log_popped[i];
+        popped += log_popped[i];
+      end
       reg_read(CL_REG_ERRLOG_COUNT, count_word);
       if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES) && total_flexible != 0) begin
         void'(tb_check(
-            int'(count_word[6:0]) >= total_expected && int'(count_word[6:0]) <=
-                       total_expected + total_flexible,
+            int'(count_word[6:0]) >= total_expected - popped && int'(count_word[6:0]) <=
+                       total_expected + total_flexible - popped,
             $sformatf(
                 "ERRLOG_COUNT %0d entries, expected %0d to %0d",
                 count_word[6:0],
-                total_expected,
-                total_expected + total_flexible)
+                total_expected - popped,
+                total_expected + total_flexible - popped)
         ));
       end else if (total_expected <= int'(CL_ERRLOG_ENTRIES) && total_flexible == 0) begin
-        void'(tb_check_eq(count_word[6:0], total_expected, "ERRLOG_COUNT entries"));
+        void'(tb_check_eq(count_word[6:0], total_expected - popped, "ERRLOG_COUNT entries"));
         void'(tb_check_eq(count_word[31], 0, "ERRLOG_COUNT overflow"));
-      end else if (total_flexible != 0) begin
+      end else if (total_flexible != 0 || popped != 0) begin
         tb_note("error log may have overflowed; its count is not checked");
       end else begin
         void'(tb_check_eq(count_word[6:0], CL_ERRLOG_ENTRIES, "ERRLOG_COUNT entries when full"));
@@ -2153,7 +2181,8 @@ module cl_tb_top;
       end
       reg_read(CL_REG_ERRLOG_DATA, value);
       void'(tb_check_eq(value, 0, "ERRLOG_DATA of an empty log"));
-      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES)) begin
+      // Without an overflow every entry logged since the reset was read, here or earlier
+      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES) || !count_word[31]) begin
         /* verilator unroll_disable */
         foreach (counts[i]) begin
           if (!flexible[i])
