@@ -88,7 +88,52 @@ Tests
        stale copy sent at the end of the run)
    * - top ``reset_mid``
      - reset in mid-traffic, an AXI4-Lite access in the first cycle after
-       the release, traffic resuming
+       the release, a sense response of an unknown tag waiting at the port
+       when the reset ends, traffic resuming
+   * - top ``reset_edges``
+     - a reset pulse that ends between two clock edges and resets that come
+       1 to 40 cycles after a release, each followed by every register at
+       its reset value, STATUS idle and 64 held jobs that take all 64
+       contexts. A register read and a register write whose response is
+       not taken when reset comes, after which no response may appear.
+       Every input driven through a reset: a stray B and R response with
+       SLVERR and every AXI4 ready high up to the third edge after the
+       release, and a sense response of an unknown tag shown from the reset
+       on, which must be drained afterwards and logged with its tag's job,
+       generation and role, 9Z/16 beats and status OK. The first accesses
+       after the release are descriptor writes, and the job delivers
+   * - top ``abort_edges``
+     - aborts of tags that are not in flight: descriptors posted with
+       fetching off (not jobs yet, so they run as the model says), a tag
+       that completed a moment ago while a new job takes its context (the
+       other 63 contexts quarantined, the abort before, with or up to 40
+       cycles after the new job's doorbell), and tags that no job has.
+       Four live jobs that share one tag, each held on a withheld sense,
+       must all complete ABORTED, and a fifth with another tag must not
+   * - top ``abort_erased``
+     - erased pages (HARD and RETRY, and RETRY alone) beside an abort of a
+       tag that no job has, swept across the first read; an erased job that
+       takes the context of a job whose tag is aborted just after its
+       completion; and an erased job waiting for ring room beside an abort
+       of an unknown tag and of its own tag. Every one must complete ERASED
+   * - top ``storm``
+     - 120 jobs or more of the ``random`` mix with up to 64 in flight and
+       faults on a quarter of them, random back-pressure, DECERR and noisy
+       sense status, stripes of 1 to 6 members in the second half (some
+       with a failed member sense, a list error or a member staging
+       error), one job in five aborted at a random time (before its fetch,
+       in flight or after its completion), the tag of one completion in
+       seven aborted as soon as it is read, and flips armed every third job
+       (double-bit ones only in the first half, where no stripe runs). A
+       second process reads and writes registers meanwhile: ID and BUILD,
+       STATUS, counters that must never go back, JOBS_DONE between the
+       completions read and the jobs posted, table and configuration
+       read-back, refused writes, SLVERR on unmapped and partial writes,
+       ring pointer bounds and error log entries popped as units log
+       them. The completion ring is held until it is full now and then,
+       and once the descriptor ring is filled to 64 with fetching off, a
+       65th entry is refused and two waiting descriptors' tags are
+       aborted. Jobs that no abort targets are checked in full
    * - top ``regs``
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the

@@ -459,6 +459,104 @@
     check_counters(1'b1);
   endtask
 
+  // Soft slots and XOR accumulators given back by aborted jobs
+
+  // A job that may be stopped anywhere by its abort: either the model's whole run or ABORTED
+  function automatic void may_stop(tb_job job);
+    job.race = 1'b1;
+    job.race_loose = 1'b1;
+    expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+  endfunction
+
+  task automatic test_abort_slots();
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job batch[$];
+    int offsets[6];
+    int first_member;
+    cycle_budget = scaled_budget(400_000);
+    reset_dut();
+    soft_setup(12);
+    start_reader();
+    log_internal_free = 1'b1;
+    mem_corrected_loose = 1'b1;
+
+    // Soft jobs aborted from their first soft sense request on: while senses are out, while
+    // the slot fills, loads and decodes
+    offsets = '{0, 300, 900, 1_800, 3_000, 4_500};
+    /* verilator unroll_disable */
+    foreach (offsets[i]) begin
+      int first_soft;
+      find_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, 185.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT3,
+               "abort_slots soft job");
+      first_soft = sense_index(job, CL_ROLE_SOFT_CENTER, 0);
+      may_stop(job);
+      launch(job);
+      job.result[RES_STATUS] = int'(CL_STATUS_ABORTED);
+      while (job.senses_seen <= first_soft && !job.completed) @(posedge clk);
+      repeat (offsets[i]) @(posedge clk);
+      abort_tag(job);
+      await_job(job, 60_000, "abort_slots soft job", 1'b1);
+      progress($sformatf("abort_slots: soft job aborted %0d cycles after its first soft sense: %s", offsets[i],
+                         job.race_stopped ? "ABORTED" : "not stopped"));
+    end
+    while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+
+    // Every slot must be free again: on long senses all four are held at once
+    u_sense.sense_min = 1_500;
+    u_sense.sense_max = 3_000;
+    soft_jobs_max = 0;
+    /* verilator unroll_disable */
+    for (int i = 0; i < 6; i++) begin
+      find_job(job, MaskSoft2 | MaskSoft3, CW_NORMAL, 170.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT2,
+               "abort_slots soft batch");
+      launch(job);
+    end
+    wait_done("abort_slots soft batch");
+    void'(tb_check_eq(soft_jobs_max, CL_SOFT_SLOTS, "jobs holding soft senses at once after the aborts"));
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1_500;
+
+    // Stripes aborted from their first member sense request on
+    if (CL_XOR_EN) begin
+      /* verilator unroll_disable */
+      foreach (offsets[i]) begin
+        xor_job(job, MaskXor, 1'b0, 5);
+        may_stop(job);
+        launch(job);
+        job.result[RES_STATUS] = int'(CL_STATUS_ABORTED);
+        while (job.senses_seen == 0 && !job.completed) @(posedge clk);
+        repeat (offsets[i]) @(posedge clk);
+        abort_tag(job);
+        await_job(job, 60_000, "abort_slots stripe", 1'b1);
+        progress($sformatf("abort_slots: stripe aborted %0d cycles after its first member sense: %s", offsets[i],
+                           job.race_stopped ? "ABORTED" : "not stopped"));
+      end
+      while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+
+      // Both accumulators must be free again: on long senses the second stripe senses its
+      // members while the first is still at work
+      u_sense.sense_min = 3_000;
+      u_sense.sense_max = 4_000;
+      batch.delete();
+      /* verilator unroll_disable */
+      for (int i = 0; i < 2; i++) begin
+        xor_job(job, MaskXor, 1'b0, 4);
+        launch(job);
+        batch.push_back(job);
+      end
+      while (batch[1].senses_seen == 0 && !batch[0].completed) @(posedge clk);
+      first_member = batch[1].senses_seen;
+      void'(tb_check(first_member != 0 && !batch[0].completed,
+                     "second stripe sensed a member while the first held the other accumulator"));
+      wait_done("abort_slots stripes");
+      u_sense.sense_min = 300;
+      u_sense.sense_max = 1_500;
+    end
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   // Storm: many jobs in flight with every kind of trouble at once
 
   bit storm_run;
@@ -745,7 +843,12 @@
       end
       launch(job);
       launched++;
-      if (job.race) abort_after(job, rng.range(0, 15_000));
+      // The abort may come before the outcome is decided even where the model's stop point
+      // is never reached (an erased page, a bad descriptor), so the stopped status is ABORTED
+      if (job.race) begin
+        job.result[RES_STATUS] = int'(CL_STATUS_ABORTED);
+        abort_after(job, rng.range(0, 15_000));
+      end
       if (launched == total && launched < RING_ENTRIES) reg_write(CL_REG_CTRL, 32'h1);
     end
     wait_done("storm");
@@ -773,6 +876,7 @@
       "abort_edges": test_abort_edges();
       "storm": test_storm();
       "abort_erased": test_abort_erased();
+      "abort_slots": test_abort_slots();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1881,6 +1881,8 @@ module cl_tb_top;
     // A stopped job ran some of the model's decodes, and cl_post counts and logs a
     // miscorrection even when its result arrives after the stop
     if (job.aborted_check) begin
+      // A stopped job whose whole run finds an erased page may have logged it first
+      if (job.race && job.alt_result[RES_STATUS] == int'(CL_STATUS_ERASED)) log_slack[CL_LOG_ERASED]++;
       expect_decodes_slack += job.result[RES_DECODES] + job.result[RES_DECODES_STOPPED] + 1;
       expect_miscorrections_slack += job.result[RES_MISCORRECTIONS];
       log_slack[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
