@@ -109,14 +109,23 @@ Tests
        other 63 contexts quarantined, the abort before, with or up to 40
        cycles after the new job's doorbell), and tags that no job has.
        Four live jobs that share one tag, each held on a withheld sense,
-       must all complete ABORTED, and a fifth with another tag must not
-   * - top ``abort_erased``
+       must all complete ABORTED, and a fifth with another tag must not.
+       Every third job that takes a freed context reads an erased page
+   * - top ``abort_erased`` (``make tb-top-extra``)
      - erased pages (HARD and RETRY, and RETRY alone) beside an abort of a
        tag that no job has, swept across the first read; an erased job that
        takes the context of a job whose tag is aborted just after its
        completion; and an erased job waiting for ring room beside an abort
        of an unknown tag and of its own tag. Every one must complete ERASED
-   * - top ``storm``
+   * - top ``abort_slots``
+     - SOFT2 and SOFT3 jobs aborted 0 to 4,500 cycles after their first
+       soft sense request, and five-member stripes aborted as long after
+       their first member sense, each either ABORTED or as the model says.
+       Afterwards six soft jobs on long senses must hold all four soft
+       slots at once, and of two stripes on long senses the second must
+       sense a member while the first still holds the other accumulator,
+       so a slot or accumulator that an abort did not give back fails
+   * - top ``storm`` (``make tb-top-extra``)
      - 120 jobs or more of the ``random`` mix with up to 64 in flight and
        faults on a quarter of them, random back-pressure, DECERR and noisy
        sense status, stripes of 1 to 6 members in the second half (some
@@ -124,7 +133,10 @@ Tests
        error), one job in five aborted at a random time (before its fetch,
        in flight or after its completion), the tag of one completion in
        seven aborted as soon as it is read, and flips armed every third job
-       (double-bit ones only in the first half, where no stripe runs). A
+       (double-bit ones only in the first half, where no stripe runs). An
+       aborted job may complete ABORTED even where the model's stop point
+       is never reached, because an erased page or a bad descriptor is
+       decided only when the scheduler takes its result. A
        second process reads and writes registers meanwhile: ID and BUILD,
        STATUS, counters that must never go back, JOBS_DONE between the
        completions read and the jobs posted, table and configuration
@@ -132,8 +144,9 @@ Tests
        ring pointer bounds and error log entries popped as units log
        them. The completion ring is held until it is full now and then,
        and once the descriptor ring is filled to 64 with fetching off, a
-       65th entry is refused and two waiting descriptors' tags are
-       aborted. Jobs that no abort targets are checked in full
+       65th entry, a tail that shrinks the ring and a write to an owned
+       entry are refused, and two waiting descriptors' tags are aborted.
+       Jobs that no abort targets are checked in full
    * - top ``regs``
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the
@@ -582,8 +595,65 @@ change, 113 s), ``watchdog`` 238,632 of 500,000 (22,499 passed, 165 s), ``memory
 87,978 of 293,750 (3,193 passed, 44 s) and ``soft_errors`` 57,541 of
 118,750 (5,815 passed, 31 s).
 
+The runs added later for reset edges, aborts and the storm were measured
+on this tree at Z = 256 in the same way, with ``reset_mid`` again once its
+sense response at the release was really sent. The times are CPU times of
+single runs, two side by side on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, seed
+     - cycles used
+     - budget
+     - checks passed
+     - CPU time (s)
+   * - ``storm``, 2
+     - 249,902
+     - 520,000
+     - 14,208
+     - 76
+   * - ``storm``, 1
+     - 194,343
+     - 520,000
+     - 13,150
+     - 58
+   * - ``abort_erased``, 1
+     - 98,387
+     - 200,000
+     - 9,064
+     - 32
+   * - ``abort_edges``, 1
+     - 103,620
+     - 200,000
+     - 7,571
+     - 23
+   * - ``reset_edges``, 1
+     - 66,073
+     - 150,000
+     - 6,853
+     - 21
+   * - ``abort_slots``, 1
+     - 53,837
+     - 110,000
+     - 3,410
+     - 16
+   * - ``reset_mid``, 1
+     - 50,804
+     - 104,000
+     - 3,886
+     - 15
+
 Known gaps
 ----------
+
+The reset tests drive a stray B and R response only up to the third edge
+after the release and then withdraw it, because the interface requires the
+subordinate to be reset with the block, so a response that stays valid past
+the release is not a legal input. A reset pulse that ends between two
+clock edges is tested although the interface gives no minimum width. The
+storm accepts either outcome for every job it aborts, so it checks that
+an abort hits only its own tag but not where in the job it lands.
 
 The ``abort`` test forces the new job into the aborted job's context only
 in its data-out sweep, where the other 63 contexts are quarantined. In its

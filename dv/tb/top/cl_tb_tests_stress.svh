@@ -356,7 +356,9 @@
         repeat (8) @(posedge clk);
         reg_read(CL_REG_CPL_TAIL, value);
       end while (int'(value[6:0]) == tail_before);
-      new_job(job, (d % 2 == 0) ? MaskHard : (MaskHard | MaskRetry), CW_NORMAL, d % 2 == 1);
+      // Every third new job reads an erased page, decided without a decode
+      new_job(job, (d % 2 == 0) ? MaskHard : (MaskHard | MaskRetry), (d % 3 == 2) ? CW_ERASED : CW_NORMAL,
+              d % 2 == 1);
       if (delays[d] < 0) abort_tag(last);
       launch(job);
       if (delays[d] >= 0) begin
@@ -474,7 +476,7 @@
     tb_job batch[$];
     int offsets[6];
     int first_member;
-    cycle_budget = scaled_budget(400_000);
+    cycle_budget = scaled_budget(110_000);
     reset_dut();
     soft_setup(12);
     start_reader();
@@ -760,6 +762,11 @@
     regbus::read_check(CL_REG_DESC_TAIL, 32'(desc_tail), '1, "DESC_TAIL with 64 descriptors waiting");
     refuse_bit(CL_REG_DESC_TAIL, 32'((desc_tail + 1) & 127), CL_REG_ERROR_DESC_TAIL_BIT,
                "DESC_TAIL past 64 entries during traffic");
+    refuse_bit(CL_REG_DESC_TAIL, 32'((desc_tail - 1) & 127), CL_REG_ERROR_DESC_TAIL_BIT,
+               "DESC_TAIL that shrinks the ring during traffic");
+    // Every entry belongs to the block now, and a refused write must leave it as posted
+    refuse_bit(CL_REG_DESC_RING + 16'(32 * rng.range(0, RING_ENTRIES - 1) + 4 * rng.range(0, 7)), 32'hDEAD_BEEF,
+               CL_REG_ERROR_DESC_ENTRY_BIT, "write to a descriptor entry of a full ring during traffic");
     regbus::read_check(CL_REG_DESC_TAIL, 32'(desc_tail), '1, "DESC_TAIL after a refused overfill");
     abort_tag(waiting[0]);
     abort_tag(waiting[waiting.size()-1]);

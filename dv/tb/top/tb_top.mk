@@ -42,14 +42,14 @@ TB_TOP_VFLAGS = --binary --timing --assert -Wall --timescale 1ns/100ps \
 # CI list, test:seed, longest run first so that make -j does not end on a long run; +jobs
 # scales the job count of the larger tests
 TB_TOP_TESTS := random:2 random:1 retry_long_sense:1 random_stops:3 xor:1 memory:1 \
-  watchdog:1 valley:1 soft:1 abort:1 hard_retry:1 latency:1 abort_slots:1 abort_erased:1 \
-  abort_edges:1 reset_mid:1 reset_edges:1 ring_full:1 soft_errors:1 soft_slots:1 errors:1 \
-  erased:1 soft_wrong:1 smoke:1 regs:1
+  watchdog:1 valley:1 soft:1 abort:1 abort_edges:1 hard_retry:1 latency:1 reset_mid:1 \
+  reset_edges:1 abort_slots:1 ring_full:1 soft_errors:1 soft_slots:1 errors:1 erased:1 \
+  soft_wrong:1 smoke:1 regs:1
 TB_TOP_ARGS ?=
 
 # Runs outside the CI list, because the list may grow by only about three CPU
 # minutes (make tb-top-extra runs them)
-TB_TOP_EXTRA_TESTS := storm:1 storm:2
+TB_TOP_EXTRA_TESTS := storm:1 storm:2 abort_erased:1
 
 # Runs that fail today and stay in the list, each with its line in the
 # README's known issues. They are run and reported but do not stop the build;
