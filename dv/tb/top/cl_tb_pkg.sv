@@ -559,6 +559,8 @@ package cl_tb_pkg;
     int                     mem_kind;
     int                     mem_stop_iterations;
     int                     mem_target;
+    // Memory of a second double-bit flip of the random mix in the same decode, or -1
+    int                     mem_target2;
     int                     abort_at;
     int                     abort_index;
     int                     abort_status;
@@ -624,6 +626,7 @@ package cl_tb_pkg;
       mem_kind = 0;
       mem_stop_iterations = 0;
       mem_target = 0;
+      mem_target2 = -1;
       abort_at = 0;
       abort_index = 0;
       abort_status = 0;

@@ -1667,46 +1667,55 @@ module cl_tb_top;
     expect_decodes_slack++;
   endfunction
 
-  // A completion with one restart more than the model: find the open double-bit flip and the
-  // decode of the job it hit, trying each in turn, and take that run of the model. The
-  // stopped attempt ran an unknown number of iterations, up to the limit.
+  // A completion with one or two restarts more than the model: find the open double-bit
+  // flips and the decode of the job they hit, trying each in turn, and take that run of the
+  // model. Two flips can meet in one decode when it runs long, for example near the end of a
+  // run with few jobs left. A stopped attempt ran an unknown number of iterations, up to the
+  // limit.
   task automatic match_double(tb_job job, cl_cpl_t cpl);
     /* verilator no_inline_task */
     int saved[RES_FIELDS];
     int decodes;
+    int extra;
     saved   = job.result;
     decodes = saved[RES_DECODES];
+    extra   = int'(cpl.restarts) - saved[RES_RESTARTS];
     /* verilator unroll_disable */
-    foreach (doubles_open[k]) begin
-      int memory;
-      memory = doubles_open[k];
+    for (int first = 0; first < doubles_open.size(); first++) begin
       /* verilator unroll_disable */
-      for (int d = 0; d < decodes; d++) begin
-        job.mem_events = 1;
-        job.mem_kind = (memory == int'(CL_MEM_OUT)) ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
-        job.mem_decode = d;
-        job.mem_stop_iterations = 0;
-        job.mem_target = memory;
-        job.abort_at = ABORT_NONE;
-        expect_job(job);
-        if (int'(cpl.status) == job.result[RES_STATUS] &&
-            int'(cpl.last_step) == job.result[RES_LAST_STEP] &&
-            int'(cpl.reason) == job.result[RES_REASON] &&
-            int'(cpl.restarts) == job.result[RES_RESTARTS] &&
-            int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
-            int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
-          job.total_slack = (memory == int'(CL_MEM_OUT)) ? 0 : cfg_iter_limit;
-          doubles_open.delete(k);
-          doubles_found++;
-          tb_note(
-              $sformatf(
-              "%s took the double-bit flip in memory %0d at decode %0d", job.describe(), memory, d
-              ));
-          return;
+      for (int second = (extra == 2) ? first + 1 : first; second < ((extra == 2) ? doubles_open.size() : first + 1);
+           second++) begin
+        bit all_out;
+        all_out = doubles_open[first] == int'(CL_MEM_OUT) && doubles_open[second] == int'(CL_MEM_OUT);
+        /* verilator unroll_disable */
+        for (int d = 0; d < decodes; d++) begin
+          job.mem_events = extra;
+          job.mem_kind = all_out ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+          job.mem_decode = d;
+          job.mem_stop_iterations = 0;
+          job.mem_target = doubles_open[first];
+          job.mem_target2 = (extra == 2) ? doubles_open[second] : -1;
+          job.abort_at = ABORT_NONE;
+          expect_job(job);
+          if (int'(cpl.status) == job.result[RES_STATUS] &&
+              int'(cpl.last_step) == job.result[RES_LAST_STEP] &&
+              int'(cpl.reason) == job.result[RES_REASON] &&
+              int'(cpl.restarts) == job.result[RES_RESTARTS] &&
+              int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
+              int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
+            job.total_slack = all_out ? 0 : extra * cfg_iter_limit;
+            tb_note($sformatf("%s took %0d double-bit flips (memories %0d and %0d) at decode %0d", job.describe(),
+                              extra, job.mem_target, job.mem_target2, d));
+            if (extra == 2) doubles_open.delete(second);
+            doubles_open.delete(first);
+            doubles_found += extra;
+            return;
+          end
         end
       end
     end
     job.mem_events = 0;
+    job.mem_target2 = -1;
     job.result = saved;
   endtask
 
@@ -1760,8 +1769,9 @@ module cl_tb_top;
       end
     end
     // A restart the model does not have may come from an open double-bit flip of the mix
-    if (doubles_open.size() != 0 && !job.aborted_check &&
-        int'(cpl.restarts) == job.result[RES_RESTARTS] + 1)
+    if (!job.aborted_check && int'(cpl.restarts) > job.result[RES_RESTARTS] &&
+        int'(cpl.restarts) <= job.result[RES_RESTARTS] + 2 &&
+        doubles_open.size() >= int'(cpl.restarts) - job.result[RES_RESTARTS])
       match_double(job, cpl);
     if (doubles_open.size() != 0 && job.race_loose && job.race_stopped &&
         int'(cpl.restarts) > job.result[RES_RESTARTS]) begin
@@ -1895,7 +1905,12 @@ module cl_tb_top;
       expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
     end
     expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
-    expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
+    if (job.mem_target2 >= 0) begin
+      expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] / 2;
+      expect_mem_uncorrected[job.mem_target2%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] - job.result[RES_MEM_UNCORRECTED] / 2;
+    end else begin
+      expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
+    end
     expect_restarts += int'(cpl.restarts);
     case (cpl.status)
       CL_STATUS_TIMEOUT: begin
