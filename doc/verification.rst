@@ -258,7 +258,10 @@ Tests
        with one restart more than the model is matched to an open
        double-bit flip by running the model with that flip in each of the
        job's decodes in turn; the run that gives the completion's status,
-       step, reason, iterations and corrected bits is then checked in full
+       step, reason, iterations and corrected bits is then checked in full.
+       A job with two restarts more is matched in the same way to two open
+       flips in one of its decodes, as when one long decode is left near
+       the end of the run and takes two flips in a row
    * - top ``staging_wrong_job`` (``make coverage``)
      - the staging monitor against a planted fault. After a three-member
        stripe has delivered, a twelve-member stripe on slow senses is
@@ -609,25 +612,25 @@ single runs, two side by side on the shared machine.
      - checks passed
      - CPU time (s)
    * - ``storm``, 2
-     - 249,902
+     - 243,589
      - 520,000
-     - 14,208
-     - 76
+     - 14,126
+     - 64
    * - ``storm``, 1
-     - 194,343
+     - 192,533
      - 520,000
-     - 13,150
-     - 58
+     - 13,151
+     - 57
    * - ``abort_erased``, 1
      - 98,387
      - 200,000
      - 9,064
      - 32
    * - ``abort_edges``, 1
-     - 103,620
+     - 94,962
      - 200,000
-     - 7,571
-     - 23
+     - 7,301
+     - 22
    * - ``reset_edges``, 1
      - 66,073
      - 150,000
@@ -643,6 +646,20 @@ single runs, two side by side on the shared machine.
      - 104,000
      - 3,886
      - 15
+
+``random_stops`` with seed 3 failed two checks at Z = 512 on this tree,
+a VALLEY job with two restarts that its single-flip matching could not
+explain, until the matching took two flips in one decode. At Z = 256 it
+then used 323,465 cycles of 560,000 (12,359 checks, 95 s).
+
+At Z = 512 on this tree, with the testbench of ``make tb-top-build``, every
+one of these runs passed: ``abort_edges`` used 112,964 cycles of 250,000
+(8,346 checks, 50 s), ``reset_edges`` 69,935 of 187,500 (7,580, 40 s),
+``abort_slots`` 56,760 of 137,500 (3,854, 32 s), ``reset_mid`` 53,131 of
+130,000 (4,189, 33 s), ``abort_erased`` 115,459 of 250,000 (10,115, 60 s),
+``random_stops`` with seed 3 306,046 of 700,000 (12,523, 159 s), and
+``storm`` 214,289 and 237,128 of 650,000 with seeds 1 and 2 (15,291 and
+14,593 checks, 108 and 125 s).
 
 Known gaps
 ----------

@@ -104,6 +104,8 @@ last timed one by one on an earlier tree:
 | `make elab` | 334 s | alone (Yosys `check` takes half of it, on one core) |
 | Z = 512 top-level testbench build at `-O1` | 557 s | `make tb-top-build`, 2 build jobs |
 | Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted, with `watchdog` stopped at 600 s |
+| Z = 512 runs added to the CI list later, `abort_edges`, `reset_edges` and `abort_slots` | 123 s (50, 40 and 32 s) | the `make tb-top` command lines started by hand on the `make tb-top-build` binary, two runs side by side, on this tree |
+| Z = 512 CI list, 24 runs | 1,861 s | the same way, all 24 runs, on this tree |
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
@@ -200,7 +202,7 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 21 of the 21 runs of the CI list pass, with 1,425 completions equal to the model in every field, behind them 1,103 HARD, 969 RETRY, 27 VALLEY, 51 SOFT2, 43 SOFT3 and 110 XOR member decodes; 1,126 delivered payloads compared byte for byte, 12 of them rebuilt by XOR | `make tb-top` (CI list, in `.ci/run`) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 24 of the 24 runs of the CI list pass, with 1,534 completions equal to the model in every field, behind them 1,139 HARD, 1,043 RETRY, 25 VALLEY, 57 SOFT2, 42 SOFT3 and 118 XOR member decodes; 1,232 delivered payloads compared byte for byte, 14 of them rebuilt by XOR | `make tb-top` (its command lines started by hand on the `make tb-top-build` binary, on this tree) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 11 proofs proven and the valley search BMC passed, 174.4 s of CPU time (2 min 58 s wall) for the whole target with both simulations | `make formal` |
