@@ -1,4 +1,4 @@
-// Reset edges, aborts of tags that are not in flight, and a mixed storm, included in the module body
+// Reset edges, aborts beside other work and a mixed storm, included in the module body
 
   // Reset
 
