@@ -95,7 +95,65 @@ Tests
        stale copy sent at the end of the run)
    * - top ``reset_mid``
      - reset in mid-traffic, an AXI4-Lite access in the first cycle after
-       the release, traffic resuming
+       the release, a sense response of an unknown tag waiting at the port
+       when the reset ends, traffic resuming
+   * - top ``reset_edges``
+     - a reset pulse that ends between two clock edges and resets that come
+       1 to 40 cycles after a release, each followed by every register at
+       its reset value, STATUS idle and 64 held jobs that take all 64
+       contexts. A register read and a register write whose response is
+       not taken when reset comes, after which no response may appear.
+       Every input driven through a reset: a stray B and R response with
+       SLVERR and every AXI4 ready high up to the third edge after the
+       release, and a sense response of an unknown tag shown from the reset
+       on, which must be drained afterwards and logged with its tag's job,
+       generation and role, 9Z/16 beats and status OK. The first accesses
+       after the release are descriptor writes, and the job delivers
+   * - top ``abort_edges``
+     - aborts of tags that are not in flight: descriptors posted with
+       fetching off (not jobs yet, so they run as the model says), a tag
+       that completed a moment ago while a new job takes its context (the
+       other 63 contexts quarantined, the abort before, with or up to 40
+       cycles after the new job's doorbell), and tags that no job has.
+       Four live jobs that share one tag, each held on a withheld sense,
+       must all complete ABORTED, and a fifth with another tag must not.
+       Every third job that takes a freed context reads an erased page
+   * - top ``abort_erased`` (``make tb-top-extra``)
+     - erased pages (HARD and RETRY, and RETRY alone) beside an abort of a
+       tag that no job has, swept across the first read; an erased job that
+       takes the context of a job whose tag is aborted just after its
+       completion; and an erased job waiting for ring room beside an abort
+       of an unknown tag and of its own tag. Every one must complete ERASED
+   * - top ``abort_slots``
+     - SOFT2 and SOFT3 jobs aborted 0 to 4,500 cycles after their first
+       soft sense request, and five-member stripes aborted as long after
+       their first member sense, each either ABORTED or as the model says.
+       Afterwards six soft jobs on long senses must hold all four soft
+       slots at once, and of two stripes on long senses the second must
+       sense a member while the first still holds the other accumulator,
+       so a slot or accumulator that an abort did not give back fails
+   * - top ``storm`` (``make tb-top-extra``)
+     - 120 jobs or more of the ``random`` mix with up to 64 in flight and
+       faults on a quarter of them, random back-pressure, DECERR and noisy
+       sense status, stripes of 1 to 6 members in the second half (some
+       with a failed member sense, a list error or a member staging
+       error), one job in five aborted at a random time (before its fetch,
+       in flight or after its completion), the tag of one completion in
+       seven aborted as soon as it is read, and flips armed every third job
+       (double-bit ones only in the first half, where no stripe runs). An
+       aborted job may complete ABORTED even where the model's stop point
+       is never reached, because an erased page or a bad descriptor is
+       decided only when the scheduler takes its result. A
+       second process reads and writes registers meanwhile: ID and BUILD,
+       STATUS, counters that must never go back, JOBS_DONE between the
+       completions read and the jobs posted, table and configuration
+       read-back, refused writes, SLVERR on unmapped and partial writes,
+       ring pointer bounds and error log entries popped as units log
+       them. The completion ring is held until it is full now and then,
+       and once the descriptor ring is filled to 64 with fetching off, a
+       65th entry, a tail that shrinks the ring and a write to an owned
+       entry are refused, and two waiting descriptors' tags are aborted.
+       Jobs that no abort targets are checked in full
    * - top ``regs``
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the
@@ -211,7 +269,10 @@ Tests
        with one restart more than the model is matched to an open
        double-bit flip by running the model with that flip in each of the
        job's decodes in turn; the run that gives the completion's status,
-       step, reason, iterations and corrected bits is then checked in full
+       step, reason, iterations and corrected bits is then checked in full.
+       A job with two restarts more is matched in the same way to two open
+       flips in one of its decodes, as when one long decode is left near
+       the end of the run and takes two flips in a row
    * - top ``staging_wrong_job`` (``make coverage``)
      - the staging monitor against a planted fault. After a three-member
        stripe has delivered, a twelve-member stripe on slow senses is
@@ -575,8 +636,79 @@ change, 113 s), ``watchdog`` 238,632 of 500,000 (22,499 passed, 165 s), ``memory
 87,978 of 293,750 (3,193 passed, 44 s) and ``soft_errors`` 57,541 of
 118,750 (5,815 passed, 31 s).
 
+The runs added later for reset edges, aborts and the storm were measured
+on this tree at Z = 256 in the same way, with ``reset_mid`` again once its
+sense response at the release was really sent. The times are CPU times of
+single runs, two side by side on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test, seed
+     - cycles used
+     - budget
+     - checks passed
+     - CPU time (s)
+   * - ``storm``, 2
+     - 243,589
+     - 520,000
+     - 14,126
+     - 64
+   * - ``storm``, 1
+     - 192,533
+     - 520,000
+     - 13,151
+     - 57
+   * - ``abort_erased``, 1
+     - 98,387
+     - 200,000
+     - 9,064
+     - 32
+   * - ``abort_edges``, 1
+     - 94,962
+     - 200,000
+     - 7,301
+     - 22
+   * - ``reset_edges``, 1
+     - 66,073
+     - 150,000
+     - 6,853
+     - 21
+   * - ``abort_slots``, 1
+     - 53,837
+     - 110,000
+     - 3,410
+     - 16
+   * - ``reset_mid``, 1
+     - 50,804
+     - 104,000
+     - 3,886
+     - 15
+
+``random_stops`` with seed 3 failed two checks at Z = 512 on this tree,
+a VALLEY job with two restarts that its single-flip matching could not
+explain, until the matching took two flips in one decode. At Z = 256 it
+then used 323,465 cycles of 560,000 (12,359 checks, 95 s).
+
+At Z = 512 on this tree, with the testbench of ``make tb-top-build``, every
+one of these runs passed: ``abort_edges`` used 112,964 cycles of 250,000
+(8,346 checks, 50 s), ``reset_edges`` 69,935 of 187,500 (7,580, 40 s),
+``abort_slots`` 56,760 of 137,500 (3,854, 32 s), ``reset_mid`` 53,131 of
+130,000 (4,189, 33 s), ``abort_erased`` 115,459 of 250,000 (10,115, 60 s),
+``random_stops`` with seed 3 306,046 of 700,000 (12,523, 159 s), and
+``storm`` 214,289 and 237,128 of 650,000 with seeds 1 and 2 (15,291 and
+14,593 checks, 108 and 125 s).
+
 Known gaps
 ----------
+
+The reset tests drive a stray B and R response only up to the third edge
+after the release and then withdraw it, because the interface requires the
+subordinate to be reset with the block, so a response that stays valid past
+the release is not a legal input. A reset pulse that ends between two
+clock edges is tested although the interface gives no minimum width. The
+storm accepts either outcome for every job it aborts, so it checks that
+an abort hits only its own tag but not where in the job it lands.
 
 The ``abort`` test forces the new job into the aborted job's context only
 in its data-out sweep, where the other 63 contexts are quarantined. In its

@@ -284,6 +284,9 @@ module cl_tb_top;
   bit reader_hold = 0;
   bit reader_irq = 0;
   int reader_delay = 0;
+  // Share of completions whose tag is aborted right after the entry is read
+  int abort_completed_pct = 0;
+  int aborts_after_completion = 0;
 
   // Staging slots: free, being written, fully staged and not yet loaded, loaded once (a
   // restart may load it again), or not tracked
@@ -364,6 +367,8 @@ module cl_tb_top;
   int                               expect_mem_uncorrected          [      CL_MEMS];
   int                               expect_mem_uncorrected_slack    [      CL_MEMS];
   bit                               log_internal_free = 1'b0;
+  // Error log entries popped by a test while jobs ran, by code
+  int                               log_popped                      [           16];
   bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
   int                               sense_failed_base;
@@ -403,26 +408,34 @@ module cl_tb_top;
   // resets the flops before the first clock edges; the checks start after two edges in reset
   int unsigned edges_in_reset;
   bit          reset_settled;
+  // A reset pulse that ends before the next clock edge still restarts the count
+  bit          reset_pulse_seen;
 
   initial begin
     edges_in_reset = 0;
     reset_settled  = 1'b0;
+    reset_pulse_seen = 1'b0;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       edges_since_release <= 0;
+      reset_pulse_seen = 1'b0;
       if (reset_settled) check_quiet("while rst_ni is low");
       edges_in_reset++;
       if (edges_in_reset >= 2) reset_settled = 1'b1;
     end else begin
-      if (edges_since_release < 1000) edges_since_release <= edges_since_release + 1;
-      if (edges_since_release < 3 && reset_settled)
-        check_quiet($sformatf("at edge %0d after rst_ni rose", edges_since_release + 1));
+      int unsigned edges;
+      edges = reset_pulse_seen ? 0 : edges_since_release;
+      reset_pulse_seen = 1'b0;
+      if (edges < 1000) edges_since_release <= edges + 1;
+      if (edges < 3 && reset_settled)
+        check_quiet($sformatf("at edge %0d after rst_ni rose", edges + 1));
     end
   end
 
   always @(negedge rst_n) begin
+    reset_pulse_seen = 1'b1;
     #0.2;
     if (!rst_n && reset_settled) check_quiet("just after rst_ni fell");
   end
@@ -1233,6 +1246,7 @@ module cl_tb_top;
     expect_decodes_slack = 0;
     expect_miscorrections_slack = 0;
     foreach (log_slack[i]) log_slack[i] = 0;
+    foreach (log_popped[i]) log_popped[i] = 0;
     expect_restarts = 0;
     expect_timeouts = 0;
     expect_aborts = 0;
@@ -1653,46 +1667,55 @@ module cl_tb_top;
     expect_decodes_slack++;
   endfunction
 
-  // A completion with one restart more than the model: find the open double-bit flip and the
-  // decode of the job it hit, trying each in turn, and take that run of the model. The
-  // stopped attempt ran an unknown number of iterations, up to the limit.
+  // A completion with one or two restarts more than the model: find the open double-bit
+  // flips and the decode of the job they hit, trying each in turn, and take that run of the
+  // model. Two flips can meet in one decode when it runs long, for example near the end of a
+  // run with few jobs left. A stopped attempt ran an unknown number of iterations, up to the
+  // limit.
   task automatic match_double(tb_job job, cl_cpl_t cpl);
     /* verilator no_inline_task */
     int saved[RES_FIELDS];
     int decodes;
+    int extra;
     saved   = job.result;
     decodes = saved[RES_DECODES];
+    extra   = int'(cpl.restarts) - saved[RES_RESTARTS];
     /* verilator unroll_disable */
-    foreach (doubles_open[k]) begin
-      int memory;
-      memory = doubles_open[k];
+    for (int first = 0; first < doubles_open.size(); first++) begin
       /* verilator unroll_disable */
-      for (int d = 0; d < decodes; d++) begin
-        job.mem_events = 1;
-        job.mem_kind = (memory == int'(CL_MEM_OUT)) ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
-        job.mem_decode = d;
-        job.mem_stop_iterations = 0;
-        job.mem_target = memory;
-        job.abort_at = ABORT_NONE;
-        expect_job(job);
-        if (int'(cpl.status) == job.result[RES_STATUS] &&
-            int'(cpl.last_step) == job.result[RES_LAST_STEP] &&
-            int'(cpl.reason) == job.result[RES_REASON] &&
-            int'(cpl.restarts) == job.result[RES_RESTARTS] &&
-            int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
-            int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
-          job.total_slack = (memory == int'(CL_MEM_OUT)) ? 0 : cfg_iter_limit;
-          doubles_open.delete(k);
-          doubles_found++;
-          tb_note(
-              $sformatf(
-              "%s took the double-bit flip in memory %0d at decode %0d", job.describe(), memory, d
-              ));
-          return;
+      for (int second = (extra == 2) ? first + 1 : first; second < ((extra == 2) ? doubles_open.size() : first + 1);
+           second++) begin
+        bit all_out;
+        all_out = doubles_open[first] == int'(CL_MEM_OUT) && doubles_open[second] == int'(CL_MEM_OUT);
+        /* verilator unroll_disable */
+        for (int d = 0; d < decodes; d++) begin
+          job.mem_events = extra;
+          job.mem_kind = all_out ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+          job.mem_decode = d;
+          job.mem_stop_iterations = 0;
+          job.mem_target = doubles_open[first];
+          job.mem_target2 = (extra == 2) ? doubles_open[second] : -1;
+          job.abort_at = ABORT_NONE;
+          expect_job(job);
+          if (int'(cpl.status) == job.result[RES_STATUS] &&
+              int'(cpl.last_step) == job.result[RES_LAST_STEP] &&
+              int'(cpl.reason) == job.result[RES_REASON] &&
+              int'(cpl.restarts) == job.result[RES_RESTARTS] &&
+              int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
+              int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
+            job.total_slack = all_out ? 0 : extra * cfg_iter_limit;
+            tb_note($sformatf("%s took %0d double-bit flips (memories %0d and %0d) at decode %0d", job.describe(),
+                              extra, job.mem_target, job.mem_target2, d));
+            if (extra == 2) doubles_open.delete(second);
+            doubles_open.delete(first);
+            doubles_found += extra;
+            return;
+          end
         end
       end
     end
     job.mem_events = 0;
+    job.mem_target2 = -1;
     job.result = saved;
   endtask
 
@@ -1717,6 +1740,17 @@ module cl_tb_top;
       return;
     end
     job = jobs[live_by_tag[int'(cpl.desc_tag)]];
+    // Software may give live jobs the same tag; the context of their sense tags tells them apart
+    if (job.ctx_index >= 0 && job.ctx_index != int'(cpl.job)) begin
+      /* verilator unroll_disable */
+      foreach (jobs[i]) begin
+        if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned &&
+            jobs[i].tag == cpl.desc_tag && jobs[i].ctx_index == int'(cpl.job)) begin
+          job = jobs[i];
+          break;
+        end
+      end
+    end
     who = job.describe();
     completions++;
     // An abort racing the end of the job: either the job stopped, or it ended as if the
@@ -1735,8 +1769,9 @@ module cl_tb_top;
       end
     end
     // A restart the model does not have may come from an open double-bit flip of the mix
-    if (doubles_open.size() != 0 && !job.aborted_check &&
-        int'(cpl.restarts) == job.result[RES_RESTARTS] + 1)
+    if (!job.aborted_check && int'(cpl.restarts) > job.result[RES_RESTARTS] &&
+        int'(cpl.restarts) <= job.result[RES_RESTARTS] + 2 &&
+        doubles_open.size() >= int'(cpl.restarts) - job.result[RES_RESTARTS])
       match_double(job, cpl);
     if (doubles_open.size() != 0 && job.race_loose && job.race_stopped &&
         int'(cpl.restarts) > job.result[RES_RESTARTS]) begin
@@ -1748,6 +1783,7 @@ module cl_tb_top;
     job.completed_ctx = int'(cpl.job);
     job.done_cycle = cycle;
 
+    tb_note($sformatf("completion of %s: %s, context %0d", who, status_name(int'(cpl.status)), cpl.job));
     void'(tb_check_eq(cpl.status, job.result[RES_STATUS], {who, " status"}));
     if (job.race_loose && job.race_stopped) begin
       void'(tb_check(
@@ -1855,6 +1891,8 @@ module cl_tb_top;
     // A stopped job ran some of the model's decodes, and cl_post counts and logs a
     // miscorrection even when its result arrives after the stop
     if (job.aborted_check) begin
+      // A stopped job whose whole run finds an erased page may have logged it first
+      if (job.race && job.alt_result[RES_STATUS] == int'(CL_STATUS_ERASED)) log_slack[CL_LOG_ERASED]++;
       expect_decodes_slack += job.result[RES_DECODES] + job.result[RES_DECODES_STOPPED] + 1;
       expect_miscorrections_slack += job.result[RES_MISCORRECTIONS];
       log_slack[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
@@ -1867,7 +1905,12 @@ module cl_tb_top;
       expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
     end
     expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
-    expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
+    if (job.mem_target2 >= 0) begin
+      expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] / 2;
+      expect_mem_uncorrected[job.mem_target2%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] - job.result[RES_MEM_UNCORRECTED] / 2;
+    end else begin
+      expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED];
+    end
     expect_restarts += int'(cpl.restarts);
     case (cpl.status)
       CL_STATUS_TIMEOUT: begin
@@ -1888,6 +1931,13 @@ module cl_tb_top;
       history_shadow[job.group_slot] = job.result[RES_HISTORY_ENTRY];
 
     live_by_tag.delete(int'(job.tag));
+    /* verilator unroll_disable */
+    foreach (jobs[i]) begin
+      if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned && jobs[i].tag == job.tag) begin
+        live_by_tag[int'(job.tag)] = i;
+        break;
+      end
+    end
     live_by_addr.delete(addr_key(job.address));
     if (job.aborted_check) stopped_by_addr[addr_key(job.address)] = job.index;
     for (int b = 0; b < CL_PAYLOAD_BEATS; b++) out_owner.delete(longint'(job.out_addr) / 32 + b);
@@ -1952,6 +2002,11 @@ module cl_tb_top;
         for (int w = 0; w < 8; w++) reg_read(CL_REG_CPL_RING + 16'(32 * entry + 4 * w), words[w]);
         if (epoch != reset_epoch) break;
         check_completion(words);
+        if (abort_completed_pct > 0 && rng.chance(abort_completed_pct)) begin
+          tb_note($sformatf("abort of tag 0x%04h, whose completion was just read", words[0][15:0]));
+          reg_write(REG_ABORT, {16'd0, words[0][15:0]});
+          aborts_after_completion++;
+        end
         cpl_head = (cpl_head + 1) & 127;
         reg_write(CL_REG_CPL_HEAD, 32'(cpl_head));
       end
@@ -2086,6 +2141,7 @@ module cl_tb_top;
       int counts[16];
       int total_expected;
       int total_flexible;
+      int popped;
       bit [15:0] flexible;
       logic [31:0] count_word;
       expect_log[CL_LOG_SENSE_FAIL] = u_sense.failed_sent - sense_failed_base;
@@ -2109,22 +2165,26 @@ module cl_tb_top;
           total_flexible += log_slack[i];
         end
       end
-      foreach (counts[i]) counts[i] = 0;
+      popped = 0;
+      foreach (counts[i]) begin
+        counts[i] = log_popped[i];
+        popped += log_popped[i];
+      end
       reg_read(CL_REG_ERRLOG_COUNT, count_word);
       if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES) && total_flexible != 0) begin
         void'(tb_check(
-            int'(count_word[6:0]) >= total_expected && int'(count_word[6:0]) <=
-                       total_expected + total_flexible,
+            int'(count_word[6:0]) >= total_expected - popped && int'(count_word[6:0]) <=
+                       total_expected + total_flexible - popped,
             $sformatf(
                 "ERRLOG_COUNT %0d entries, expected %0d to %0d",
                 count_word[6:0],
-                total_expected,
-                total_expected + total_flexible)
+                total_expected - popped,
+                total_expected + total_flexible - popped)
         ));
       end else if (total_expected <= int'(CL_ERRLOG_ENTRIES) && total_flexible == 0) begin
-        void'(tb_check_eq(count_word[6:0], total_expected, "ERRLOG_COUNT entries"));
+        void'(tb_check_eq(count_word[6:0], total_expected - popped, "ERRLOG_COUNT entries"));
         void'(tb_check_eq(count_word[31], 0, "ERRLOG_COUNT overflow"));
-      end else if (total_flexible != 0) begin
+      end else if (total_flexible != 0 || popped != 0) begin
         tb_note("error log may have overflowed; its count is not checked");
       end else begin
         void'(tb_check_eq(count_word[6:0], CL_ERRLOG_ENTRIES, "ERRLOG_COUNT entries when full"));
@@ -2138,7 +2198,8 @@ module cl_tb_top;
       end
       reg_read(CL_REG_ERRLOG_DATA, value);
       void'(tb_check_eq(value, 0, "ERRLOG_DATA of an empty log"));
-      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES)) begin
+      // Without an overflow every entry logged since the reset was read, here or earlier
+      if (total_expected + total_flexible <= int'(CL_ERRLOG_ENTRIES) || !count_word[31]) begin
         /* verilator unroll_disable */
         foreach (counts[i]) begin
           if (!flexible[i])
@@ -2217,6 +2278,7 @@ module cl_tb_top;
   // Test bodies
   `include "cl_tb_tests.svh"
   `include "cl_tb_tests_cov.svh"
+  `include "cl_tb_tests_stress.svh"
 
   // Cycle watchdog
   initial begin

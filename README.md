@@ -70,6 +70,7 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make test` | code table check, C model unit tests, engine, cl_vref, cl_xor and cl_sched unit testbenches, top-level tests of the default build at Z = 512, and `tb-top-reduced` |
 | `make tb-top-reduced` | short top-level runs of the builds without XOR and without history at Z = 256, their testbench C++ compiled at `-O1` (part of `make test`) |
 | `make tb-top-options` | the same runs at the testbench C++ level `TB_TOP_OPT_FAST` (`-O1` unless given) |
+| `make tb-top-extra` | the top-level runs kept out of the CI list for time, the `storm` mix with seeds 1 and 2 and `abort_erased` (outside CI) |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
@@ -103,6 +104,8 @@ last timed one by one on an earlier tree:
 | `make elab` | 334 s | alone (Yosys `check` takes half of it, on one core) |
 | Z = 512 top-level testbench build at `-O1` | 557 s | `make tb-top-build`, 2 build jobs |
 | Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted, with `watchdog` stopped at 600 s |
+| Z = 512 runs added to the CI list later, `abort_edges`, `reset_edges` and `abort_slots` | 123 s (50, 40 and 32 s) | the `make tb-top` command lines started by hand on the `make tb-top-build` binary, two runs side by side, on this tree |
+| Z = 512 CI list, 24 runs | 1,861 s | the same way, all 24 runs, on this tree |
 | Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
 | cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
 | planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
@@ -199,7 +202,7 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 21 of the 21 runs of the CI list pass, with 1,425 completions equal to the model in every field, behind them 1,103 HARD, 969 RETRY, 27 VALLEY, 51 SOFT2, 43 SOFT3 and 110 XOR member decodes; 1,126 delivered payloads compared byte for byte, 12 of them rebuilt by XOR | `make tb-top` (CI list, in `.ci/run`) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 24 of the 24 runs of the CI list pass, with 1,534 completions equal to the model in every field, behind them 1,139 HARD, 1,043 RETRY, 25 VALLEY, 57 SOFT2, 42 SOFT3 and 118 XOR member decodes; 1,232 delivered payloads compared byte for byte, 14 of them rebuilt by XOR | `make tb-top` (its command lines started by hand on the `make tb-top-build` binary, on this tree) |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and both valley search BMCs passed, 224 s of CPU time (3 min 0 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
@@ -359,7 +362,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 
 | item | reason |
 |---|---|
-| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
+| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests as they stood then: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. The three runs added to the CI list since (`abort_slots`, `abort_edges`, `reset_edges`) were not measured for coverage. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
