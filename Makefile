@@ -16,6 +16,13 @@ rtl_list_entries = $(foreach entry,$(shell sed 's/^-f  */-f:/' $(1)),$(if $(filt
 rtl_list_files = $(1) $(foreach list,$(shell sed -n 's/^-f  *//p' $(1)),$(call rtl_list_files,$(list)))
 LINT_VLT := rtl/lint/verilator.vlt
 
+# A build's command line goes into a file beside it, rewritten only when it
+# changes, so that a build made with other flags is rebuilt and never reused
+write_if_changed = mkdir -p $(dir $(2)); echo '$(1)' | cmp -s - $(2) || echo '$(1)' > $(2)
+
+# Wall, user and system seconds of a build, kept beside it
+timed = /usr/bin/time -f "%e %U %S" -o $(1)
+
 # Shipped build first; the reduced builds are linted and tested, never shipped
 BUILDS := default no_history no_xor
 DEFINES_default :=
@@ -40,7 +47,8 @@ include dv/mutants/mutants.mk
 include syn/synth.mk
 include pnr/pnr.mk
 
-.PHONY: help setup lint lint-verilator lint-slang elab test tb-top-reduced code-check ci clean
+.PHONY: FORCE help setup lint lint-verilator lint-slang $(addprefix lint-verilator-,$(BUILDS)) \
+  $(addprefix lint-slang-,$(BUILDS)) elab test tb-top-reduced code-check ci clean
 
 help:
 	@echo "targets: lint elab test ci | model-test code-check tb-engine tb-vref tb-xor tb-top tb-top-options | perf-soft perf-hard | formal coverage | mutants | synth"
@@ -54,29 +62,20 @@ $(VENV)/.ready:
 
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for build in $(BUILDS); do \
-	  case $$build in \
-	    default) defs="$(DEFINES_default)";; \
-	    no_history) defs="$(DEFINES_no_history)";; \
-	    no_xor) defs="$(DEFINES_no_xor)";; \
-	  esac; \
-	  echo "verilator lint: $$build"; \
-	  verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module cl_top $$defs; \
-	done
+# One target per build, so that make -j lints them side by side
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "verilator lint: $*"
+	verilator --lint-only -Wall $(LINT_VLT) -f $(RTL_F) --top-module cl_top $(DEFINES_$*)
 
 # slang runs its extra warnings as errors. A unique case keeps its default arm
 # so an illegal state still has a defined next state, so that one is off.
-lint-slang:
-	@for build in $(BUILDS); do \
-	  case $$build in \
-	    default) defs="$(SLANG_DEFINES_default)";; \
-	    no_history) defs="$(SLANG_DEFINES_no_history)";; \
-	    no_xor) defs="$(SLANG_DEFINES_no_xor)";; \
-	  esac; \
-	  echo "slang lint: $$build"; \
-	  slang --quiet -Wextra -Wno-case-redundant-default -Werror -f $(RTL_F) --top cl_top $$defs; \
-	done
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "slang lint: $*"
+	slang --quiet -Wextra -Wno-case-redundant-default -Werror -f $(RTL_F) --top cl_top $(SLANG_DEFINES_$*)
 
 # Whole design through Yosys: no latch, no combinational loop, no undriven or
 # multiply driven net
@@ -124,3 +123,5 @@ ci: tb-top tb-engine coverage elab lint test formal
 
 clean:
 	rm -rf $(BUILD)
+
+FORCE:

@@ -34,12 +34,17 @@ coverage-build: $(COV_BIN)
 
 coverage-runs: $(COV_STAMPS)
 
-$(COV_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(COV_RTL_F)) $(COV_RTL_SRCS) $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
-	mkdir -p $(COV_OUT)
+COV_COMMAND = verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \
+  $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt -f $(COV_RTL_F) $(TB_TOP_SV) $(TB_TOP_C)
+
+$(COV_OUT)/command: FORCE
+	@$(call write_if_changed,$(COV_COMMAND),$@)
+
+$(COV_BIN): $(COV_OUT)/command $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(COV_RTL_F)) $(COV_RTL_SRCS) \
+    $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt
 	rm -rf $(COV_OUT)/run
-	/usr/bin/time -f "%e %U %S" -o $(COV_OUT)/build.time verilator $(COV_VFLAGS) --Mdir $(COV_OUT)/obj -o cl_tb_top \
-	  $(TB_TOP_LINT_VLT) $(COV_DIR)/coverage.vlt -f $(COV_RTL_F) $(TB_TOP_SV) $(TB_TOP_C) \
-	  > $(COV_OUT)/build.log 2>&1 || { tail -n 60 $(COV_OUT)/build.log; exit 1; }
+	$(call timed,$(COV_OUT)/build.time) $(COV_COMMAND) > $(COV_OUT)/build.log 2>&1 \
+	  || { tail -n 60 $(COV_OUT)/build.log; exit 1; }
 
 # A run passes only with its pass line and its own coverage file
 $(COV_OUT)/run/%.pass: $(COV_BIN)

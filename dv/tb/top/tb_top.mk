@@ -9,8 +9,13 @@ TB_TOP_DEFINES_default :=
 TB_TOP_DEFINES_no_xor := +define+CL_NO_XOR
 TB_TOP_DEFINES_no_history := +define+CL_NO_HISTORY
 TB_TOP_DEFINES := $(TB_TOP_DEFINES_$(TB_TOP_BUILD))
-TB_TOP_OUT := $(BUILD)/tb_top$(if $(filter-out default,$(TB_TOP_BUILD)),_$(TB_TOP_BUILD))
 TB_TOP_Z ?= $(Z)
+# C++ optimization of the testbench build; the run-once code takes OPT_SLOW
+TB_TOP_OPT_FAST ?= -O2
+TB_TOP_OPT_SLOW ?= -O0
+# One folder per build, size and C++ level (default_z512_O1), so that builds
+# never share objects. Anything else on the command line rebuilds in place.
+TB_TOP_OUT := $(BUILD)/tb_top/$(TB_TOP_BUILD)_z$(TB_TOP_Z)_$(subst -,,$(TB_TOP_OPT_FAST))
 TB_TOP_RTL_F ?= $(if $(filter 256,$(TB_TOP_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 TB_TOP_BIN := $(TB_TOP_OUT)/obj/cl_tb_top
 TB_TOP_LINT_VLT ?= $(or $(LINT_VLT),rtl/lint/verilator.vlt)
@@ -30,9 +35,6 @@ TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_te
   $(TB_TOP_DIR)/cl_tb_dpi.c
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
-# C++ optimization of the testbench build; the run-once code takes OPT_SLOW
-TB_TOP_OPT_FAST ?= -O2
-TB_TOP_OPT_SLOW ?= -O0
 TB_TOP_VFLAGS = --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_top -O2 --build-jobs 2 --output-split-cfuncs 400 +incdir+$(TB_TOP_DIR) $(TB_TOP_DEFINES) \
   -CFLAGS "-DCL_Z=$(TB_TOP_Z) -I$(abspath dv/model)" -LDFLAGS "-lz -lm" \
@@ -74,10 +76,15 @@ tb-top-options:
 
 tb-top-build: $(TB_TOP_BIN)
 
-$(TB_TOP_BIN): $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(TB_TOP_RTL_F)) $(TB_TOP_RTL_SRCS) $(TB_TOP_LINT_VLT)
-	mkdir -p $(TB_TOP_OUT)
-	verilator $(TB_TOP_VFLAGS) --Mdir $(TB_TOP_OUT)/obj -o cl_tb_top \
-	  $(TB_TOP_LINT_VLT) -f $(TB_TOP_RTL_F) $(TB_TOP_SV) $(TB_TOP_C) > $(TB_TOP_OUT)/build.log 2>&1 \
+TB_TOP_COMMAND = verilator $(TB_TOP_VFLAGS) --Mdir $(TB_TOP_OUT)/obj -o cl_tb_top \
+  $(TB_TOP_LINT_VLT) -f $(TB_TOP_RTL_F) $(TB_TOP_SV) $(TB_TOP_C)
+
+$(TB_TOP_OUT)/command: FORCE
+	@$(call write_if_changed,$(TB_TOP_COMMAND),$@)
+
+$(TB_TOP_BIN): $(TB_TOP_OUT)/command $(TB_TOP_DEPS) $(CL_MODEL_SRCS) $(call rtl_list_files,$(TB_TOP_RTL_F)) \
+    $(TB_TOP_RTL_SRCS) $(TB_TOP_LINT_VLT)
+	$(call timed,$(TB_TOP_OUT)/build.time) $(TB_TOP_COMMAND) > $(TB_TOP_OUT)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_TOP_OUT)/build.log; exit 1; }
 
 tb-top-run: tb-top-build
@@ -101,7 +108,7 @@ $(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
 	echo "tb-top run $$test seed $$seed"; \
 	case " $(subst :,_,$(TB_TOP_KNOWN_FAIL)) " in *" $$stem "*) known=1;; *) known=0;; esac; \
 	limit=$(TB_TOP_RUN_TIMEOUT); [ $$known = 0 ] || limit=$(TB_TOP_KNOWN_TIMEOUT); \
-	if timeout $$limit $(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed \
+	if $(call timed,$(TB_TOP_OUT)/run/$*.time) timeout $$limit $(TB_TOP_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed \
 	    +test=$$test +seed=$$seed $(TB_TOP_ARGS) > $(TB_TOP_OUT)/run/$*.log 2>&1; then \
 	  result="passed"; \
 	  [ $$known = 0 ] || echo "$$stem: listed as a known issue but passed; take it off TB_TOP_KNOWN_FAIL"; \

@@ -360,5 +360,4 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
 | generation wrap behind a queue head | generations are 4 bits. A job that ended while it waited behind other heads of the soft or XOR queue would look live again if its context were reused 16 times before the entry reaches the head. The assertion `cl_sched_gen_soft_waits_kept` (and its XOR twin) was written to fire in that case, and no test reaches it |
-| testbench build folder shared between sizes | `make tb-top` builds into `build/tb_top` whatever `TB_TOP_Z` is, so building one size after the other in the same `BUILD` reuses objects of the other size (the testbench then stops with a size mismatch). Give each size its own `BUILD` |
 | repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists). The proof harnesses in `dv/formal` each repeat the same few lines that hold reset for the first cycle |
