@@ -9,6 +9,9 @@ MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
+# C++ levels of the planted top-level and engine testbench builds
+MUTANT_TOP_OPT ?= -O1
+MUTANT_ENGINE_OPT ?= -O2
 
 .PHONY: mutants-draw mutants
 
@@ -18,5 +21,6 @@ mutants-draw:
 	$(MUTANT_DIR)/draw.sh --table $(MUTANT_TABLE)
 
 mutants:
-	BUILD=$(BUILD) MUTANT_UNITS="$(MUTANT_UNITS)" $(MUTANT_DIR)/run.sh --table $(MUTANT_TABLE) \
+	BUILD=$(BUILD) MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_TOP_OPT=$(MUTANT_TOP_OPT) \
+	  MUTANT_ENGINE_OPT=$(MUTANT_ENGINE_OPT) $(MUTANT_DIR)/run.sh --table $(MUTANT_TABLE) \
 	  --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)

@@ -46,6 +46,10 @@ copy_tree() {
   sed -i -E "s/--build-jobs [0-9]+/--build-jobs $jobs/" "$1"/dv/tb/*/*.mk
 }
 
+# C++ levels of the planted builds, given to the build and to every run so
+# that both name the same build folder
+levels=(TB_TOP_OPT_FAST="${MUTANT_TOP_OPT:--O1}" TB_ENGINE_OPT_FAST="${MUTANT_ENGINE_OPT:--O2}")
+
 # Build target of a test, with the arguments that select the build
 run_only='^(TEST|SEED|INIT_SEED|TB_ENGINE_TEST|TB_ENGINE_SEED|TB_TOP_ARGS|TB_ENGINE_ARGS)='
 
@@ -81,7 +85,7 @@ run_test() {
   [ "$engine" = 1 ] || args+=("TB_ENGINE_ARGS=$plusargs")
 
   timeout --kill-after=30 "$limit" make -C "$group/tree" -o "${target%-run}-build" "$target" \
-    "${args[@]}" BUILD="$out" > "$out.log" 2>&1 || status=$?
+    "${args[@]}" "${levels[@]}" BUILD="$out" > "$out.log" 2>&1 || status=$?
   if [ "$status" -eq 0 ]; then
     echo pass
   elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -163,8 +167,8 @@ for group in "$build"/group_*; do
   key=$(cat "$group/key")
   read -r -a args <<< "$key"
   echo "group: $key: ${planted[*]}"
-  if ! make -C "$group/tree" "${args[@]}" TB_TOP_OPT_FAST=-O1 BUILD="$group/build" \
-       > "$group/build.log" 2>&1; then
+  if ! /usr/bin/time -f "%e %U %S" -o "$group/build.time" make -C "$group/tree" "${args[@]}" \
+       "${levels[@]}" BUILD="$group/build" > "$group/build.log" 2>&1; then
     echo "group: $key does not build, see $group/build.log"
     for id in "${planted[@]}"; do
       printf 'build error\t-\t-\n' > "$build/$id.result"
