@@ -26,7 +26,7 @@ TB_VREF_DEPS := $(TB_VREF_SV) $(TB_VREF_RTL) $(TB_VREF_C) $(wildcard dv/model/*.
 TB_VREF_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_vref --build-jobs 2 +incdir+rtl/common \
   $(if $(filter 1,$(TB_VREF_MACROS)),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique) \
-  -CFLAGS "-O2 -DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)"
+  -CFLAGS "-DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
 
 # The stale and missing runs must fail both the request check against the
 # shadow of the table and the search's check of every word it reads
@@ -37,10 +37,14 @@ TB_VREF_ASSERTS := cl_vref_sweep_complete cl_vref_search_count_fresh
 
 tb-vref-build: $(TB_VREF_BIN)
 
-$(TB_VREF_BIN): $(TB_VREF_DEPS)
-	mkdir -p $(TB_VREF_OUT)
-	verilator $(TB_VREF_VFLAGS) --Mdir $(TB_VREF_OUT)/obj -o cl_tb_vref \
-	  $(TB_VREF_RTL) $(TB_VREF_SV) $(TB_VREF_C) > $(TB_VREF_OUT)/build.log 2>&1 \
+TB_VREF_COMMAND = verilator $(TB_VREF_VFLAGS) --Mdir $(TB_VREF_OUT)/obj -o cl_tb_vref \
+  $(TB_VREF_RTL) $(TB_VREF_SV) $(TB_VREF_C)
+
+$(TB_VREF_OUT)/command: FORCE
+	@$(call write_if_changed,$(TB_VREF_COMMAND),$@)
+
+$(TB_VREF_BIN): $(TB_VREF_OUT)/command $(TB_VREF_DEPS)
+	$(call timed,$(TB_VREF_OUT)/build.time) $(TB_VREF_COMMAND) > $(TB_VREF_OUT)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_VREF_OUT)/build.log; exit 1; }
 
 tb-vref: $(TB_VREF_BIN)

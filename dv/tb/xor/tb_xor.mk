@@ -26,7 +26,7 @@ TB_XOR_SV := $(TB_XOR_DIR)/cl_tb_xor.vlt $(TB_XOR_DIR)/cl_tb_xor.sv
 TB_XOR_DEPS := $(TB_XOR_SV) $(TB_XOR_RTL)
 
 TB_XOR_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_xor --build-jobs 2 +incdir+rtl/common -CFLAGS -O1
+  --top-module cl_tb_xor --build-jobs 2 +incdir+rtl/common -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 TB_XOR_K_CHECK := $(TB_XOR_OUT)/cl_xor_k_check
 
@@ -37,15 +37,18 @@ TB_XOR_FAIL_RUNS := bad_order:cl_xor_beat_column_order bad_owner:cl_xor_beat_hel
 
 tb-xor-build: $(TB_XOR_BIN)
 
-$(TB_XOR_BIN): $(TB_XOR_DEPS)
-	mkdir -p $(TB_XOR_OUT)
-	verilator $(TB_XOR_VFLAGS) --Mdir $(TB_XOR_OUT)/obj -o cl_tb_xor \
-	  $(TB_XOR_RTL) $(TB_XOR_SV) > $(TB_XOR_OUT)/build.log 2>&1 \
+TB_XOR_COMMAND = verilator $(TB_XOR_VFLAGS) --Mdir $(TB_XOR_OUT)/obj -o cl_tb_xor $(TB_XOR_RTL) $(TB_XOR_SV)
+
+$(TB_XOR_OUT)/command: FORCE
+	@$(call write_if_changed,$(TB_XOR_COMMAND),$@)
+
+$(TB_XOR_BIN): $(TB_XOR_OUT)/command $(TB_XOR_DEPS)
+	$(call timed,$(TB_XOR_OUT)/build.time) $(TB_XOR_COMMAND) > $(TB_XOR_OUT)/build.log 2>&1 \
 	  || { tail -n 60 $(TB_XOR_OUT)/build.log; exit 1; }
 
-$(TB_XOR_K_CHECK): $(TB_XOR_DIR)/cl_xor_k_check.c $(MODEL_LIB_SRCS) $(MODEL_HEADERS)
+$(TB_XOR_K_CHECK): $(TB_XOR_DIR)/cl_xor_k_check.c $(MODEL_BUILD)/z$(TB_XOR_Z)/libcl_model.a $(MODEL_HEADERS)
 	mkdir -p $(TB_XOR_OUT)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(TB_XOR_Z) -o $@ $< $(MODEL_LIB_SRCS) $(MODEL_LIBS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(TB_XOR_Z) -o $@ $< $(MODEL_BUILD)/z$(TB_XOR_Z)/libcl_model.a $(MODEL_LIBS)
 
 tb-xor: $(TB_XOR_BIN) $(TB_XOR_K_CHECK)
 	$(TB_XOR_K_CHECK)
