@@ -22,10 +22,19 @@ MODEL_PERF_SEED ?= 1
 MODEL_PERF_THREADS ?= $(shell nproc 2>/dev/null || echo 1)
 MODEL_PERF := $(MODEL_BUILD)/z$(MODEL_PERF_Z)/cl_perf
 
+# The unit tests link one library per size, compiled once
 define MODEL_Z_RULES
-$(MODEL_BUILD)/z$(1)/test_%: $(MODEL_DIR)/tests/test_%.c $(MODEL_LIB_SRCS) $(MODEL_HEADERS)
+$(MODEL_BUILD)/z$(1)/lib/%.o: $(MODEL_DIR)/%.c $(MODEL_HEADERS)
 	@mkdir -p $$(@D)
-	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(1) -o $$@ $$< $(MODEL_LIB_SRCS) $(MODEL_LIBS)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(1) -c -o $$@ $$<
+
+$(MODEL_BUILD)/z$(1)/libcl_model.a: $(patsubst $(MODEL_DIR)/%.c,$(MODEL_BUILD)/z$(1)/lib/%.o,$(MODEL_LIB_SRCS))
+	rm -f $$@
+	ar rcs $$@ $$^
+
+$(MODEL_BUILD)/z$(1)/test_%: $(MODEL_DIR)/tests/test_%.c $(MODEL_BUILD)/z$(1)/libcl_model.a $(MODEL_HEADERS)
+	@mkdir -p $$(@D)
+	$(MODEL_CC) $(MODEL_CFLAGS) -DCL_Z=$(1) -o $$@ $$< $(MODEL_BUILD)/z$(1)/libcl_model.a $(MODEL_LIBS)
 
 $(MODEL_BUILD)/z$(1)/cl_perf: $(MODEL_DIR)/tools/cl_perf.c $(MODEL_LIB_SRCS) $(MODEL_HEADERS)
 	@mkdir -p $$(@D)
