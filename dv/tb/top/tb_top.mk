@@ -65,14 +65,14 @@ INIT_SEED ?= $(SEED)
 TB_TOP_OPTION_BUILDS := no_xor no_history
 TB_TOP_OPTION_TESTS := smoke:1 hard_retry:1 retry_exhausted:1 errors:1
 
-.PHONY: tb-top tb-top-build tb-top-run tb-top-options
+.PHONY: tb-top tb-top-build tb-top-run tb-top-options $(addprefix tb-top-option-,$(TB_TOP_OPTION_BUILDS))
 
-tb-top-options:
-	@for build in $(TB_TOP_OPTION_BUILDS); do \
-	  echo "tb-top build $$build"; \
-	  $(MAKE) --no-print-directory tb-top TB_TOP_BUILD=$$build TB_TOP_Z=256 \
-	    TB_TOP_TESTS="$(TB_TOP_OPTION_TESTS)"; \
-	done
+# One target per build, so that make -j builds them side by side
+tb-top-options: $(addprefix tb-top-option-,$(TB_TOP_OPTION_BUILDS))
+
+$(addprefix tb-top-option-,$(TB_TOP_OPTION_BUILDS)): tb-top-option-%:
+	@echo "tb-top build $*"
+	@$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=$* TB_TOP_Z=256 TB_TOP_TESTS="$(TB_TOP_OPTION_TESTS)"
 
 tb-top-build: $(TB_TOP_BIN)
 
