@@ -57,11 +57,25 @@ The test command is `make ci`, which runs `make lint`, `make elab`,
 `make -j$(nproc) ci` with Verilator's C++ compiles going through ccache
 (`OBJCACHE`).
 
-`make ci` starts its longest chains first (the Z = 512 top-level testbench
+`make ci` lists its longest chains first (the Z = 512 top-level testbench
 build and its runs, the Z = 512 engine testbench build and its runs, the
-coverage build and its runs, and `make elab`), and the top-level runs go longest first for the same reason.
-The top-level testbench C++ is compiled at `-O1` (`TB_TOP_OPT_FAST`). The
+coverage build and its runs, and `make elab`), and the top-level runs go
+longest first for the same reason. Because each build first checks its
+command line, make can start lint, elab and the reduced builds ahead of them.
+The six lint runs and the two reduced builds are separate targets, so make
+runs them side by side, and the model unit tests link one model library per
+size.
+The top-level testbench C++ is compiled at `-O1` (`TB_TOP_OPT_FAST`), and
+the run-once code (constructors and reset) of every testbench at `-O0`. The
 planted-fault stage runs last, with as many jobs as make was given.
+
+Each testbench build goes into a folder named after its build, size and C++
+level (for example `build/tb_top/default_z512_O1` and
+`build/tb_top/no_xor_z256_O1`), so builds of both sizes can share one
+`BUILD`. The folder keeps the Verilator command line in `command`, and a
+build whose command line has changed is made again. Every build writes its
+wall, user and system seconds to `build.time`, and every top-level, engine and
+coverage run to a `.time` file beside its log.
 
 | target | what it does |
 |---|---|
@@ -83,32 +97,45 @@ planted-fault stage runs last, with as many jobs as make was given.
 ### CI time
 
 The aim is 30 minutes for `.ci/run` and the limit 120, on a machine that may
-have only two cores, so the CPU time of `make ci` is what counts. On this
-tree `.ci/run` on a clean clone took 19 min 11 s of wall time with
-`make -j8 ci` on the shared 8-core machine, and 5,446 s of user and 116 s of
-system CPU time (about 93 minutes), so a two-core machine needs roughly 47
-minutes (not measured). ccache found 186 of its 309 compiles in the cache
-that earlier builds of nearly the same tree had filled in the same home
-folder, so a first run on a fresh machine compiles more. In that run the
-coverage stage took 601 s of CPU time for its build and 12 runs, and the
-planted-fault stage 295 s of wall time with 8 jobs. A second `.ci/run` of
-nearly the same tree, with ccache finding 315 of 333 compiles, took 12 min
-26 s of wall time and 4,109 s of user and 78 s of system CPU time. The other
-stages were
-last timed one by one on an earlier tree:
+have only two cores, so the CPU time of `make ci` is what counts. We ran
+`make -j2 ci` from a clean build folder, pinned to two cores of the shared
+machine (`taskset -c 0,1`) and without ccache. It passed and took 87 min 29 s of
+wall time and 7,577 s of user and 155 s of system CPU time (129 minutes).
+The other users of the machine held the two cores in part (147% of CPU
+for the run), so the wall time is longer than on a machine of its own. There
+the CPU time alone needs about 65 minutes, over the 30-minute aim. The
+earlier `.ci/run` figures (93 minutes of CPU time on 8 cores) had ccache hits
+for two thirds of the compiles, which a first run on a clean machine does not
+have. The builds and runs of the two-core run:
 
-| stage | CPU time | how it was measured |
-|---|---|---|
-| `make lint` | 137 s | alone |
-| `make elab` | 334 s | alone (Yosys `check` takes half of it, on one core) |
-| Z = 512 top-level testbench build at `-O1` | 557 s | `make tb-top-build`, 2 build jobs |
-| Z = 512 CI list, 21 runs | 1,849 s | `make -j2 tb-top`, before the tests' cycle budgets were fitted, with `watchdog` stopped at 600 s |
-| Z = 512 engine testbench build | 895 s | inside `.ci/run` with two cores |
-| cl_xor and cl_vref testbench builds | 127 s and 96 s | inside `.ci/run` with two cores |
-| planted-fault stage, 27 rows | 1,881 s | `make mutants` with the CI units and 2 jobs, before `+fail_fast` and the fitted budgets |
-| `make formal` | 174 s | alone on this tree, 11 proofs, both simulations and `make fv-vref` |
-| coverage build at `-O1` and its 12 runs | 1,127 s (build 493 s, runs 634 s) | `make coverage`, 2 build jobs and 2 runs at a time, on this tree |
+| part of `make -j2 ci` | CPU time |
+|---|---|
+| Z = 512 top-level testbench build at `-O1` | 647 s |
+| Z = 512 CI list, 21 runs | 1,689 s |
+| Z = 512 engine testbench build, run-once code at `-O0` | 661 s |
+| Z = 512 engine runs, 12 | 693 s |
+| reduced builds without XOR and without history at Z = 256, `-O1` | 350 s and 378 s |
+| their runs, 4 each | 47 s and 51 s |
+| cl_vref and cl_xor testbench builds | 89 s and 133 s |
+| coverage build at `-O1` and its 12 runs | 1,013 s (build 468 s, runs 545 s) |
+| planted-fault stage, 27 rows, all killed | 737 s of wall time with 2 jobs, the planted engine and top-level builds 391 s and 397 s |
 
+The stages that have no build or run times of their own were timed alone,
+each with `make -j2` from a clean build folder and without ccache:
+
+| stage | CPU time |
+|---|---|
+| `make code-check`, with the Python environment | 58 s |
+| `make model-test` | 30 s (52 s when each test compiled the model itself) |
+| `make lint` | 166 s |
+| `make elab` | 395 s, 7.7 GB peak (Yosys `check` takes 212 s of it, on one core) |
+| `make formal` | 231 s |
+
+A Z = 256 top-level testbench build at `-O0` took 322 s of CPU time against
+350 s to 378 s for the reduced builds at `-O1`, but its runs were five to
+eight times slower (`errors` 60 s against 7 s, `hard_retry` 130 s against
+17 s to 23 s, and `random` still running after 490 s), so the reduced and
+planted builds stay at `-O1`.
 
 ## Planted faults
 
@@ -125,8 +152,9 @@ rows. Most rows moved with
 the abort, SECDED and XOR work and were re-pointed at their fault sites (the
 table says how).
 
-In the `make ci` run above the stage killed all 27 rows and left none alive
-(295 s with 8 jobs), every killed row stopping at its first failed check. A
+In the two-core `make -j2 ci` run above the stage killed all 27 rows and
+left none alive (737 s with 2 jobs), every killed row stopping at its first
+failed check. A
 row whose text is no longer at its line fails the stage until it is
 re-pointed.
 One row (M12) was proved equivalent with eqy, and two survivors (M06, M23)
@@ -356,7 +384,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The run of the 32-lane lane group was ended in global routing, so it has no routed result. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
 | gate-level top-level test with one unit only | `make gate-smoke` swaps one unit's netlist into the RTL top. The netlist of the whole top at Z = 256 or 512 was not simulated |
-| CI time | `.ci/run` took 19 min 11 s of wall time on the shared 8-core machine, but 5,446 s of user and 116 s of system CPU time (about 93 minutes), so a two-core machine needs roughly 47 minutes (not measured), over the 30-minute aim. The Z = 512 top-level and engine testbench builds, the Z = 512 runs, the coverage stage and the planted-fault stage take most of it |
+| CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), so a machine with two cores of its own needs about 65 minutes, over the 30-minute aim (see CI time). The Z = 512 top-level runs (1,689 s), the coverage stage (1,013 s), the Z = 512 engine build and runs (1,354 s) and the Z = 512 top-level build (647 s) take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
 | generation wrap behind a queue head | generations are 4 bits. A job that ended while it waited behind other heads of the soft or XOR queue would look live again if its context were reused 16 times before the entry reaches the head. The assertion `cl_sched_gen_soft_waits_kept` (and its XOR twin) was written to fire in that case, and no test reaches it |
