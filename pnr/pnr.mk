@@ -17,32 +17,46 @@ pnr:
 pnr-report:
 	python3 pnr/pnr_report.py --units pnr/units.txt --work $(PNR_WORK) $(PNR_UNIT)
 
-# Gate level. The unit is synthesized by the flow at the testbench's Z and
-# its netlist takes the place of its RTL in the otherwise-RTL top.
+# Gate level. Each unit of UNIT is synthesized by the flow at the testbench's
+# Z and its netlist takes the place of its RTL in the top, whose own few cells
+# stay RTL. UNIT=all names every unit of cl_top.
 UNIT ?= cl_vref
+GATE_TOP_UNITS := cl_regs cl_sched cl_sense cl_vref cl_soft cl_dmem cl_ldpc cl_post cl_xor cl_axi
+GATE_UNITS = $(if $(filter all,$(UNIT)),$(GATE_TOP_UNITS),$(UNIT))
 GATE_Z ?= 256
 GATE_VARIANT := gate_z$(GATE_Z)
-GATE_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v
-GATE_DIR := $(BUILD)/gate/$(UNIT)_z$(GATE_Z)
+GATE_FLOW_NETLISTS = $(foreach unit,$(GATE_UNITS),$(PNR_WORK)/$(unit)/results/asap7/$(unit)/$(GATE_VARIANT)/1_2_yosys.v)
+GATE_NETLIST ?= $(GATE_FLOW_NETLISTS)
+gate_empty :=
+GATE_NAME = $(if $(filter all,$(UNIT)),all,$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS))))
+GATE_DIR = $(BUILD)/gate/$(GATE_NAME)_z$(GATE_Z)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_TESTS ?= smoke:1
 GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 
+# Yosys reads the constant table of cl_xor (128 x 256 bits at Z = 256) as a
+# ROM, which the flow's check on arrays over 4,096 bits would refuse. The
+# check is raised for these netlists only. Writable arrays over 4,096 bits
+# are already in macros behind the RAM wrappers.
+GATE_MEMORY_MAX_BITS ?= 65536
+
 gate-netlist:
 	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) PNR_TARGET=synth \
+	  SYNTH_MEMORY_MAX_BITS=$(GATE_MEMORY_MAX_BITS) \
 	  pnr/pnr.sh $(UNIT)
 
-$(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v:
-	$(MAKE) --no-print-directory gate-netlist UNIT=$(UNIT) GATE_Z=$(GATE_Z)
+$(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
+	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
 
 $(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
-	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) | grep -v '/$(UNIT)\.sv$$' > $@
+	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) \
+	  | grep -v $(foreach unit,$(GATE_UNITS),-e '/$(unit)\.sv$$') > $@
 	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
 
 gate-smoke: $(GATE_DIR)/files.f
-	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(UNIT)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
+	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(GATE_NAME)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
 	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS="$(GATE_TESTS)" TB_TOP_KNOWN_FAIL= \
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 

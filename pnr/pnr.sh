@@ -8,6 +8,11 @@ variant=${PNR_VARIANT:-base}
 repo=$(pwd)
 
 line=$(awk -v unit="$unit" '$1 == unit' pnr/units.txt)
+
+# A unit outside the list can still be synthesized alone, as its own top
+if [[ -z $line && ${PNR_TARGET:-} == synth ]]; then
+  line="$unit $unit 512 - - 40 0.60"
+fi
 if [[ -z $line ]]; then
   echo "pnr: $unit is not in pnr/units.txt" >&2
   exit 1
