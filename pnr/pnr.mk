@@ -21,11 +21,13 @@ pnr-report:
 # Z and its netlist takes the place of its RTL in the top, whose own few cells
 # stay RTL. UNIT=all names every unit of cl_top.
 UNIT ?= cl_vref
-GATE_TOP_UNITS := cl_regs cl_sched cl_sense cl_vref cl_soft cl_dmem cl_ldpc cl_post cl_xor cl_axi
+GATE_TOP_UNITS := cl_regs cl_sched cl_sense cl_vref cl_soft cl_dmem cl_ldpc cl_ldpc_lanes \
+  cl_post cl_xor cl_axi
 GATE_UNITS = $(if $(filter all,$(UNIT)),$(GATE_TOP_UNITS),$(UNIT))
 GATE_Z ?= 256
 GATE_VARIANT := gate_z$(GATE_Z)
-GATE_FLOW_NETLISTS = $(foreach unit,$(GATE_UNITS),$(PNR_WORK)/$(unit)/results/asap7/$(unit)/$(GATE_VARIANT)/1_2_yosys.v)
+gate_netlist = $(abspath $(PNR_WORK))/$(1)/results/asap7/$(1)/$(GATE_VARIANT)/1_2_yosys.v
+GATE_FLOW_NETLISTS = $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit)))
 GATE_NETLIST ?= $(GATE_FLOW_NETLISTS)
 gate_empty :=
 GATE_NAME = $(if $(filter all,$(UNIT)),all,$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS))))
@@ -35,6 +37,12 @@ GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty
 GATE_TESTS ?= smoke:1
 GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 
+# The lane groups of both engines share one netlist, synthesized once.
+# The engine netlist keeps the parameters of its lane group instances, which
+# the lane group netlist does not have, so they are dropped.
+GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
+GATE_PARAMS_cl_ldpc_lanes := LANES=64
+
 # Yosys reads the constant table of cl_xor (128 x 256 bits at Z = 256) as a
 # ROM, which the flow's check on arrays over 4,096 bits would refuse. The
 # check is raised for these netlists only. Writable arrays over 4,096 bits
@@ -42,9 +50,12 @@ GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 GATE_MEMORY_MAX_BITS ?= 65536
 
 gate-netlist:
-	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) PNR_TARGET=synth \
-	  SYNTH_MEMORY_MAX_BITS=$(GATE_MEMORY_MAX_BITS) \
+	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) \
+	  PNR_TARGET=$(call gate_netlist,$(UNIT)) PNR_TOP_PARAMS=$(GATE_PARAMS_$(UNIT)) \
+	  SYNTH_BLACKBOXES="$(GATE_BLACKBOXES_$(UNIT))" SYNTH_MEMORY_MAX_BITS=$(GATE_MEMORY_MAX_BITS) \
 	  pnr/pnr.sh $(UNIT)
+	$(if $(GATE_BLACKBOXES_$(UNIT)),python3 syn/strip_black_box_params.py \
+	  $(call gate_netlist,$(UNIT)) $(GATE_BLACKBOXES_$(UNIT)))
 
 $(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
 	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
@@ -54,10 +65,18 @@ $(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
 	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) \
 	  | grep -v $(foreach unit,$(GATE_UNITS),-e '/$(unit)\.sv$$') > $@
 	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
+	echo '--output-groups 0' >> $@
+
+# The netlists make the C++ large and the runs are short, so the netlist
+# testbench is compiled without optimization. Verilator would also join the
+# C++ into one file per build job, which for a netlist takes several GB in
+# each compiler, so the list above turns that off.
+GATE_OPT_FAST ?= -O0
 
 gate-smoke: $(GATE_DIR)/files.f
 	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(GATE_NAME)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
 	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS="$(GATE_TESTS)" TB_TOP_KNOWN_FAIL= \
+	  TB_TOP_OPT_FAST=$(GATE_OPT_FAST) \
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 
 # Reset from X in Icarus, on the unit's routed netlist unless told otherwise

@@ -10,7 +10,7 @@ repo=$(pwd)
 line=$(awk -v unit="$unit" '$1 == unit' pnr/units.txt)
 
 # A unit outside the list can still be synthesized alone, as its own top
-if [[ -z $line && ${PNR_TARGET:-} == synth ]]; then
+if [[ -z $line && -n ${PNR_TARGET:-} ]]; then
   line="$unit $unit 512 - - 40 0.60"
 fi
 if [[ -z $line ]]; then
@@ -19,13 +19,14 @@ if [[ -z $line ]]; then
 fi
 read -r _ top z params defines utilization density <<< "$line"
 z=${PNR_Z:-$z}
+params=${PNR_TOP_PARAMS:-$params}
 [[ $params == - ]] && params=
 [[ $defines == - ]] && defines=
 params=${params//,/ }
 defines=${defines//,/ }
 
-# PNR_Z and PNR_VARIANT build the unit at another size beside its layout, and
-# PNR_TARGET stops the flow at one of its targets
+# PNR_Z, PNR_TOP_PARAMS and PNR_VARIANT build the unit at another size beside
+# its layout, and PNR_TARGET stops the flow at one of its targets
 mkdir -p "$work"
 log=$work/flow_$variant.log
 echo "pnr: $unit (top $top, Z = $z, $variant) in $work, started $(date -u +%H:%M:%S)"
