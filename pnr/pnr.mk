@@ -43,10 +43,11 @@ GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
 GATE_PARAMS_cl_ldpc_lanes := LANES=64
 
-# Yosys reads the constant table of cl_xor (128 x 256 bits at Z = 256) as a
-# ROM, which the flow's check on arrays over 4,096 bits would refuse. The
-# check is raised for these netlists only. Writable arrays over 4,096 bits
-# are already in macros behind the RAM wrappers.
+# The flow refuses arrays over 4,096 bits, and at Z = 256 three are left
+# outside the RAM macros: the constant tables of cl_xor and cl_post, which
+# Yosys reads as ROMs (32,768 and 6,144 bits), and the 24-column output queue
+# of cl_post (6,144 bits of flops). The limit is raised for these netlists
+# only, so that they can be simulated.
 GATE_MEMORY_MAX_BITS ?= 65536
 
 gate-netlist:
