@@ -43,11 +43,11 @@ GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
 GATE_PARAMS_cl_ldpc_lanes := LANES=64
 
-# The flow refuses arrays over 4,096 bits, and at Z = 256 three are left
-# outside the RAM macros: the constant tables of cl_xor and cl_post, which
-# Yosys reads as ROMs (32,768 and 6,144 bits), and the 24-column output queue
-# of cl_post (6,144 bits of flops). The limit is raised for these netlists
-# only, so that they can be simulated.
+# The flow refuses arrays over 4,096 bits, and at Z = 256 some are left
+# outside the RAM macros: the constant tables of cl_xor, cl_post and cl_ldpc,
+# which Yosys reads as ROMs (up to 32,768 bits), and the 24-column output
+# queue of cl_post (6,144 bits of flops). The limit is raised for these
+# netlists only, so that they can be simulated.
 GATE_MEMORY_MAX_BITS ?= 65536
 
 gate-netlist:
