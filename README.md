@@ -338,7 +338,7 @@ engine's lane groups in the engine netlist.
 | top-level `smoke`, Z = 256 | cl_sched from the flow's synthesis at Z = 256 (64,188 cells, 8 macros) | passed (194 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_sched` |
 | top-level `smoke`, Z = 256 | cl_post from the flow's synthesis at Z = 256 (95,504 cells, 10 macros) | failed: the one job is never completed (1 decoder start, 0 completions in the budget of 5,000 cycles, 143 checks passed and 1 failed), the same with seed 2. Not traced further | `make gate-smoke UNIT=cl_post` |
 | top-level `smoke`, Z = 256 | cl_xor, cl_vref and cl_axi in one build, each from the flow's synthesis at Z = 256 (31,155, 5,601 and 15,741 cells, 97 macros in all) | passed (194 checks, 1 completion equal to the model in every field). The build took 17 min and 2.3 GB | `make gate-smoke UNIT="cl_xor cl_vref cl_axi"` |
-| top-level `xor`, Z = 256 | the same three netlists | failed: assertion `cl_sense_ingest_count_on_time` (a ones count from cl_vref outside its due cycle) at 190,700 ns. It fails the same way with only cl_vref and cl_axi swapped in (netlists of an earlier synthesis), and was not traced further | `make gate-smoke UNIT="cl_xor cl_vref cl_axi" GATE_TESTS=xor:1` |
+| top-level `xor`, Z = 256 | the same three netlists | failed: assertion `cl_sense_ingest_count_on_time` (a ones count from cl_vref outside its due cycle) at 190,700 ns. It fails the same way, in the same cycle, with only the cl_vref netlist swapped in (`make gate-smoke UNIT=cl_vref GATE_TESTS=xor:1`, where `smoke` passes with 194 checks), so the cl_vref netlist or the models of its 21 RAM macros are involved. Not traced further | `make gate-smoke UNIT="cl_xor cl_vref cl_axi" GATE_TESTS=xor:1` |
 | top-level `smoke`, Z = 256 | cl_soft (103,022 cells, 60 macros), cl_sense (102,321 cells), cl_regs (239,237 cells, 5 macros), cl_dmem (194,521 cells, 250 macros) and cl_ldpc (133,426 cells, with 8 instances of the cl_ldpc_lanes netlist of 54,529 cells), each from the flow's synthesis at Z = 256 | not run. The netlists were synthesized but not built into the testbench in the time. Two larger builds (cl_sched, cl_soft and cl_post, then cl_soft, cl_xor, cl_vref and cl_axi) were stopped when the shared machine fell below 3 GB of free memory | `make gate-smoke UNIT="cl_ldpc cl_ldpc_lanes"` and the like |
 | top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
@@ -360,7 +360,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | proofs at reduced sizes only | the hard request queue of cl_dmem_dispatch is proven only as cl_dmem_queue with 2 RAM entries, not at its 64, and the dispatch proof replaces both queues with free stand-ins. cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The run of the 32-lane lane group was ended in global routing, so it has no routed result. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
-| gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build, and the largest that passed `smoke` is cl_xor, cl_vref and cl_axi (52,497 cells). `smoke` fails with the cl_post netlist. With the platform's cell models Verilator needs about 15 KB of memory per cell and 6 to 8 s of conversion per 1,000 cells on top of the RTL build, so the whole top at Z = 256 (about 1.42 million cells, over 20 GB by that rate) was not built. The top-level `xor` run fails with the cl_vref and cl_axi netlists (see Physical design and gate level) |
+| gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build, and the largest that passed `smoke` is cl_xor, cl_vref and cl_axi (52,497 cells). `smoke` fails with the cl_post netlist. With the platform's cell models Verilator needs about 15 KB of memory per cell and 6 to 8 s of conversion per 1,000 cells on top of the RTL build, so the whole top at Z = 256 (about 1.42 million cells, over 20 GB by that rate) was not built. The top-level `xor` run fails with the cl_vref netlist (see Physical design and gate level) |
 | CI time | `.ci/run` took 19 min 11 s of wall time on the shared 8-core machine, but 5,446 s of user and 116 s of system CPU time (about 93 minutes), so a two-core machine needs roughly 47 minutes (not measured), over the 30-minute aim. The Z = 512 top-level and engine testbench builds, the Z = 512 runs, the coverage stage and the planted-fault stage take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | XOR accumulator upset after the check pass | a double-bit error that appears in an accumulator word after the check pass has read it is counted once by the stream pass, but the stream can no longer be stopped, so the XOR step fails on the rebuilt codeword's syndrome (ITER_LIMIT) instead of with MEMORY. `ERR_INJECT` flips only writes and cannot produce this case. The cl_xor unit testbench plants it in the array and checks its count and the other columns only |
