@@ -338,7 +338,7 @@ engine's lane groups in the engine netlist.
 | top-level `smoke`, Z = 256 | cl_sched from the flow's synthesis at Z = 256 (64,188 cells, 8 macros) | passed (194 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_sched` |
 | top-level `smoke`, Z = 256 | cl_post from the flow's synthesis at Z = 256 (95,504 cells, 10 macros) | failed: the one job is never completed (1 decoder start, 0 completions in the budget of 5,000 cycles, 143 checks passed and 1 failed), the same with seed 2. Not traced further | `make gate-smoke UNIT=cl_post` |
 | top-level `smoke`, Z = 256 | cl_xor, cl_vref and cl_axi in one build, each from the flow's synthesis at Z = 256 (31,155, 5,601 and 15,741 cells, 97 macros in all) | passed (194 checks, 1 completion equal to the model in every field). The build took 17 min and 2.3 GB | `make gate-smoke UNIT="cl_xor cl_vref cl_axi"` |
-| top-level `xor`, Z = 256 | the same three netlists | failed: assertion `cl_sense_ingest_count_on_time` (a ones count from cl_vref outside its due cycle) at 190,700 ns. It fails the same way, in the same cycle, with only the cl_vref netlist swapped in (`make gate-smoke UNIT=cl_vref GATE_TESTS=xor:1`, where `smoke` passes with 194 checks), so the cl_vref netlist or the models of its 21 RAM macros are involved. Not traced further | `make gate-smoke UNIT="cl_xor cl_vref cl_axi" GATE_TESTS=xor:1` |
+| top-level `xor`, Z = 256 | the same three netlists | failed: assertion `cl_sense_ingest_count_on_time` (a ones count from cl_vref outside its due cycle) at 190,700 ns. It fails the same way, in the same cycle, with only the cl_vref netlist swapped in (`make gate-smoke UNIT=cl_vref GATE_TESTS=xor:1`, where `smoke` passes with 194 checks), so the cl_vref netlist or the models of its 21 RAM macros are involved. The same run passes in RTL (5,624 checks, 13 completions equal to the model, `make tb-top TB_TOP_Z=256 TB_TOP_TESTS=xor:1`). Not traced further | `make gate-smoke UNIT="cl_xor cl_vref cl_axi" GATE_TESTS=xor:1` |
 | top-level `smoke`, Z = 256 | cl_soft (103,022 cells, 60 macros), cl_sense (102,321 cells), cl_regs (239,237 cells, 5 macros), cl_dmem (194,521 cells, 250 macros) and cl_ldpc (133,426 cells, with 8 instances of the cl_ldpc_lanes netlist of 54,529 cells), each from the flow's synthesis at Z = 256 | not run. The netlists were synthesized but not built into the testbench in the time. Two larger builds (cl_sched, cl_soft and cl_post, then cl_soft, cl_xor, cl_vref and cl_axi) were stopped when the shared machine fell below 3 GB of free memory | `make gate-smoke UNIT="cl_ldpc cl_ldpc_lanes"` and the like |
 | top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
