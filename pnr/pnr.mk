@@ -19,33 +19,60 @@ pnr:
 pnr-report:
 	python3 pnr/pnr_report.py --units pnr/units.txt --work $(PNR_WORK) $(PNR_UNIT)
 
-# Gate level. The unit is synthesized by the flow at the testbench's Z and
-# its netlist takes the place of its RTL in the otherwise-RTL top.
+# Gate level. Each unit of UNIT is synthesized by the flow at the testbench's
+# Z and its netlist takes the place of its RTL in the top, whose own few cells
+# stay RTL. UNIT=all names every unit of cl_top.
 UNIT ?= cl_vref
+GATE_TOP_UNITS := cl_regs cl_sched cl_sense cl_vref cl_soft cl_dmem cl_ldpc cl_ldpc_lanes \
+  cl_post cl_xor cl_axi
+GATE_UNITS = $(if $(filter all,$(UNIT)),$(GATE_TOP_UNITS),$(UNIT))
 GATE_Z ?= 256
 GATE_VARIANT := gate_z$(GATE_Z)
-GATE_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v
-GATE_DIR := $(BUILD)/gate/$(UNIT)_z$(GATE_Z)
+gate_netlist = $(abspath $(PNR_WORK))/$(1)/results/asap7/$(1)/$(GATE_VARIANT)/1_2_yosys.v
+GATE_FLOW_NETLISTS = $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit)))
+GATE_NETLIST ?= $(GATE_FLOW_NETLISTS)
+gate_empty :=
+GATE_NAME = $(if $(filter all,$(UNIT)),all,$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS))))
+GATE_DIR = $(BUILD)/gate/$(GATE_NAME)_z$(GATE_Z)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_TESTS ?= smoke:1
 GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 
-gate-netlist:
-	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) PNR_TARGET=synth \
-	  pnr/pnr.sh $(UNIT)
+# The lane groups of both engines share one netlist, synthesized once.
+# The engine netlist keeps the parameters of its lane group instances, which
+# the lane group netlist does not have, so they are dropped.
+GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
+GATE_PARAMS_cl_ldpc_lanes := LANES=64
 
-$(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/$(GATE_VARIANT)/1_2_yosys.v:
-	$(MAKE) --no-print-directory gate-netlist UNIT=$(UNIT) GATE_Z=$(GATE_Z)
+gate-netlist:
+	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) \
+	  PNR_TARGET=$(call gate_netlist,$(UNIT)) PNR_TOP_PARAMS=$(GATE_PARAMS_$(UNIT)) \
+	  SYNTH_BLACKBOXES="$(GATE_BLACKBOXES_$(UNIT))" \
+	  pnr/pnr.sh $(UNIT)
+	$(if $(GATE_BLACKBOXES_$(UNIT)),python3 syn/strip_black_box_params.py \
+	  $(call gate_netlist,$(UNIT)) $(GATE_BLACKBOXES_$(UNIT)))
+
+$(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
+	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
 
 $(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
-	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) | grep -v '/$(UNIT)\.sv$$' > $@
+	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) \
+	  | grep -v $(foreach unit,$(GATE_UNITS),-e '/$(unit)\.sv$$') > $@
 	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
+	echo '--output-groups 0' >> $@
+
+# The netlists make the C++ large and the runs are short, so the netlist
+# testbench is compiled without optimization. Verilator would also join the
+# C++ into one file per build job, which for a netlist takes several GB in
+# each compiler, so the list above turns that off.
+GATE_OPT_FAST ?= -O0
 
 gate-smoke: $(GATE_DIR)/files.f
-	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(UNIT)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
+	$(MAKE) --no-print-directory tb-top TB_TOP_BUILD=gate_$(GATE_NAME)_z$(GATE_Z) TB_TOP_Z=$(GATE_Z) \
 	  TB_TOP_RTL_F=$(GATE_DIR)/files.f TB_TOP_TESTS="$(GATE_TESTS)" TB_TOP_KNOWN_FAIL= \
+	  TB_TOP_OPT_FAST=$(GATE_OPT_FAST) \
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 
 # Reset from X in Icarus, on the unit's routed netlist unless told otherwise

@@ -8,19 +8,25 @@ variant=${PNR_VARIANT:-base}
 repo=$(pwd)
 
 line=$(awk -v build="$build" '$1 == build' pnr/units.txt)
+
+# A unit outside the list can still be synthesized alone, as its own top
+if [[ -z $line && -n ${PNR_TARGET:-} ]]; then
+  line="$build $build $build 512 - - 40 0.60"
+fi
 if [[ -z $line ]]; then
   echo "pnr: $build is not in pnr/units.txt" >&2
   exit 1
 fi
 read -r _ unit top z params defines utilization density <<< "$line"
 z=${PNR_Z:-$z}
+params=${PNR_TOP_PARAMS:-$params}
 [[ $params == - ]] && params=
 [[ $defines == - ]] && defines=
 params=${params//,/ }
 defines=${defines//,/ }
 
-# PNR_Z and PNR_VARIANT make another size beside the layout, and PNR_TARGET
-# stops the flow at one of its targets
+# PNR_Z, PNR_TOP_PARAMS and PNR_VARIANT build the unit at another size beside
+# its layout, and PNR_TARGET stops the flow at one of its targets
 mkdir -p "$work"
 log=$work/flow_$variant.log
 echo "pnr: $build of $unit (top $top, Z = $z, $variant) in $work, started $(date -u +%H:%M:%S)"
