@@ -77,7 +77,7 @@ module cl_ram_1p #(
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_tile
           fakeram7_64x21 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -86,7 +86,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_64x25
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_tile
           fakeram7_64x25 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -95,7 +95,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_64x28
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_tile
           fakeram7_64x28 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -104,7 +104,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_64x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_tile
           fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -113,7 +113,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_128x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_tile
           fakeram7_128x64 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -122,7 +122,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_256x32
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_tile
           fakeram7_256x32 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -131,7 +131,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_256x34
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_tile
           fakeram7_256x34 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -140,7 +140,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_256x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_tile
           fakeram7_256x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -149,7 +149,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else begin : g_2048x39
+        end else begin : g_tile
           fakeram7_2048x39 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),

@@ -85,7 +85,7 @@ module cl_ram_1r1w #(
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_tile
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -97,7 +97,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_64x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_tile
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -109,7 +109,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else begin : g_128x64
+        end else begin : g_tile
           fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),

@@ -2491,8 +2491,13 @@
                    && int'(u_dut.g_xor.u_xor.u_acc.pass_column_q) < CL_COLUMNS - 1,
                    "accumulator upset planted in the stream pass ahead of its last read"));
     address = int'(u_dut.g_xor.u_xor.pass_acc_q) * (CL_COLUMNS / 4) + (CL_COLUMNS - 1) / 4;
+`ifdef CL_ASAP7_MACROS
+    u_dut.g_xor.u_xor.u_acc.g_bank[XorUpsetBank].u_ram.u_ram.g_group[0].u_group.g_one_port.u_ram
+        .g_macro.g_row[0].g_col[0].g_tile.u_macro.mem[address][1:0] ^= 2'b11;
+`else
     u_dut.g_xor.u_xor.u_acc.g_bank[XorUpsetBank].u_ram.u_ram.g_group[0].u_group.g_one_port.u_ram
         .g_flop.mem_q[address][1:0] ^= 2'b11;
+`endif
     await_job(job, 200_000, "accumulator upset after the check pass");
     repeat (8) @(posedge clk);
     reg_read(REG_MEM_UNCORRECTED + 16'(4 * CL_MEM_XOR), uncorrected_after);

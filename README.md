@@ -69,6 +69,7 @@ planted-fault stage runs last, with as many jobs as make was given.
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | code table check, C model unit tests, engine, cl_vref, cl_xor and cl_sched unit testbenches, top-level tests of the default build at Z = 512, and `tb-top-reduced` |
 | `make tb-top-reduced` | short top-level runs of the builds without XOR and without history at Z = 256, their testbench C++ compiled at `-O1` (part of `make test`) |
+| `make tb-top TB_TOP_MACROS=1` | the top-level tests with the RAM wrappers on the ASAP7 macro models of `syn/models` (`CL_ASAP7_MACROS`), whose read data is random outside the cycle after a read, built into a folder of its own (outside CI) |
 | `make tb-top-options` | the same runs at the testbench C++ level `TB_TOP_OPT_FAST` (`-O1` unless given) |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
