@@ -1198,14 +1198,23 @@ Z = 256, 36 x 288 bits on 14 fakeram7_64x21 macros per bank).
 Memories
 --------
 
-Every array behind ``cl_ram_1p`` or ``cl_ram_1r1w`` with more than 4,096
-bits is built from ASAP7 macros in the synthesis build
-(``CL_ASAP7_MACROS``): one-port arrays on fakeram7 macros, 1R1W arrays on
-fakeregfile macros, and smaller arrays in flops. The wrapper chooses the
-macro at elaboration by tiling the array in depth and width and costing each
-tiling as the macro count times the macro's footprint with a 2 µm keep-out
-ring. The keep-out term keeps a few large macros ahead of many small ones.
-With macros, read data is defined only in the cycle after a read. Our
+In the synthesis build (``CL_ASAP7_MACROS``) every array behind
+``cl_ram_1p`` or ``cl_ram_1r1w`` is built from ASAP7 macros wherever they
+take less area than flops: one-port arrays on fakeram7 macros and 1R1W
+arrays on fakeregfile macros. The wrapper chooses the macro at elaboration
+by tiling the array in depth and width and costing each tiling as the macro
+count times the macro's footprint with a 2 µm keep-out ring. The keep-out
+term keeps a few large macros ahead of many small ones. The cheapest tiling
+is then compared with the array in flops at 0.74 µm² per bit, which is what
+``make synth`` gives for the flop arrays of 1,984 to 3,904 bits in cl_regs
+and cl_sense. For example, one 64 x 32 ring array took 1,535 µm² in flops,
+and as a fakeregfile_64x64 it takes 234 µm², or 396 µm² with its ring. The
+smallest macro with its ring (fakeregfile_32x46, 210 µm²) pays off above
+about 280 bits, so only the two-entry soft decode queue (2 x 127) stays in
+flops.
+
+With macros, read data is defined only in the cycle after a read, so a user
+that needs the word later registers it in that cycle. Our
 simulation models in ``syn/models`` return old data on a 1R1W read of the
 address being written, which the fakeregfile liberty views do not state,
 so that behaviour has to be confirmed for a real register file.
@@ -1287,13 +1296,17 @@ so that behaviour has to be confirmed for a real register file.
      - 1R1W
      - by the same rule, mapping not reported yet
      - not required
-   * - rings, tables, error log, history, AXI buffers
+   * - rings, tables, error log, history, sense command record, AXI buffers
      - cl_regs, cl_sense, cl_axi
      - each ring 8 arrays of 64 x 32, LLR table 576 x 32, retry table
-       96 x 32 and 96 x 24, error log 64 x 31, history 768 x 5, read buffers
+       96 x 32 and 96 x 24, error log 64 x 31, history 768 x 5, retry entry
+       and center of the last sense command of each job 64 x 61, read buffers
        64 x 256 per read client, write buffers 32 x 256 per write client
      - 1R1W
-     - by the same rule
+     - fakeregfile_64x64 for each ring array, the error log and the command
+       record, fakeregfile_128x64 for each retry array (1 x 1), the LLR
+       table (5 x 1) and the history (6 x 1), by the same rule for the AXI
+       buffers
      - not required
 
 At Z = 256 the same rule gives 18 macros per LLR bank, 32 for the APP, 36 for

@@ -26,8 +26,8 @@ export SDC_FILE = $(PNR_REPO)/pnr/cl_pnr.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # The code's constant tables are read as ROMs of up to 128 x Z bits, which the
-# flow's memory check counts like RAMs. Writable arrays over 4,096 bits are
-# macros by the RAM wrappers' own rule.
+# flow's memory check counts like RAMs. Writable arrays go to macros by the
+# RAM wrappers' own rule.
 export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 

@@ -1,9 +1,9 @@
 // One-port RAM wrapper, read latency one cycle
 //
-// Arrays of more than 4,096 bits are built from ASAP7 fakeram7 macros when
-// CL_ASAP7_MACROS is defined, tiled in depth and width. The macro with the
-// smallest tiled footprint is chosen at elaboration. With macros, rdata_o is
-// defined only in the cycle after a read.
+// With CL_ASAP7_MACROS defined, an array is built from ASAP7 fakeram7 macros
+// tiled in depth and width wherever that takes less area than flops. The
+// macro with the smallest tiled footprint is chosen at elaboration. With
+// macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1p #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
@@ -18,7 +18,9 @@ module cl_ram_1p #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
+  localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
+    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+  );
 `else
   localparam bit UseMacros = 1'b0;
 `endif

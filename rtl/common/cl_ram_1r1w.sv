@@ -1,10 +1,10 @@
 // One-read one-write RAM wrapper, read latency one cycle, old data on a
 // read of the address being written
 //
-// Arrays of more than 4,096 bits are built from ASAP7 fakeregfile macros when
-// CL_ASAP7_MACROS is defined, tiled in depth and width, with the write mask
-// covering only the used bits of the last column of macros. With macros,
-// rdata_o is defined only in the cycle after a read.
+// With CL_ASAP7_MACROS defined, an array is built from ASAP7 fakeregfile
+// macros tiled in depth and width wherever that takes less area than flops,
+// with the write mask covering only the used bits of the last column of
+// macros. With macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1r1w #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
@@ -20,7 +20,9 @@ module cl_ram_1r1w #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
+  localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
+    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+  );
 `else
   localparam bit UseMacros = 1'b0;
 `endif

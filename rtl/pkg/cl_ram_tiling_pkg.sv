@@ -1,8 +1,8 @@
 // ASAP7 RAM macros and the tiling of the RAM wrappers' arrays onto them
 package cl_ram_tiling_pkg;
 
-  // Arrays up to this size stay in flops
-  localparam int unsigned CL_RAM_MAX_FLOP_BITS = 4096;
+  // Flop array area per bit in nm2 (make synth gives 0.74 to 0.75 um2 for the 1,984 to 3,904-bit arrays)
+  localparam longint CL_RAM_FLOP_AREA_PER_BIT = 740_000;
 
   // The cost of a tiling is its footprint with a 2 um keep-out ring around
   // every macro, so equal bit area in fewer macros wins.
@@ -102,6 +102,14 @@ package cl_ram_tiling_pkg;
       end
     end
     return best;
+  endfunction
+
+  // Macros only where the cheapest tiling, keep-out included, is smaller than the flops
+  function automatic bit cl_ram_use_macros(int unsigned depth, int unsigned width,
+                                           cl_ram_port_e port);
+    longint flop_area;
+    flop_area = longint'(depth) * longint'(width) * CL_RAM_FLOP_AREA_PER_BIT;
+    return cl_ram_cost(depth, width, cl_ram_pick(depth, width, port)) < flop_area;
   endfunction
 
   // Tiling of a depth x width array onto its macro kind

@@ -219,7 +219,7 @@ requirements.
 | RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.07% (2,649 of 2,729 branch arms) | `make coverage` (in `.ci/run`) |
 | cover points of the test plan hit | all | 7 of 7 | `make coverage` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement, data pins | 0 or more | +88.8 ps, 0 failing endpoints, every unit netlist synthesized from the same tree (worst path inside cl_soft, from one slot word register to another) | `make synth` |
-| cells and macros at Z = 512 | | 2,221,334 cells (307,992 um2) and 766 macros (190,807 um2) | `make synth` |
+| cells and macros at Z = 512 | | 2,221,334 cells (307,992 um2) and 766 macros (190,807 um2), on the tree before the small arrays of cl_regs and cl_sense moved to macros (see Synthesis) | `make synth` |
 
 The performance runs define raw BER as the fraction of stored bits whose
 center read at zero offsets differs from the programmed bit, with the NAND
@@ -242,15 +242,31 @@ whole design meet timing:
 | cl_ldpc_lanes (one lane group of 64 lanes) | 16 | 50,108 | 6,845 | none | 684.4 |
 | cl_ldpc_engine, outside its 8 lane groups | 2 | 115,916 | 14,562 | none | 917.5 |
 | cl_dmem | 1 | 431,981 | 64,665 | 144 fakeram7_128x64, 200 fakeregfile_128x64, 146 fakeregfile_64x64 | whole design only |
-| cl_regs | 1 | 228,057 | 32,302 | 5 fakeregfile_128x64 | 133.4 |
+| cl_regs | 1 | 16,999 | 2,293 | 7 fakeregfile_128x64, 17 fakeregfile_64x64 | 133.7 |
 | cl_post | 1 | 149,812 | 19,898 | 18 fakeram7_128x64 | 318.7 |
 | cl_soft | 1 | 121,345 | 16,134 | 120 fakeregfile_128x64 | 42.7 |
-| cl_sense | 1 | 111,798 | 15,638 | none | 160.6 |
+| cl_sense | 1 | 71,125 | 9,855 | 6 fakeregfile_128x64, 1 fakeregfile_64x64 | 159.6 |
 | cl_sched | 1 | 65,124 | 9,035 | 8 fakeregfile_64x64 | 88.1 |
 | cl_xor | 1 | 59,179 | 8,831 | 84 fakeram7_64x28 | 93.3 |
 | cl_axi | 1 | 15,454 | 2,196 | 12 fakeregfile_32x46, 8 fakeregfile_64x64 | 414.7 |
 | cl_vref | 1 | 4,961 | 648 | 21 fakeram7_64x21 | 228.2 |
 | whole design | | 2,221,334 | 307,992 | 766 | 88.8 |
+
+The cl_regs and cl_sense rows come from unit runs of
+`make synth SYNTH_UNITS=cl_regs` and `make synth SYNTH_UNITS=cl_sense` after
+the RAM wrappers' rule changed (see Memories in the architecture document),
+and the whole-design row is of the earlier tree. Before the change both units
+kept their small arrays in flops: cl_regs had 228,057 cells (32,302 um2, of
+which 211,093 cells were the ring, retry table and error log arrays) with 5
+macros and 133.4 ps alone, and cl_sense 111,798 cells (15,638 um2) with no
+macro and 160.6 ps alone. With the macros counted at their footprint, cl_regs
+went from 33,706 um2 to 8,238 um2 (12,270 um2 with the 2 um keep-out rings)
+and cl_sense from 15,638 um2 to 11,774 um2 (13,039 um2 with the rings). The
+worst path of each unit alone runs from port to port (`log_valid_i` to
+`log_ready_o` in cl_regs, `hist_upd_i` to `hist_req_ready_o` in cl_sense).
+On the same netlists, OpenSTA's `report_checks -from` and `-to` the macros
+gave 1,036 ps and 641 ps of slack out of and into them in cl_regs, and
+933 ps and 720 ps in cl_sense.
 
 The cl_sched row comes from before contexts were held for their soft and
 XOR queue entries. Since then `make synth SYNTH_UNITS=cl_sched` gives
@@ -312,10 +328,10 @@ units of up to about 35,000 cells are laid out. The others are left out:
 
 | unit | cells at Z = 512 (`make synth`) | reason |
 |---|---|---|
-| cl_regs | 227,897 | no parameter or define makes it smaller (the job count `CL_JOBS` is a package constant), and a split was not tried in the time |
+| cl_regs | 16,999 with its arrays in macros (`make synth SYNTH_UNITS=cl_regs`) | now under the size limit with 24 macros, but its layout was not run |
 | cl_post | 149,830 | a Z = 256 build, or a split into the CRC, syndrome and output parts, was not tried in the time |
 | cl_soft | 121,465 | a Z = 256 build was not tried in the time |
-| cl_sense | 111,798 | no size parameter. Its metadata and history tables alone are about 41,000 cells of flops, and a split was not tried in the time |
+| cl_sense | 71,125 with its arrays in macros (`make synth SYNTH_UNITS=cl_sense`) | no size parameter, and a split was not tried in the time |
 | cl_sched | 63,504 | no size parameter, because the job count is a package constant, and a split was not tried in the time |
 | cl_xor | 59,233 | a Z = 256 build was not tried in the time |
 | cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | only its lane group is in the list, with half the lanes (above) |
