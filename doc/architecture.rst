@@ -1214,7 +1214,9 @@ about 280 bits, so only the two-entry soft decode queue (2 x 127) stays in
 flops.
 
 With macros, read data is defined only in the cycle after a read, so a user
-that needs the word later registers it in that cycle. Our
+that needs the word later registers it in that cycle. The top-level tests
+check this with every wrapper on the macro models, whose read data is random
+outside that cycle (``make tb-top TB_TOP_MACROS=1``). Our
 simulation models in ``syn/models`` return old data on a 1R1W read of the
 address being written, which the fakeregfile liberty views do not state,
 so that behaviour has to be confirmed for a real register file.

@@ -201,6 +201,7 @@ requirements.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 21 of the 21 runs of the CI list pass, with 1,425 completions equal to the model in every field, behind them 1,103 HARD, 969 RETRY, 27 VALLEY, 51 SOFT2, 43 SOFT3 and 110 XOR member decodes; 1,126 delivered payloads compared byte for byte, 12 of them rebuilt by XOR | `make tb-top` (CI list, in `.ci/run`) |
+| the same on the RAM macro models (`CL_ASAP7_MACROS`), Z = 256 | reported only | 21 of the 21 runs of the CI list pass, with 1,426 completions equal to the model in every field and 1,145 delivered payloads compared | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and both valley search BMCs passed, 224 s of CPU time (3 min 0 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
