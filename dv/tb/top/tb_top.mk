@@ -8,12 +8,12 @@ TB_TOP_BUILD ?= default
 TB_TOP_DEFINES_default :=
 TB_TOP_DEFINES_no_xor := +define+CL_NO_XOR
 TB_TOP_DEFINES_no_history := +define+CL_NO_HISTORY
-TB_TOP_DEFINES = $(TB_TOP_DEFINES_$(TB_TOP_BUILD)) \
-  $(if $(TB_TOP_MODELS),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique $(TB_TOP_MODELS))
 # TB_TOP_MACROS=1 puts the RAM wrappers on the ASAP7 macro models, whose read
 # data is random outside the cycle after a read
 TB_TOP_MACROS ?= 0
 TB_TOP_MODELS := $(if $(filter 1,$(TB_TOP_MACROS)),$(sort $(wildcard syn/models/*.sv)))
+TB_TOP_DEFINES := $(TB_TOP_DEFINES_$(TB_TOP_BUILD)) \
+  $(if $(TB_TOP_MODELS),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique $(TB_TOP_MODELS))
 TB_TOP_OUT := $(BUILD)/tb_top$(if $(filter-out default,$(TB_TOP_BUILD)),_$(TB_TOP_BUILD))$(if $(TB_TOP_MODELS),_macros)
 TB_TOP_Z ?= $(Z)
 TB_TOP_RTL_F ?= $(if $(filter 256,$(TB_TOP_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
