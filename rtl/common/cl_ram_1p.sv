@@ -1,9 +1,9 @@
 // One-port RAM wrapper, read latency one cycle
 //
-// Arrays of more than 4,096 bits are built from ASAP7 fakeram7 macros when
-// CL_ASAP7_MACROS is defined, tiled in depth and width. The macro with the
-// smallest tiled footprint is chosen at elaboration. With macros, rdata_o is
-// defined only in the cycle after a read.
+// With CL_ASAP7_MACROS defined, an array is built from ASAP7 fakeram7 macros
+// tiled in depth and width wherever that takes less area than flops. The
+// macro with the smallest tiled footprint is chosen at elaboration. With
+// macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1p #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
@@ -18,7 +18,9 @@ module cl_ram_1p #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
+  localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
+    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+  );
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -77,7 +79,7 @@ module cl_ram_1p #(
     // Macro array
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_64x21
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_tile
           fakeram7_64x21 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -86,7 +88,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_64x25
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_tile
           fakeram7_64x25 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -95,7 +97,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_64x28
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_tile
           fakeram7_64x28 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -104,7 +106,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_64x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_tile
           fakeram7_64x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -113,7 +115,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_128x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_tile
           fakeram7_128x64 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -122,7 +124,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_256x32
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_tile
           fakeram7_256x32 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -131,7 +133,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_256x34
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_tile
           fakeram7_256x34 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -140,7 +142,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_256x256
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_tile
           fakeram7_256x256 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),
@@ -149,7 +151,7 @@ module cl_ram_1p #(
             .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
             .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
-        end else begin : g_2048x39
+        end else begin : g_tile
           fakeram7_2048x39 u_macro (
             .clk    (clk_i),
             .ce_in  (row_ce[r]),

@@ -1,10 +1,10 @@
 // One-read one-write RAM wrapper, read latency one cycle, old data on a
 // read of the address being written
 //
-// Arrays of more than 4,096 bits are built from ASAP7 fakeregfile macros when
-// CL_ASAP7_MACROS is defined, tiled in depth and width, with the write mask
-// covering only the used bits of the last column of macros. With macros,
-// rdata_o is defined only in the cycle after a read.
+// With CL_ASAP7_MACROS defined, an array is built from ASAP7 fakeregfile
+// macros tiled in depth and width wherever that takes less area than flops,
+// with the write mask covering only the used bits of the last column of
+// macros. With macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1r1w #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
@@ -20,7 +20,9 @@ module cl_ram_1r1w #(
 );
 
 `ifdef CL_ASAP7_MACROS
-  localparam bit UseMacros = (DEPTH * WIDTH > cl_ram_tiling_pkg::CL_RAM_MAX_FLOP_BITS);
+  localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
+    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+  );
 `else
   localparam bit UseMacros = 1'b0;
 `endif
@@ -85,7 +87,7 @@ module cl_ram_1r1w #(
     // be confirmed for the real register file.
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
-        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_32x46
+        if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_tile
           fakeregfile_32x46 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -97,7 +99,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_64x64
+        end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_tile
           fakeregfile_64x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
@@ -109,7 +111,7 @@ module cl_ram_1r1w #(
             .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
             .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
-        end else begin : g_128x64
+        end else begin : g_tile
           fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .ren_in   (row_re[r]),
