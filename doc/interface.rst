@@ -372,6 +372,68 @@ happens, and a read returns the counts of the cycle in which it is served.
 Two reads are at least four cycles apart, so a counter read that follows a
 ``CPL_TAIL`` read includes every completion that ``CPL_TAIL`` showed.
 
+Job counts
+^^^^^^^^^^
+
+The counts in ``STATUS`` follow the rings. A job counts as active from the
+fetch that advances ``DESC_HEAD`` past its descriptor to the write that
+advances ``CPL_TAIL`` past its completion. At that write its context either
+becomes free or starts to count as quarantined, for one of the reasons
+below, until the hold ends. A context is never counted twice, so the two
+counts add up to at most 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - hold at the completion write
+     - reason
+     - the hold ends
+   * - none
+     - 
+     - at the write
+   * - a sense request of the job was taken by the port and its response
+       has not been staged
+     - a late response would carry the tag of the context's next job
+     - once the last such response has been staged, which is after its
+       last beat and after the write responses of all its staging bursts
+   * - a sense, decode or valley search request of the job still waits to
+       be sent
+     - the queued request carries the context's tag
+     - once the requests queued before it have been sent, or dropped
+       because their jobs ended
+   * - the job waits for a soft slot or an XOR lane
+     - the same, for the slot or lane queue
+     - no later than 8 cycles after every job that waited for the same
+       kind of slot or lane ahead of it has sent its first soft sense
+       request of the step (for a lane, the first read of its stripe
+       list) or has had its completion written
+
+``STATUS`` shows a fetch or a completion write at most 2 cycles after the
+ring pointer changes, and the end of a sense hold at most 8 cycles after
+the last write response or beat it waits for. A read returns the counts of
+the cycle in which it is served. Because two reads are at least four cycles
+apart, a ``STATUS`` read that follows a ``DESC_HEAD`` or ``CPL_TAIL`` read
+counts every fetch and completion that read showed, and a ``STATUS`` read
+that comes before one counts none that it did not show.
+
+The end of a slot or lane hold is bounded but not fixed. We free the held
+context a few cycles after the last job ahead of it has been given its slot
+or lane, which the ports do not show, and that job's first request follows
+after its sense plan. A testbench therefore checks that the context stays
+quarantined while every slot (or lane) belongs to a job that still waits
+for a sense response, and that it is free by the bound, and accepts any
+cycle in between. For example, the four slots are held by SOFT2 jobs whose
+responses are withheld, SOFT2 jobs A, B and C wait in that order, and B is
+aborted. B's completion is written, and B's context stays quarantined until
+a withheld response has been staged and its job's decode has ended, so that
+A can be given the freed slot. It is free at the latest 8 cycles after A's
+first soft sense request.
+
+A descriptor that waits for a context is fetched once one is free and the
+scheduler has a cycle with no other event to take. With no more traffic
+than in the example, ``DESC_HEAD`` advances within 8 cycles of ``STATUS``
+showing the context free.
+
 Abort
 ^^^^^
 
@@ -788,8 +850,8 @@ ports as follows:
   out burst is issued for the job once the scheduler has taken the abort.
 * Sense requests already issued stay outstanding. Their responses must
   still be sent, and the block accepts and stages them as usual. The
-  context stays quarantined (``STATUS``) until the last of them has
-  returned, and only then takes a new descriptor. A request that is
+  context stays quarantined (``STATUS``) until the last of them has been
+  staged, and only then takes a new descriptor. A request that is
   already shown on the port (``sense_req_valid_o`` high) when the abort
   arrives stays valid until it is taken, because a valid is never
   withdrawn, and it then counts as issued. It is taken before the
@@ -799,7 +861,7 @@ ports as follows:
   sent, also keeps its context quarantined after the completion is
   written. The context is freed once the requests queued before it have
   been sent (or dropped because their jobs ended) and its turn has
-  passed. While ``sense_req_ready_i`` stays low, every job aborted with
+  passed, within the bound given under Job counts. While ``sense_req_ready_i`` stays low, every job aborted with
   its sense request queued holds one more context, and descriptors are
   held back once all 64 are taken.
 * Bursts already issued end normally, and the completion is written only
@@ -895,7 +957,7 @@ Ordering where requests meet
        logged as code 12; it changes no field of the completion
    * - sense response of an aborted job
      - staged as usual and counted as returned, without a log entry; the
-       context leaves quarantine with the last such response
+       context leaves quarantine once the last such response is staged
    * - watchdog expiry in the cycle a decode result or load event of the
        job reaches the scheduler
      - the result is taken first. When it decides the outcome, the job

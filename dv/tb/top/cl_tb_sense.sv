@@ -119,6 +119,18 @@ module cl_tb_sense
     end
   endfunction
 
+  // The same for the withheld requests of one NAND address only
+  function automatic void release_withheld_at(nand_addr_t address);
+    foreach (requests[i]) begin
+      if (!requests[i].answered && requests[i].fault == SENSE_WITHHOLD
+          && addr_key(requests[i].address) == addr_key(address)) begin
+        requests[i].fault = SENSE_GOOD;
+        die_q[requests[i].req.die].push_back(i);
+        withheld--;
+      end
+    end
+  endfunction
+
   function automatic int outstanding();
     int count;
     count = 0;

@@ -2682,3 +2682,4 @@
       default: run_cov_test(name);
     endcase
   endtask
+  `include "cl_tb_tests_status.svh"

@@ -331,6 +331,6 @@
       "cov_stops": test_cov_stops();
       "cov_memory": test_cov_memory();
       "staging_wrong_job": test_staging_wrong_job();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_status_test(name);
     endcase
   endtask

@@ -27,6 +27,7 @@ TB_TOP_SV := \
   $(TB_TOP_DIR)/cl_tb_sense.sv \
   $(TB_TOP_DIR)/cl_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_tests_cov.svh \
+  $(TB_TOP_DIR)/cl_tb_tests_status.svh \
   $(TB_TOP_DIR)/cl_tb_dpi.c
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
