@@ -241,17 +241,25 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        as active, as quarantined or as neither, and cannot tell how soon a
        descriptor posted at once can take its context.
      - low
-     - Define the counts by what the ports show. A job is active from the
-       fetch that advances ``DESC_HEAD`` to the write that advances
-       ``CPL_TAIL``. Its context is then quarantined while a sense of the job
-       is outstanding or a queue place holds it, and is otherwise free
-       within a stated number of cycles of that write. ``STATUS`` follows
-       the rule of the counters, so a read that follows a ``CPL_TAIL`` read
-       includes every completion it showed.
-     - Not yet written. ``status_counts`` (top) would read ``STATUS`` after
-       each change of ``CPL_TAIL`` in the ``abort`` and ``soft_slots`` runs
-       and check both counts against the fetches, the completions and the
-       senses still outstanding.
+     - The Interface page (Registers, Job counts) defines the counts by the
+       rings. A job is active from the fetch that advances ``DESC_HEAD`` to
+       the write that advances ``CPL_TAIL``, and its context is then
+       quarantined while a sense of the job has not been staged or a queue
+       place holds it, and is otherwise free at that write. ``STATUS``
+       shows each change at most 2 cycles after the ring pointer (8 after
+       the end of a sense hold), so a read that follows a ``DESC_HEAD`` or
+       ``CPL_TAIL`` read includes every change that read showed.
+     - ``status_counts`` (top) reads ``STATUS`` between two reads of each
+       ring pointer throughout two rounds of HARD and RETRY jobs and
+       checks the active count against the fetches and completions the
+       reads showed, with no context quarantined. It then aborts a RETRY
+       job with its sense withheld and checks that the job is active until
+       ``CPL_TAIL`` shows its completion, that its context is then
+       quarantined and stays so until the released response is staged, and
+       that it is free within 8 cycles of that. ``soft_hold`` (top) checks
+       that a descriptor waiting while every context is taken is fetched
+       only after ``CPL_TAIL`` shows a completion, and within 10 cycles of
+       it.
    * - S6
      - The new hold of a job aborted while it waits for a soft slot or an
        XOR lane ends when the jobs that started to wait before it have their
@@ -264,12 +272,21 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        neither predict when ``STATUS[14:8]`` drops nor catch a context that
        is held too long or freed too early.
      - low
-     - State the hold in port terms as a bound, and leave the cycle inside
-       it free. Such a context stays quarantined at most until every job
-       that was active when its completion was written has sent a soft
-       sense request after that write (for a lane, read its stripe list) or
-       has had its own completion written, plus a stated number of cycles.
-     - Not yet written. ``soft_hold`` and ``xor_hold`` (top) would run the
-       case above at the ports, with the other contexts quarantined by
-       withheld senses so that only B's context can take a new descriptor,
-       and check ``STATUS`` and that fetch against the bound.
+     - The Interface page (Registers, Job counts) bounds the hold at the
+       ports. The context is free no later than 8 cycles after every job
+       that waited for the same kind of slot or lane ahead of it has sent
+       its first soft sense request of the step (for a lane, the first read
+       of its stripe list) or has had its completion written. The cycle of
+       the release inside that bound is left free, and the context stays
+       quarantined while every slot or lane belongs to a job that waits for
+       a sense response.
+     - ``soft_hold`` (top) runs the case above with the other 57 contexts
+       quarantined by withheld senses. It checks ``STATUS`` and that no
+       descriptor is fetched for 5000 cycles while the four slots stay
+       held, then releases one holder's response and checks that the held
+       context is free within 8 cycles of A's first soft sense request and
+       that both waiting descriptors are fetched within the bound of the
+       context each could take. ``xor_hold`` (top) runs the same case with
+       the two XOR lanes held by XOR jobs whose first member sense is
+       withheld, and the stripe list read of the job ahead in place of its
+       soft sense request.

@@ -12,11 +12,9 @@
   int status_written;
   int status_samples;
 
-  // Last beat of each sense response
+  // Last beat of each sense response and each write response, for the end of a sense hold
   int sense_ends;
   longint unsigned sense_end_cycle;
-
-  // and of each staging write, for the end of a sense hold
   int write_responses;
   longint unsigned write_response_cycle;
 
@@ -95,25 +93,25 @@
                              what, quarantined, quarantined_min, quarantined_max)));
   endtask
 
-  // Wait until CPL_TAIL shows this many completions, and give the cycle the read started
-  task automatic await_written(int count, output longint unsigned shown_from, input string what);
+  // Wait until CPL_TAIL shows this many completions
+  task automatic await_written(int count, string what);
     /* verilator no_inline_task */
+    longint unsigned from;
     longint unsigned upto;
     longint unsigned deadline;
     deadline = cycle + 200_000;
     do begin
-      read_written(shown_from, upto);
+      read_written(from, upto);
     end while (status_written < count && cycle < deadline);
     if (status_written < count) tb_fail($sformatf("%s: CPL_TAIL stays at %0d", what, status_written));
   endtask
 
-  // Sense hold: the context stays quarantined until the last beat of the withheld response
+  // Sense hold: the context stays quarantined until the withheld response has been staged
   task automatic sense_hold_case();
     /* verilator no_inline_task */
     tb_job job;
     longint unsigned from;
     longint unsigned upto;
-    longint unsigned shown;
     logic [31:0] value;
     int ends_before;
     int responses_before;
@@ -126,7 +124,7 @@
     while (job.senses_seen == 0) @(posedge clk);
     expect_counts(1, 1, 0, 0, "RETRY job with its sense withheld");
     abort_tag(job);
-    await_written(status_written + 1, shown, "aborted job with a sense outstanding");
+    await_written(status_written + 1, "aborted job with a sense outstanding");
     expect_counts(0, 0, 1, 1, "aborted job with a sense outstanding");
     repeat (3000) @(posedge clk);
     expect_counts(0, 0, 1, 1, "aborted job with a sense outstanding, 3000 cycles on");
@@ -161,10 +159,8 @@
   task automatic test_status_counts();
     /* verilator no_inline_task */
     tb_job job;
-    int active;
-    int quarantined;
     logic [31:0] value;
-    cycle_budget = scaled_budget(200_000);
+    cycle_budget = scaled_budget(240_000);
     reset_dut();
     configure(20);
     start_reader();
@@ -177,7 +173,7 @@
 
     // Plain jobs, sampled while they run; none holds a context
     /* verilator unroll_disable */
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 2; round++) begin
       /* verilator unroll_disable */
       for (int i = 0; i < 8; i++) begin
         new_job(job, (i % 3 == 0) ? (MaskHard | MaskRetry) : MaskHard, CW_NORMAL, i % 3 == 0);
@@ -199,96 +195,136 @@
     check_counters(1'b1);
   endtask
 
-  // Cycle at which a job sends its next sense request or completes, watched from the start
+  // First read of each address on the AXI manager, for the stripe list reads
+  longint unsigned first_read[longint unsigned];
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_arvalid && m_axi_arready && !first_read.exists(longint'(m_axi_araddr)))
+      first_read[longint'(m_axi_araddr)] = cycle;
+  end
+
+  function automatic bit list_read(tb_job job);
+    return first_read.exists(longint'(job.list_addr));
+  endfunction
+
+  // Cycle at which the job ahead sends its first soft sense request (for a lane, reads its
+  // stripe list) or completes, watched from now on
   longint unsigned ahead_moved;
 
-  task automatic watch_moves(tb_job job);
+  task automatic watch_moves(tb_job job, bit lane);
     /* verilator no_inline_task */
     int seen;
     seen = job.senses_seen;
     ahead_moved = 0;
     fork
       begin
-        while (job.senses_seen == seen && !job.completed) @(posedge clk);
+        while ((lane ? !list_read(job) : job.senses_seen == seen) && !job.completed) @(posedge clk);
         ahead_moved = cycle;
       end
     join_none
   endtask
 
-  // Soft slot hold: four SOFT2 jobs hold the slots with a sense withheld each, and SOFT2
-  // jobs ahead, dropped and behind wait for a slot in that order. With every other context
-  // quarantined, the aborted job's context is the only one a new descriptor could take.
-  task automatic test_soft_hold();
+  task automatic waiting_job(output tb_job job, input bit lane);
     /* verilator no_inline_task */
-    tb_job holders[CL_SOFT_SLOTS];
+    if (lane) xor_job(job, MaskXor, 1'b0, 3);
+    else new_stressed_job(job, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+  endtask
+
+  function automatic bit still_waits(tb_job job, bit lane);
+    return lane ? !list_read(job) : job.senses_seen == 0;
+  endfunction
+
+  // Slot or lane hold: the four soft slots (or two XOR lanes) are held by SOFT2 (XOR) jobs
+  // with a sense withheld each, and jobs ahead, dropped and behind wait for one in that
+  // order. With every other context quarantined, the aborted job's context is the only one
+  // a new descriptor could take.
+  task automatic hold_test(bit lane);
+    /* verilator no_inline_task */
+    tb_job holders[$];
     tb_job ahead;
     tb_job dropped;
     tb_job behind;
     tb_job next[2];
     tb_job last;
-    int withheld_index[CL_SOFT_SLOTS];
+    nand_addr_t withheld[$];
+    int holder_count;
     int quarantined_jobs;
     int fetched_before;
     int ends_before;
     int quarantined;
-    int active;
     longint unsigned from;
     longint unsigned upto;
-    longint unsigned shown;
     longint unsigned deadline;
     logic [31:0] value;
     bit released;
     int written_before;
     longint unsigned holder_written;
+    longint unsigned held_until;
+    string name;
 
-    cycle_budget = scaled_budget(400_000);
+    name = lane ? "xor_hold" : "soft_hold";
+    holder_count = lane ? cl_job_pkg::CL_XOR_LANES : CL_SOFT_SLOTS;
+    cycle_budget = scaled_budget(90_000);
     reset_dut();
     soft_setup(12);
     start_reader();
+    if (lane && !CL_XOR_EN) $fatal(1, "test xor_hold needs a build with XOR");
+    first_read.delete();
     status_fetched = 0;
     status_written = 0;
     status_samples = 0;
-    quarantined_jobs = CL_JOBS - CL_SOFT_SLOTS - 3;
+    quarantined_jobs = CL_JOBS - holder_count - 3;
     quarantine_contexts(quarantined_jobs);
     read_fetched(from, upto);
     read_written(from, upto);
 
-    // Slot holders
-    foreach (holders[i]) begin
-      new_stressed_job(holders[i], MaskSoft2, CW_NORMAL, 170.0, 0.0);
-      expect_job(holders[i]);
-      withheld_index[i] = sense_index(holders[i], CL_ROLE_SOFT_MINUS1, 0);
-      if (withheld_index[i] < 0) $fatal(1, "setup of soft_hold: %s has no soft sense", holders[i].describe());
-      add_sense_fault(holders[i], withheld_index[i], SENSE_WITHHOLD);
-      launch(holders[i]);
+    // Holders
+    for (int i = 0; i < holder_count; i++) begin
+      tb_job job;
+      if (lane) begin
+        xor_job(job, MaskXor, 1'b0, 3);
+        launch(job);
+        u_sense.set_plan(job.members[0], '{SENSE_WITHHOLD});
+        withheld.push_back(job.members[0]);
+      end else begin
+        int n;
+        new_stressed_job(job, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+        expect_job(job);
+        n = sense_index(job, CL_ROLE_SOFT_MINUS1, 0);
+        if (n < 0) $fatal(1, "setup of soft_hold: %s has no soft sense", job.describe());
+        add_sense_fault(job, n, SENSE_WITHHOLD);
+        launch(job);
+        withheld.push_back(job.address);
+      end
+      holders.push_back(job);
     end
-    foreach (holders[i]) while (holders[i].senses_seen <= withheld_index[i]) @(posedge clk);
+    while (u_sense.withheld < quarantined_jobs + holder_count) @(posedge clk);
 
     // Waiting jobs, each posted once the one before it has waited a while
-    new_stressed_job(ahead, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+    waiting_job(ahead, lane);
     launch(ahead);
     wait_fetched();
     repeat (500) @(posedge clk);
-    new_stressed_job(dropped, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+    waiting_job(dropped, lane);
     expect_stop(dropped, CL_STATUS_ABORTED, ABORT_AT_SENSE, 0);
     launch(dropped);
     wait_fetched();
     repeat (500) @(posedge clk);
-    new_stressed_job(behind, MaskSoft2, CW_NORMAL, 170.0, 0.0);
+    waiting_job(behind, lane);
     launch(behind);
     wait_fetched();
     repeat (500) @(posedge clk);
-    void'(tb_check(ahead.senses_seen == 0 && dropped.senses_seen == 0 && behind.senses_seen == 0,
-                   "the three later SOFT2 jobs wait for a slot"));
-    expect_counts(CL_SOFT_SLOTS + 3, CL_SOFT_SLOTS + 3, quarantined_jobs, quarantined_jobs,
-                  "slots held, three jobs waiting");
+    void'(tb_check(still_waits(ahead, lane) && still_waits(dropped, lane) && still_waits(behind, lane),
+                   "the three later jobs wait"));
+    expect_counts(holder_count + 3, holder_count + 3, quarantined_jobs, quarantined_jobs,
+                  "all held, three jobs waiting");
 
     // The dropped job completes and keeps its context while the job ahead waits
     abort_tag(dropped);
-    await_written(status_written + 1, shown, "soft_hold");
-    await_job(dropped, 4 * WatchdogUnit, "soft_hold");
-    expect_counts(CL_SOFT_SLOTS + 2, CL_SOFT_SLOTS + 2, quarantined_jobs + 1, quarantined_jobs + 1,
-                  "aborted job waiting for a slot");
+    await_written(status_written + 1, name);
+    await_job(dropped, 4 * WatchdogUnit, name);
+    expect_counts(holder_count + 2, holder_count + 2, quarantined_jobs + 1, quarantined_jobs + 1,
+                  "aborted job waiting");
     read_fetched(from, upto);
     fetched_before = status_fetched;
     new_job(next[0], MaskHard, CW_NORMAL, 1'b0);
@@ -298,37 +334,39 @@
     deadline = cycle + 5000;
     while (cycle < deadline) begin
       read_fetched(from, upto);
-      void'(tb_check_eq(status_fetched, fetched_before, "descriptors fetched while every slot is held"));
-      expect_counts(CL_SOFT_SLOTS + 2, CL_SOFT_SLOTS + 2, quarantined_jobs + 1, quarantined_jobs + 1,
-                    "aborted job waiting for a slot");
+      void'(tb_check_eq(status_fetched, fetched_before, "descriptors fetched while all are held"));
+      expect_counts(holder_count + 2, holder_count + 2, quarantined_jobs + 1, quarantined_jobs + 1,
+                    "aborted job waiting");
       repeat (200) @(posedge clk);
     end
 
     // One holder's response frees its slot. The holder's own context frees at its
     // completion, the dropped job's once the job ahead has its slot.
     ends_before = sense_ends;
-    watch_moves(ahead);
-    u_sense.release_withheld_at(holders[0].address);
+    watch_moves(ahead, lane);
+    u_sense.release_withheld_at(withheld[0]);
     released = 1'b0;
+    held_until = 0;
     deadline = cycle + 100_000;
     while (!released && cycle < deadline) begin
       timed_read(CL_REG_STATUS, value, from, upto);
       quarantined = int'(value[14:8]);
+      if (quarantined == quarantined_jobs + 1) held_until = upto;
       if (sense_ends == ends_before || upto <= sense_end_cycle) begin
         void'(tb_check_eq(quarantined, quarantined_jobs + 1,
                           "quarantined contexts before the holder's response ended"));
       end else if (ahead_moved != 0 && from >= ahead_moved + QueueHoldLag) begin
         void'(tb_check_eq(quarantined, quarantined_jobs, $sformatf(
-                          "quarantined contexts %0d cycles after the job ahead sent its soft sense request",
+                          "quarantined contexts %0d cycles after the job ahead moved",
                           from - ahead_moved)));
         released = 1'b1;
       end
       if (quarantined == quarantined_jobs) released = 1'b1;
     end
     if (!released) tb_fail("the dropped job's context was never freed");
-    if (ahead_moved == 0) $display("soft_hold: the held context was free before the job ahead sent its request");
-    else $display("soft_hold: the held context was free by %0d cycles after the job ahead sent its request",
-                  longint'(upto) - longint'(ahead_moved));
+    if (ahead_moved == 0) $display("%s: the held context was free before the job ahead moved", name);
+    else $display("%s: the held context was freed between %0d and %0d cycles from the move of the job ahead",
+                  name, longint'(held_until) - longint'(ahead_moved), longint'(upto) - longint'(ahead_moved));
 
     // Each of the two descriptors is fetched within the bound of one of the freed contexts
     written_before = status_written;
@@ -371,8 +409,8 @@
           void'(tb_check(status_written > written_before,
                          "a descriptor fetched before any completion freed a context"));
           if (written_seen != 0)
-            $display("soft_hold: the last descriptor was fetched by %0d cycles after CPL_TAIL showed a completion",
-                     upto - written_seen);
+            $display("%s: the last descriptor was fetched by %0d cycles after CPL_TAIL showed a completion",
+                     name, upto - written_seen);
         end else begin
           void'(tb_check(written_seen == 0 || from < written_seen + StatusLag + FetchLag, $sformatf(
                          "descriptor not fetched %0d cycles after CPL_TAIL showed a completion",
@@ -383,10 +421,10 @@
     end
 
     u_sense.release_withheld();
-    wait_done("soft_hold");
+    wait_done(name);
     while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
     repeat (2000) @(posedge clk);
-    expect_counts(0, 0, 0, 0, "soft_hold at the end");
+    expect_counts(0, 0, 0, 0, "at the end");
     stop_reader();
     check_counters(1'b1);
   endtask
@@ -395,7 +433,8 @@
     /* verilator no_inline_task */
     case (name)
       "status_counts": test_status_counts();
-      "soft_hold": test_soft_hold();
+      "soft_hold": hold_test(1'b0);
+      "xor_hold": hold_test(1'b1);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
