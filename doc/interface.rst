@@ -389,7 +389,7 @@ counts add up to at most 64.
      - reason
      - the hold ends
    * - none
-     - 
+     - no queue entry or sense refers to the context
      - at the write
    * - a sense request of the job was taken by the port and its response
        has not been staged
@@ -418,16 +418,16 @@ that comes before one counts none that it did not show.
 
 The end of a slot or lane hold is bounded but not fixed. We free the held
 context a few cycles after the last job ahead of it has been given its slot
-or lane, which the ports do not show, and that job's first request follows
-after its sense plan. A testbench therefore checks that the context stays
-quarantined while every slot (or lane) belongs to a job that still waits
-for a sense response, and that it is free by the bound, and accepts any
-cycle in between. For example, the four slots are held by SOFT2 jobs whose
-responses are withheld, SOFT2 jobs A, B and C wait in that order, and B is
-aborted. B's completion is written, and B's context stays quarantined until
-a withheld response has been staged and its job's decode has ended, so that
-A can be given the freed slot. It is free at the latest 8 cycles after A's
-first soft sense request.
+or lane, which the ports do not show, so the release can come a few cycles
+before or after that job's first request. A testbench therefore checks that
+the context stays quarantined while every slot (or lane) belongs to a job
+that still waits for a sense response, and that it is free by the bound,
+and accepts any cycle in between. For example, the four slots are held by
+SOFT2 jobs whose responses are withheld, SOFT2 jobs A, B and C wait in that
+order, and B is aborted. B's completion is written, and B's context stays
+quarantined until a withheld response has been staged and its job's decode
+has ended, so that A can be given the freed slot. It is free at the latest
+8 cycles after A's first soft sense request.
 
 A descriptor that waits for a context is fetched once one is free and the
 scheduler has a cycle with no other event to take. With no more traffic
