@@ -43,7 +43,7 @@ TB_TOP_VFLAGS = --binary --timing --assert -Wall --timescale 1ns/100ps \
 # scales the job count of the larger tests
 TB_TOP_TESTS := random:2 random:1 retry_long_sense:1 random_stops:3 xor:1 memory:1 \
   watchdog:1 valley:1 soft:1 abort:1 hard_retry:1 latency:1 reset_mid:1 ring_full:1 \
-  soft_errors:1 soft_slots:1 errors:1 erased:1 soft_wrong:1 smoke:1 regs:1
+  soft_hold:1 xor_hold:1 soft_errors:1 soft_slots:1 errors:1 erased:1 soft_wrong:1 smoke:1 regs:1
 TB_TOP_ARGS ?=
 
 # Runs that fail today and stay in the list, each with its line in the
