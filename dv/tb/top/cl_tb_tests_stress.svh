@@ -884,6 +884,6 @@
       "storm": test_storm();
       "abort_erased": test_abort_erased();
       "abort_slots": test_abort_slots();
-      default: $fatal(1, "unknown test %s", name);
+      default: run_status_test(name);
     endcase
   endtask

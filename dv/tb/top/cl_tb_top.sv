@@ -2279,6 +2279,7 @@ module cl_tb_top;
   `include "cl_tb_tests.svh"
   `include "cl_tb_tests_cov.svh"
   `include "cl_tb_tests_stress.svh"
+  `include "cl_tb_tests_status.svh"
 
   // Cycle watchdog
   initial begin
