@@ -455,177 +455,72 @@ module cl_tb_sched;
   // head. If the aborted job's context is freed, the rotation reuses it until
   // its next job carries the aborted job's generation again. The waiting jobs
   // must still be served once each, in the order in which they asked.
-  task automatic test_soft();
-    int unsigned holder [CL_SOFT_SLOTS];
-    int unsigned first;
-    int unsigned dead;
-    int unsigned second;
-    int unsigned third;
-    int unsigned reuses;
+  typedef enum int unsigned {
+    QUEUE_SOFT,
+    QUEUE_XOR,
+    QUEUE_SENSE,
+    QUEUE_DECODE,
+    QUEUE_VALLEY
+  } queue_e;
 
-    // Every slot held by a job whose senses stay out
-    for (int unsigned s = 0; s < CL_SOFT_SLOTS; s++) begin
-      send_desc(CL_STEP_SOFT2, 1'b0, holder[s]);
-    end
-    settle();
-    for (int unsigned s = 0; s < CL_SOFT_SLOTS; s++) begin
-      check(jobs[holder[s]].senses == 3, $sformatf("holder %0d has its senses out", holder[s]));
-    end
+  typedef int unsigned tag_list_t[$];
 
-    // Three waiting jobs, the middle one aborted
-    send_desc(CL_STEP_SOFT2, 1'b0, first);
-    send_desc(CL_STEP_SOFT2, 1'b0, dead);
-    send_desc(CL_STEP_SOFT2, 1'b0, second);
-    settle();
-    send_abort(dead);
-    wait_done(dead);
-    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
-    settle();
-    check_quarantined(1, "aborted job's context quarantined");
+  typedef struct {
+    cl_step_e step;
+    string    request;
+    string    item;
+    string    order;
+  } queue_info_t;
 
-    rotate(jobs[dead].context_index, reuses);
-    send_desc(CL_STEP_SOFT2, 1'b0, third);
-    settle();
+  function automatic queue_info_t queue_info(queue_e queue);
+    case (queue)
+      QUEUE_SOFT: return '{CL_STEP_SOFT2, "", "", "soft slots"};
+      QUEUE_XOR: return '{CL_STEP_XOR, "", "", "XOR lanes"};
+      QUEUE_SENSE: return '{CL_STEP_RETRY, "command", "read", "sense commands"};
+      QUEUE_DECODE: return '{CL_STEP_HARD, "decode request", "decode", "decode requests"};
+      default: return '{CL_STEP_VALLEY, "search request", "search", "valley searches"};
+    endcase
+  endfunction
 
-    // Slots come back one at a time
-    for (int unsigned s = 0; s < 3; s++) begin
-      send_abort(holder[s]);
-      wait_done(holder[s]);
-      return_senses(holder[s]);
-      settle();
-    end
-    check_quarantined(0, "no context quarantined once the queue moved");
-    check_order("soft slots", granted, first, second, third);
+  // The soft slots and XOR lanes are held by jobs, the other queues by their
+  // port's ready
+  function automatic bit port_queue(queue_e queue);
+    return queue inside {QUEUE_SENSE, QUEUE_DECODE, QUEUE_VALLEY};
+  endfunction
+
+  task automatic set_port_ready(queue_e queue, logic ready);
+    @(negedge clk);
+    case (queue)
+      QUEUE_SENSE: sense_cmd_ready = ready;
+      QUEUE_DECODE: dec_req_ready = ready;
+      default: valley_req_ready = ready;
+    endcase
   endtask
 
-  task automatic test_xor();
-    int unsigned holder [CL_XOR_LANES];
-    int unsigned first;
-    int unsigned dead;
-    int unsigned second;
-    int unsigned third;
-    int unsigned reuses;
+  function automatic bit holder_waits(queue_e queue, int unsigned holder);
+    case (queue)
+      QUEUE_SENSE: return sense_cmd_valid && (sense_cmd.block == cl_block_t'(holder));
+      QUEUE_DECODE: return dec_req_valid && (dec_req.ctx.out_addr == (32'(holder) << CL_ADDR_LSB));
+      default: return valley_req_valid && (valley_req.owner == jobs[holder].owner);
+    endcase
+  endfunction
 
-    for (int unsigned l = 0; l < CL_XOR_LANES; l++) begin
-      send_desc(CL_STEP_XOR, 1'b0, holder[l]);
-    end
-    settle();
-    for (int unsigned l = 0; l < CL_XOR_LANES; l++) begin
-      check(jobs[holder[l]].owned, $sformatf("holder %0d has a lane", holder[l]));
-    end
+  function automatic int requests_sent(queue_e queue, int unsigned tag);
+    case (queue)
+      QUEUE_SENSE: return jobs[tag].commands;
+      QUEUE_DECODE: return jobs[tag].decodes;
+      default: return jobs[tag].searches;
+    endcase
+  endfunction
 
-    send_desc(CL_STEP_XOR, 1'b0, first);
-    send_desc(CL_STEP_XOR, 1'b0, dead);
-    send_desc(CL_STEP_XOR, 1'b0, second);
-    settle();
-    send_abort(dead);
-    wait_done(dead);
-    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
-    settle();
-    check_quarantined(1, "aborted job's context quarantined");
-
-    rotate(jobs[dead].context_index, reuses);
-    send_desc(CL_STEP_XOR, 1'b0, third);
-    settle();
-
-    // A failed list read ends a stripe and frees its lane
-    for (int unsigned l = 0; l < CL_XOR_LANES; l++) begin
-      send_list_error(jobs[holder[l]].owner);
-      wait_done(holder[l]);
-      check(jobs[holder[l]].status == CL_STATUS_UNCORRECTABLE, $sformatf(
-            "holder %0d completes UNCORRECTABLE", holder[l]));
-      settle();
-    end
-    send_list_error(jobs[first].owner);
-    wait_done(first);
-    settle();
-    check_quarantined(0, "no context quarantined once the queue moved");
-    check_order("XOR lanes", granted, first, second, third);
-  endtask
-
-  // A RETRY job sends one read and waits for it
-  task automatic test_sense();
-    int unsigned holder;
-    int unsigned first;
-    int unsigned dead;
-    int unsigned second;
-    int unsigned third;
-    int unsigned reuses;
-
-    @(negedge clk);
-    sense_cmd_ready = 1'b0;
-    send_desc(CL_STEP_RETRY, 1'b0, holder);
-    send_desc(CL_STEP_RETRY, 1'b0, first);
-    send_desc(CL_STEP_RETRY, 1'b0, dead);
-    send_desc(CL_STEP_RETRY, 1'b0, second);
-    settle();
-    check(sense_cmd_valid && (sense_cmd.block == cl_block_t'(holder)),
-          "holder's command waits on the port");
-
-    send_abort(dead);
-    wait_done(dead);
-    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
-    settle();
-    check_quarantined(1, "aborted job's context quarantined");
-
-    rotate(jobs[dead].context_index, reuses);
-    send_desc(CL_STEP_RETRY, 1'b0, third);
-    settle();
-
-    @(negedge clk);
-    sense_cmd_ready = 1'b1;
-    settle();
-    check_quarantined(0, "no context quarantined once the queue moved");
-    foreach (jobs[tag]) begin
-      if (tag inside {holder, first, second, third}) begin
-        check(jobs[tag].commands == 1, $sformatf("job %0d sent its read", tag));
-      end
-    end
-    check(jobs[dead].commands == 0, "aborted job sent no read");
-    check_order("sense commands", sensed, first, second, third);
-  endtask
-
-  // A HARD job sends its decode request at once
-  task automatic test_decode();
-    int unsigned holder;
-    int unsigned first;
-    int unsigned dead;
-    int unsigned second;
-    int unsigned third;
-    int unsigned reuses;
-
-    @(negedge clk);
-    dec_req_ready = 1'b0;
-    send_desc(CL_STEP_HARD, 1'b0, holder);
-    send_desc(CL_STEP_HARD, 1'b0, first);
-    send_desc(CL_STEP_HARD, 1'b0, dead);
-    send_desc(CL_STEP_HARD, 1'b0, second);
-    settle();
-    check(dec_req_valid && (dec_req.ctx.out_addr == (32'(holder) << CL_ADDR_LSB)),
-          "holder's decode request waits on the port");
-
-    send_abort(dead);
-    wait_done(dead);
-    check(jobs[dead].status == CL_STATUS_ABORTED, "waiting job completes ABORTED");
-    settle();
-    check_quarantined(1, "aborted job's context quarantined");
-
-    rotate(jobs[dead].context_index, reuses);
-    send_desc(CL_STEP_HARD, 1'b0, third);
-    settle();
-
-    @(negedge clk);
-    dec_req_ready = 1'b1;
-    settle();
-    check_quarantined(0, "no context quarantined once the queue moved");
-    foreach (jobs[tag]) begin
-      if (tag inside {holder, first, second, third}) begin
-        check(jobs[tag].decodes == 1, $sformatf("job %0d sent its decode", tag));
-      end
-    end
-    check(jobs[dead].decodes == 0, "aborted job sent no decode");
-    check_order("decode requests", decoded, first, second, third);
-  endtask
+  function automatic tag_list_t requests_given(queue_e queue);
+    case (queue)
+      QUEUE_SENSE: return sensed;
+      QUEUE_DECODE: return decoded;
+      QUEUE_VALLEY: return searched;
+      default: return granted;
+    endcase
+  endfunction
 
   // A VALLEY job searches once its sweep senses are back
   task automatic send_valley(output int unsigned tag);
@@ -640,23 +535,92 @@ module cl_tb_sched;
     return_senses(tag);
   endtask
 
-  task automatic test_valley();
-    int unsigned holder;
+  task automatic send_job(queue_e queue, output int unsigned tag);
+    if (queue == QUEUE_VALLEY) send_valley(tag);
+    else send_desc(queue_info(queue).step, 1'b0, tag);
+  endtask
+
+  // Holders
+  task automatic hold_queue(queue_e queue, output int unsigned holders[$]);
+    int unsigned tag;
+    int unsigned count;
+    holders.delete();
+    if (port_queue(queue)) begin
+      set_port_ready(queue, 1'b0);
+      send_job(queue, tag);
+      holders.push_back(tag);
+    end else begin
+      // Every slot or lane held, the soft holders with their senses out
+      count = (queue == QUEUE_SOFT) ? CL_SOFT_SLOTS : CL_XOR_LANES;
+      for (int unsigned n = 0; n < count; n++) begin
+        send_job(queue, tag);
+        holders.push_back(tag);
+      end
+      settle();
+      foreach (holders[h]) begin
+        tag = holders[h];
+        if (queue == QUEUE_SOFT) begin
+          check(jobs[tag].senses == 3, $sformatf("holder %0d has its senses out", tag));
+        end else begin
+          check(jobs[tag].owned, $sformatf("holder %0d has a lane", tag));
+        end
+      end
+    end
+  endtask
+
+  task automatic release_queue(queue_e queue, int unsigned holders[$], int unsigned first);
+    case (queue)
+      QUEUE_SOFT: begin
+        // Slots come back one at a time
+        for (int unsigned s = 0; s < 3; s++) begin
+          send_abort(holders[s]);
+          wait_done(holders[s]);
+          return_senses(holders[s]);
+          settle();
+        end
+      end
+      QUEUE_XOR: begin
+        // A failed list read ends a stripe and frees its lane
+        foreach (holders[h]) begin
+          send_list_error(jobs[holders[h]].owner);
+          wait_done(holders[h]);
+          check(jobs[holders[h]].status == CL_STATUS_UNCORRECTABLE, $sformatf(
+                "holder %0d completes UNCORRECTABLE", holders[h]));
+          settle();
+        end
+        send_list_error(jobs[first].owner);
+        wait_done(first);
+        settle();
+      end
+      default: begin
+        set_port_ready(queue, 1'b1);
+        settle();
+      end
+    endcase
+  endtask
+
+  task automatic test_wrap(queue_e queue);
+    queue_info_t info;
+    int unsigned holders[$];
     int unsigned first;
     int unsigned dead;
     int unsigned second;
     int unsigned third;
     int unsigned reuses;
 
-    @(negedge clk);
-    valley_req_ready = 1'b0;
-    send_valley(holder);
-    send_valley(first);
-    send_valley(dead);
-    send_valley(second);
+    info = queue_info(queue);
+    hold_queue(queue, holders);
+
+    // Three waiting jobs, the middle one aborted
+    send_job(queue, first);
+    send_job(queue, dead);
+    send_job(queue, second);
     settle();
-    check(valley_req_valid && (valley_req.owner == jobs[holder].owner),
-          "holder's search request waits on the port");
+    if (port_queue(queue)) begin
+      string message;
+      message = $sformatf("holder's %s waits on the port", info.request);
+      check(holder_waits(queue, holders[0]), message);
+    end
 
     send_abort(dead);
     wait_done(dead);
@@ -665,19 +629,26 @@ module cl_tb_sched;
     check_quarantined(1, "aborted job's context quarantined");
 
     rotate(jobs[dead].context_index, reuses);
-    send_valley(third);
+    send_job(queue, third);
     settle();
 
-    @(negedge clk);
-    valley_req_ready = 1'b1;
-    settle();
+    release_queue(queue, holders, first);
     check_quarantined(0, "no context quarantined once the queue moved");
-    foreach (jobs[tag]) begin
-      if (tag inside {holder, first, second, third}) begin
-        check(jobs[tag].searches == 1, $sformatf("job %0d sent its search", tag));
+
+    // Requests of the port queues
+    if (port_queue(queue)) begin
+      foreach (jobs[tag]) begin
+        if (tag inside {holders[0], first, second, third}) begin
+          check(requests_sent(queue, tag) == 1, $sformatf("job %0d sent its %s", tag, info.item));
+        end
       end
     end
-    check_order("valley searches", searched, first, second, third);
+
+    // Requests of the aborted job
+    if (queue inside {QUEUE_SENSE, QUEUE_DECODE}) begin
+      check(requests_sent(queue, dead) == 0, $sformatf("aborted job sent no %s", info.item));
+    end
+    check_order(info.order, requests_given(queue), first, second, third);
   endtask
 
   // Completions wait for the ring. The aborted job's completion is its own,
@@ -820,11 +791,11 @@ module cl_tb_sched;
     while (!idle) @(posedge clk);
 
     case (test)
-      "soft_wrap": test_soft();
-      "xor_wrap": test_xor();
-      "sense_wrap": test_sense();
-      "decode_wrap": test_decode();
-      "valley_wrap": test_valley();
+      "soft_wrap": test_wrap(QUEUE_SOFT);
+      "xor_wrap": test_wrap(QUEUE_XOR);
+      "sense_wrap": test_wrap(QUEUE_SENSE);
+      "decode_wrap": test_wrap(QUEUE_DECODE);
+      "valley_wrap": test_wrap(QUEUE_VALLEY);
       "cpl_wrap": test_cpl();
       "sense_fill": test_sense_fill();
       default: $fatal(1, "unknown test %s", test);
