@@ -645,7 +645,7 @@ module cl_tb_sched;
     end
 
     // Requests of the aborted job
-    if (queue inside {QUEUE_SENSE, QUEUE_DECODE}) begin
+    if (port_queue(queue)) begin
       check(requests_sent(queue, dead) == 0, $sformatf("aborted job sent no %s", info.item));
     end
     check_order(info.order, requests_given(queue), first, second, third);
