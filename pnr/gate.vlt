@@ -7,3 +7,5 @@ lint_off -file "*/results/asap7/*"
 // With a unit's RTL taken out, its package constants and submodules are unused
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule MULTITOP
+// The platform's flop cells, all in one file like the file they replace
+lint_off -rule DECLFILENAME -file "*gate_flops.sv"

@@ -36,6 +36,9 @@ GATE_NAME = $(if $(filter all,$(UNIT)),all,$(subst $(gate_empty) $(gate_empty),-
 GATE_DIR = $(BUILD)/gate/$(GATE_NAME)_z$(GATE_Z)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+# Verilator takes the flop cells from pnr/gate_flops.sv, Icarus the platform's
+GATE_SEQ_CELLS = $(wildcard $(GATE_CELL_DIR)/*SEQ_RVT*.v)
+GATE_SIM_CELLS = $(filter-out $(GATE_SEQ_CELLS),$(GATE_CELLS)) pnr/gate_flops.sv
 GATE_TESTS ?= smoke:1
 GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 
@@ -60,7 +63,7 @@ $(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
 	mkdir -p $(GATE_DIR)
 	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) \
 	  | grep -v $(foreach unit,$(GATE_UNITS),-e '/$(unit)\.sv$$') > $@
-	ls syn/models/*.sv $(GATE_CELLS) $(GATE_NETLIST) >> $@
+	ls syn/models/*.sv $(GATE_SIM_CELLS) $(GATE_NETLIST) >> $@
 	echo '--output-groups 0' >> $@
 
 # The netlists make the C++ large and the runs are short, so the netlist
