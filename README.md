@@ -105,7 +105,11 @@ machine (`taskset -c 0,1`) and without ccache. It passed and took 87 min 29 s of
 wall time and 7,577 s of user and 155 s of system CPU time (129 minutes).
 The other users of the machine held the two cores in part (147% of CPU
 for the run), so the wall time is longer than on a machine of its own. There
-the CPU time alone needs about 65 minutes, over the 30-minute aim. The
+the CPU time alone needs about 65 minutes, over the 30-minute aim.
+The last `.ci/run` on this tree, with the runs added since (26 top-level runs, the
+scheduler testbench, 14 proofs), passed in 35 min 14 s of wall time on the
+shared 8-core machine with 7,940 s of user and 187 s of system CPU time
+(135 minutes), so about 68 minutes on two cores of its own. The
 earlier `.ci/run` figures (93 minutes of CPU time on 8 cores) had ccache hits
 for two thirds of the compiles, which a first run on a clean machine does not
 have. The builds and runs of the two-core run:
@@ -230,8 +234,8 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 24 of the 24 runs of the CI list pass, with 1,534 completions equal to the model in every field, behind them 1,139 HARD, 1,043 RETRY, 25 VALLEY, 57 SOFT2, 42 SOFT3 and 118 XOR member decodes; 1,232 delivered payloads compared byte for byte, 14 of them rebuilt by XOR | `make tb-top` (its command lines started by hand on the `make tb-top-build` binary, on this tree) |
-| the same on the RAM macro models (`CL_ASAP7_MACROS`), Z = 256 | reported only | 21 of the 21 runs of the CI list pass, with 1,426 completions equal to the model in every field and 1,145 delivered payloads compared | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 26 of the 26 runs of the CI list pass, with 1,551 completions equal to the model in every field, behind them 1,145 HARD, 1,043 RETRY, 25 VALLEY, 63 SOFT2, 42 SOFT3 and 131 XOR member decodes; 1,245 delivered payloads compared byte for byte (844 HARD, 325 RETRY, 10 VALLEY, 27 SOFT2, 21 SOFT3, 18 XOR) | `make tb-top` (in `.ci/run`) |
+| the same on the RAM macro models (`CL_ASAP7_MACROS`), Z = 256 | reported only | the 21 runs that the CI list had before `abort_edges`, `reset_edges`, `abort_slots`, `soft_hold` and `xor_hold` joined it pass, with 1,426 completions equal to the model in every field and 1,145 delivered payloads compared | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and both valley search BMCs passed, 224 s of CPU time (3 min 0 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
@@ -246,8 +250,8 @@ requirements.
 | write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 4 s | `make formal` |
 | valley search handshake, latency and best vector, ties and saturation included (`fv_vref_search`) | proven | BMC, 32 cycles (bounded, one whole search from reset), 37 s | `make fv-vref` |
 | the same for a search taken right behind another (`fv_vref_search_behind`) | proven | BMC, 52 cycles (bounded, both searches whole), 41 s | `make fv-vref` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.56% (4,298 of 4,361 lines) | `make coverage` (in `.ci/run`) |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.07% (2,649 of 2,729 branch arms) | `make coverage` (in `.ci/run`) |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.45% (4,315 of 4,383 lines) | `make coverage` (in `.ci/run`) |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 96.98% (2,662 of 2,745 branch arms) | `make coverage` (in `.ci/run`) |
 | cover points of the test plan hit | all | 7 of 7 | `make coverage` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement, data pins | 0 or more | +88.8 ps, 0 failing endpoints, every unit netlist synthesized from the same tree (worst path inside cl_soft, from one slot word register to another) | `make synth` |
 | cells and macros at Z = 512 | | 2,221,334 cells (307,992 um2) and 766 macros (190,807 um2), on the tree before the small arrays of cl_regs and cl_sense moved to macros (see Synthesis) | `make synth` |
@@ -345,37 +349,46 @@ change at the edge itself. Setup is repaired at the slow corner (WC), and the
 routed unit is timed at both corners (WC and BC).
 
 The flow writes into a build folder outside the tree (`PNR_WORK`,
-`../pnr_runs` unless given) and runs one unit at a time on 2 cores. A unit
-passes with every net routed, no DRC violation left by the detailed router,
-and no negative setup or hold slack at either corner. `make pnr-report`
-builds the table below from the flow's own metrics, the worst slack of each
-corner being written into them by `pnr/corners.tcl` at the end of the flow.
+`../pnr_runs` unless given) and runs one build at a time. Each line of
+`pnr/units.txt` names a build, its unit of cl_top, its top module, Z, its
+parameters and its core utilization, and `make pnr PNR_UNIT=<build or unit>`
+runs the builds named. A build passes with every net routed, no DRC
+violation left by the detailed router, and no negative setup or hold slack at
+either corner. `make pnr-report` builds the table below from the flow's own
+metrics, the worst slack of each corner being written into them by
+`pnr/corners.tcl` at the end of the flow. Every macro gets a clock buffer of
+its own (`CTS_ARGS` in `pnr/config.mk`), because with the flow's default of up
+to four 25 fF macro clock pins on one buffer the clock reached cl_axi's
+macros 360 to 390 ps after its registers' inputs could change. The cl_vref,
+cl_axi and lane group runs were made before that setting.
 
 | unit | build | cells | macros | die (µm) | worst setup WC (ps) | worst hold WC (ps) | worst setup BC (ps) | worst hold BC (ps) | routed nets | DRC | run time | result | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min | pass | `make pnr PNR_UNIT=cl_vref` |
+| cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min on 2 cores | pass | `make pnr PNR_UNIT=cl_vref` |
+| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 | 0 | 97.1 x 97.1 | 871.1 | 54.8 | 1,215.0 | 26.4 | 27,727 | 0 | 164 min on 4 cores (13 to the clock tree, then 151 from its result, the first run having been ended in global routing) | pass | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+| cl_soft | cl_descr alone, Z = 256 | 7,837 | 0 | 53.3 x 53.3 | 722.4 | 68.0 | 1,132.7 | 31.1 | 7,566 | 0 | 27 min on 8 cores | pass | `make pnr PNR_UNIT=cl_descr` |
 | cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
-| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 after clock tree synthesis | 0 | 97.1 x 97.1 | 922.4 after clock tree synthesis, worst of both corners | 0.3 after clock tree synthesis, worst of both corners | | | | | | not finished: the run was ended in global routing, so there is no routed result | `make pnr PNR_UNIT=cl_ldpc_lanes` |
 
 The cell counts are the flow's own and include the tap cells. The run times
-are wall-clock times on the shared machine.
+are wall-clock times on the shared machine, loaded by other builds.
 
-The whole design at Z = 512 is about 2.2 million cells and 764 macros, and
-on the shared machine a layout takes about an hour per 30,000 cells, so only
-units of up to about 35,000 cells are laid out. The others are left out:
+The whole design at Z = 512 is about 2.2 million cells and 766 macros, and
+on the shared machine a layout takes about an hour per 30,000 cells, so each
+unit is laid out whole where it has at most about 30,000 cells, otherwise at
+Z = 256 or split into sub-modules laid out as their own tops with the unit's
+port budgets. The other builds of `pnr/units.txt` were synthesized by the flow
+(`PNR_TARGET=synth`) but not laid out in the time:
 
-| unit | cells at Z = 512 (`make synth`) | reason |
-|---|---|---|
-| cl_regs | 16,999 with its arrays in macros (`make synth SYNTH_UNITS=cl_regs`) | now under the size limit with 24 macros, but its layout was not run |
-| cl_post | 149,830 | a Z = 256 build, or a split into the CRC, syndrome and output parts, was not tried in the time |
-| cl_soft | 121,465 | a Z = 256 build was not tried in the time |
-| cl_sense | 71,125 with its arrays in macros (`make synth SYNTH_UNITS=cl_sense`) | no size parameter, and a split was not tried in the time |
-| cl_sched | 63,504 | no size parameter, because the job count is a package constant, and a split was not tried in the time |
-| cl_xor | 59,233 | a Z = 256 build was not tried in the time |
-| cl_ldpc_engine | 115,924 outside its 8 lane groups of 50,108 each | only its lane group is in the list, with half the lanes (above) |
-| cl_ldpc | two engines | as cl_ldpc_engine |
-| cl_dmem | 433,744 | a Z = 256 build was not tried in the time |
-| cl_top | 73 of its own, the whole design with its units | only the units are laid out |
+| unit | build in the list, not laid out | cells after the flow's synthesis | macros | what the unit's builds leave out |
+|---|---|---|---|---|
+| cl_xor | whole, Z = 256 | 31,155 | 56 | nothing |
+| cl_dmem | cl_dmem_bank (engine 0) and cl_dmem_dispatch, Z = 256 | 30,048 and 12,272 | 36 and 2 | both cl_dmem_emem instances (62,361 cells at Z = 256), about 65% of the unit |
+| cl_post | cl_post_buffer (`QUEUE_COLUMNS=12`, 24 in the unit) and cl_post_crc, Z = 256 | 24,304 and 3,431 | 10 and 0 | cl_post_syndrome (40,738 cells), cl_post_out's own logic (43,841 with its buffers) and cl_post_count |
+| cl_sched | cl_sched_queues and cl_sched_abort | 21,739 and 16,324 | 0 | about 42% of the unit: its step, generation, context, free list, XOR, input and output sub-modules. cl_sched_xor and cl_sched_in fail alone on paths that pass from an input port straight to an output port, which cannot meet two 40% port budgets |
+| cl_sense | cl_sense_hist and cl_sense_ingest | 21,217 and 11,414 (before the history table moved to macros) | 0 | cl_sense_jobs (51,293 cells in `make synth`), the job metadata array and cl_sense_plan |
+| cl_ldpc_engine | cl_ldpc_shifter (`LANES=128`, `GROUPS=2`), cl_ldpc_out and cl_ldpc_ctrl, Z = 256 | 16,670, 14,540 and 9,548 | 0 | half of the shifter's lanes and the engine's own glue |
+| cl_soft | cl_descr only | | | cl_soft_slots (52,231 cells at Z = 256) and the unit's loader and LLR mapping |
+| cl_top | | 73 of its own | | only the units are laid out |
 
 `make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
 one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
@@ -420,10 +433,10 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| layout of most units not run | only cl_vref, cl_axi and a 32-lane cl_ldpc_lanes are in `make pnr`, and only cl_vref passed. The run of the 32-lane lane group was ended in global routing, so it has no routed result. The other units are over the size that a layout on the shared machine allows, and their reduced builds or splits were not tried in the time (see Physical design and gate level) |
-| cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step |
+| layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing, and cl_regs whole (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
+| cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step. A later reading of the placed database put the worst pins on paths from input ports through one buffer straight to the macros, and the clock at those macros 360 to 390 ps after the edge, against the SDC's 200 ps minimum input delay. `pnr/config.mk` now gives every macro a clock buffer of its own (`CTS_ARGS`), but cl_axi was not laid out a third time, so this miss stands with its best figure of -93.3 ps of hold slack after clock tree synthesis. A register stage on the buffers' write data would take the macros off the port paths at the cost of about 1,024 flops and one cycle |
 | gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build, and the largest that passed `smoke` is cl_xor, cl_vref and cl_axi (52,497 cells). `smoke` fails with the cl_post netlist. With the platform's cell models Verilator needs about 15 KB of memory per cell and 6 to 8 s of conversion per 1,000 cells on top of the RTL build, so the whole top at Z = 256 (about 1.42 million cells, over 20 GB by that rate) was not built. The top-level `xor` run fails with the cl_vref netlist, because Verilator simulates the platform's flop models out of order, and the gate-level build still uses those models (see Physical design and gate level) |
-| CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), so a machine with two cores of its own needs about 65 minutes, over the 30-minute aim (see CI time). The Z = 512 top-level runs (1,689 s), the coverage stage (1,013 s), the Z = 512 engine build and runs (1,354 s) and the Z = 512 top-level build (647 s) take most of it |
+| CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), and the last `.ci/run` on this tree 8,127 s of CPU time (135 minutes) on 8 cores, so a machine with two cores of its own needs about 68 minutes, over the 30-minute aim and under the 120-minute limit (see CI time). The Z = 512 top-level runs, the coverage stage, the Z = 512 engine build and runs and the Z = 512 top-level build take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | generation wrap behind a queue head | generations are 4 bits. A context whose job ended while it had an entry in the decode, sense, valley, soft slot or XOR start queue is held, counted as quarantined, until the entry has left the queue, so a dead entry cannot meet a later job of the context with the same generation (`make tb-sched`). On the earlier RTL, which held contexts for the soft slot and XOR start queues only, `sense_wrap`, `decode_wrap` and `valley_wrap` each see the 16th later job of the aborted job's context send its command twice, and `sense_fill` overflows the sense queue's 64 places. What remains is the cost of the hold. While a unit stalls, every job aborted with a command queued for it keeps its context, so descriptors are held back once all 64 contexts are taken and flow again when the unit takes its commands |
 | repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
