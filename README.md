@@ -390,14 +390,21 @@ port budgets. The other builds of `pnr/units.txt` were synthesized by the flow
 | cl_soft | cl_descr only | | | cl_soft_slots (52,231 cells at Z = 256) and the unit's loader and LLR mapping |
 | cl_top | | 73 of its own | | only the units are laid out |
 
-`make gate-smoke UNIT=<unit>` builds the top-level testbench at Z = 256 with
-one unit's netlist in place of its RTL and runs `smoke` (`GATE_TESTS` names
-other runs). The netlist comes from the flow's own synthesis of the unit at
-Z = 256 (`make gate-netlist UNIT=<unit>`) and is simulated in Verilator with
-the platform's cell models (`*RVT*.v` and `empty.v`) and the macro models in
-`syn/models`. The rest of the top stays RTL. A netlist of the whole top
-(about 2.2 million cells at Z = 512) was not tried, because the engine
-netlist alone (about 516,000 cells) already takes 4.7 GB in Icarus.
+`make gate-smoke UNIT="<units>"` builds the top-level testbench at Z = 256
+with the netlists of the units named in place of their RTL and runs `smoke`
+(`GATE_TESTS` names other runs). Each netlist comes from the flow's own
+synthesis of the unit at Z = 256 (`make gate-netlist UNIT=<unit>`) and is
+simulated in Verilator with the platform's combinational cell models
+(`*RVT*.v` and `empty.v`), the macro models in `syn/models`, and
+edge-sampled models of the platform's flop cells (`pnr/gate_flops.sv`). The
+platform's own flop models are left out of the Verilator build because
+Verilator turns their primitives into writes made while the clock is high,
+run one after another, so a flop could take the value its neighbour was
+given on the same edge. That made the top-level `xor` run fail with the
+cl_vref netlist, which the same netlist passes in Icarus with the platform's
+models. The rest of the top stays RTL. The whole top at Z = 256 (about 1.42
+million cells) was not built, because Verilator needed about 15 KB of memory
+per cell with the platform's models.
 
 `make gate-xreset UNIT=<unit>` starts one unit netlist from X in Icarus with
 every input held at zero, releases the reset after 8 cycles and checks 4
@@ -414,7 +421,7 @@ engine's lane groups in the engine netlist.
 | top-level `smoke`, Z = 256 | cl_sched from the flow's synthesis at Z = 256 (64,188 cells, 8 macros) | passed (194 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_sched` |
 | top-level `smoke`, Z = 256 | cl_post from the flow's synthesis at Z = 256 (95,504 cells, 10 macros) | failed: the one job is never completed (1 decoder start, 0 completions in the budget of 5,000 cycles, 143 checks passed and 1 failed), the same with seed 2. The cl_post netlist predates the port `rebuild_error_i`, so it no longer builds against the current RTL and has to be synthesized again. The failure was not traced to a cycle. Its build has the same flop lowering in Verilator that breaks the cl_vref run below, so that is the first thing to rule out | `make gate-smoke UNIT=cl_post` |
 | top-level `smoke`, Z = 256 | cl_xor, cl_vref and cl_axi in one build, each from the flow's synthesis at Z = 256 (31,155, 5,601 and 15,741 cells, 97 macros in all) | passed (194 checks, 1 completion equal to the model in every field). The build took 17 min and 2.3 GB | `make gate-smoke UNIT="cl_xor cl_vref cl_axi"` |
-| top-level `xor`, Z = 256 | the same three netlists | failed: assertion `cl_sense_ingest_count_on_time` (a ones count from cl_vref outside its due cycle) at 1,907 ns (printed as 190,700, in the 10 ps precision of the cell models). It fails the same way, in the same cycle, with only the cl_vref netlist swapped in (`make gate-smoke UNIT=cl_vref GATE_TESTS=xor:1`, where `smoke` passes with 194 checks but sends no tap, so it never reaches the counter). The same run passes in RTL (5,624 checks, 13 completions equal to the model, `make tb-top TB_TOP_Z=256 TB_TOP_TESTS=xor:1`). We traced it by hand to the simulation of the cell models, not to the netlist. The 144 tap beats of the first sense reach cl_vref identically in both runs, and the RTL gives its first count 4 cycles after the last one, where the netlist gives none. Verilator 5.052 turns the flop primitives of the platform's models into writes made while the clock is high, run one after another, so a flop can take the value that the flop before it was given on the same edge. In cl_vref_count the third valid stage took the new value of the second, so the valid of the last tap left the side pipeline a cycle before its last flag and no count was raised. The netlist run alone in Icarus with the same models gives every count on time, and with behavioural models of its two flop cells (DFFHQx4 and DFFASRHQNx1) in place of the platform's file the Verilator run gives the RTL's counts. The gate-level build should use such models | `make gate-smoke UNIT="cl_xor cl_vref cl_axi" GATE_TESTS=xor:1` |
+| top-level `smoke`, `xor` and `errors`, Z = 256 | cl_vref and cl_axi from the flow's synthesis at Z = 256 (5,601 and 15,741 cells), with the edge-sampled flop models | all three passed (194, 5,624 and 1,968 checks, 38 completions equal to the model in every field, 98 XOR member decodes and 8 rebuilt payloads behind them). The build took 261 s. With the platform's flop models `xor` had failed on assertion `cl_sense_ingest_count_on_time` at 1,907 ns, because the third valid stage of cl_vref_count took the new value of the second on the same edge | `make gate-smoke UNIT="cl_vref cl_axi" GATE_TESTS="smoke:1 xor:1 errors:1"` |
 | top-level `smoke`, Z = 256 | cl_soft (103,022 cells, 60 macros), cl_sense (102,321 cells), cl_regs (239,237 cells, 5 macros), cl_dmem (194,521 cells, 250 macros) and cl_ldpc (133,426 cells, with 8 instances of the cl_ldpc_lanes netlist of 54,529 cells), each from the flow's synthesis at Z = 256 | not run. The netlists were synthesized but not built into the testbench in the time. Two larger builds (cl_sched, cl_soft and cl_post, then cl_soft, cl_xor, cl_vref and cl_axi) were stopped when the shared machine fell below 3 GB of free memory | `make gate-smoke UNIT="cl_ldpc cl_ldpc_lanes"` and the like |
 | top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
 | reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
@@ -435,7 +442,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing, and cl_regs whole (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step. A later reading of the placed database put the worst pins on paths from input ports through one buffer straight to the macros, and the clock at those macros 360 to 390 ps after the edge, against the SDC's 200 ps minimum input delay. `pnr/config.mk` now gives every macro a clock buffer of its own (`CTS_ARGS`), but cl_axi was not laid out a third time, so this miss stands with its best figure of -93.3 ps of hold slack after clock tree synthesis. A register stage on the buffers' write data would take the macros off the port paths at the cost of about 1,024 flops and one cycle |
-| gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build, and the largest that passed `smoke` is cl_xor, cl_vref and cl_axi (52,497 cells). `smoke` fails with the cl_post netlist. With the platform's cell models Verilator needs about 15 KB of memory per cell and 6 to 8 s of conversion per 1,000 cells on top of the RTL build, so the whole top at Z = 256 (about 1.42 million cells, over 20 GB by that rate) was not built. The top-level `xor` run fails with the cl_vref netlist, because Verilator simulates the platform's flop models out of order, and the gate-level build still uses those models (see Physical design and gate level) |
+| gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build. With the edge-sampled flop models, cl_vref and cl_axi pass `smoke`, `xor` and `errors`. The passes of cl_sched and of cl_xor with cl_vref and cl_axi ran before, on the platform's flop models, and were not repeated, and the cl_xor and cl_post netlists predate their new rebuild error ports and must be synthesized again. `smoke` failed with the cl_post netlist on the platform's flop models and was not traced. The whole top at Z = 256 (about 1.42 million cells, over 20 GB by the measured rate) was not built |
 | CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), and the last `.ci/run` on this tree 8,127 s of CPU time (135 minutes) on 8 cores, so a machine with two cores of its own needs about 68 minutes, over the 30-minute aim and under the 120-minute limit (see CI time). The Z = 512 top-level runs, the coverage stage, the Z = 512 engine build and runs and the Z = 512 top-level build take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | generation wrap behind a queue head | generations are 4 bits. A context whose job ended while it had an entry in the decode, sense, valley, soft slot or XOR start queue is held, counted as quarantined, until the entry has left the queue, so a dead entry cannot meet a later job of the context with the same generation (`make tb-sched`). On the earlier RTL, which held contexts for the soft slot and XOR start queues only, `sense_wrap`, `decode_wrap` and `valley_wrap` each see the 16th later job of the aborted job's context send its command twice, and `sense_fill` overflows the sense queue's 64 places. What remains is the cost of the hold. While a unit stalls, every job aborted with a command queued for it keeps its context, so descriptors are held back once all 64 contexts are taken and flow again when the unit takes its commands |
