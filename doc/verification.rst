@@ -132,6 +132,22 @@ Tests
        slots at once, and of two stripes on long senses the second must
        sense a member while the first still holds the other accumulator,
        so a slot or accumulator that an abort did not give back fails
+   * - top ``status_counts`` (outside the CI list)
+     - ``STATUS`` read between two reads of ``DESC_HEAD`` and ``CPL_TAIL``
+       while jobs are fetched, complete and hold senses back, checked
+       against the job-count rule of the interface page: the active count
+       against the fetches and completions, the quarantined count against
+       the withheld senses, and a context free within 8 cycles of its
+       sense being staged
+   * - top ``soft_hold``
+     - four SOFT2 jobs hold the four soft slots on withheld senses, three
+       more wait and the middle one is aborted. Its context must stay
+       quarantined until the job ahead has sent its first soft sense
+       request, be free within 8 cycles of that, and take the next
+       descriptor, with every other context held
+   * - top ``xor_hold``
+     - the same case for the XOR lanes, the release measured against the
+       stripe list read of the job ahead
    * - top ``storm`` (``make tb-top-extra``)
      - 120 jobs or more of the ``random`` mix with up to 64 in flight and
        faults on a quarter of them, random back-pressure, DECERR and noisy
