@@ -132,7 +132,7 @@ Tests
        slots at once, and of two stripes on long senses the second must
        sense a member while the first still holds the other accumulator,
        so a slot or accumulator that an abort did not give back fails
-   * - top ``status_counts`` (outside the CI list)
+   * - top ``status_counts`` (``make tb-top-extra``)
      - ``STATUS`` read between two reads of ``DESC_HEAD`` and ``CPL_TAIL``
        while jobs are fetched, complete and hold senses back, checked
        against the job-count rule of the interface page: the active count

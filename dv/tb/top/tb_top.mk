@@ -56,7 +56,7 @@ TB_TOP_ARGS ?=
 
 # Runs outside the CI list, because the list may grow by only about three CPU
 # minutes (make tb-top-extra runs them)
-TB_TOP_EXTRA_TESTS := storm:1 storm:2 abort_erased:1
+TB_TOP_EXTRA_TESTS := storm:1 storm:2 abort_erased:1 status_counts:1
 
 # Runs that fail today and stay in the list, each with its line in the
 # README's known issues. They are run and reported but do not stop the build;

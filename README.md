@@ -85,7 +85,7 @@ coverage run to a `.time` file beside its log.
 | `make tb-top-reduced` | short top-level runs of the builds without XOR and without history at Z = 256, their testbench C++ compiled at `-O1` (part of `make test`) |
 | `make tb-top TB_TOP_MACROS=1` | the top-level tests with the RAM wrappers on the ASAP7 macro models of `syn/models` (`CL_ASAP7_MACROS`), whose read data is random outside the cycle after a read, built into a folder of its own (outside CI) |
 | `make tb-top-options` | the same runs at the testbench C++ level `TB_TOP_OPT_FAST` (`-O1` unless given) |
-| `make tb-top-extra` | the top-level runs kept out of the CI list for time, the `storm` mix with seeds 1 and 2 and `abort_erased` (outside CI) |
+| `make tb-top-extra` | the top-level runs kept out of the CI list for time, the `storm` mix with seeds 1 and 2, `abort_erased` and `status_counts` (outside CI) |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords (outside CI) |
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
