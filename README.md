@@ -367,6 +367,7 @@ cl_axi and lane group runs were made before that setting.
 | cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min on 2 cores | pass | `make pnr PNR_UNIT=cl_vref` |
 | cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 | 0 | 97.1 x 97.1 | 871.1 | 54.8 | 1,215.0 | 26.4 | 27,727 | 0 | 164 min on 4 cores (13 to the clock tree, then 151 from its result, the first run having been ended in global routing) | pass | `make pnr PNR_UNIT=cl_ldpc_lanes` |
 | cl_soft | cl_descr alone, Z = 256 | 7,837 | 0 | 53.3 x 53.3 | 722.4 | 68.0 | 1,132.7 | 31.1 | 7,566 | 0 | 27 min on 8 cores | pass | `make pnr PNR_UNIT=cl_descr` |
+| cl_regs | whole, Z = 512, its small arrays in macros | 28,836 after global routing, 4,780 of them hold buffers | 24 | 145.9 x 145.9 | 5.7 after global routing | -5.2 after global routing | | | 28,202 in global routing | | over 47 min on 8 cores, unfinished | not finished: detailed routing was in its second iteration with about 8,000 violations left when this tree was landed, so there is no routed result. After clock tree synthesis, with every macro on its own clock buffer, hold was met (+0.02 ps) | `make pnr PNR_UNIT=cl_regs` |
 | cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
 
 The cell counts are the flow's own and include the tap cells. The run times
@@ -440,7 +441,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing, and cl_regs whole (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
+| layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing. cl_regs whole reached detailed routing with 5.7 ps of setup and -5.2 ps of hold slack after global routing, and its run was not finished (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step. A later reading of the placed database put the worst pins on paths from input ports through one buffer straight to the macros, and the clock at those macros 360 to 390 ps after the edge, against the SDC's 200 ps minimum input delay. `pnr/config.mk` now gives every macro a clock buffer of its own (`CTS_ARGS`), but cl_axi was not laid out a third time, so this miss stands with its best figure of -93.3 ps of hold slack after clock tree synthesis. A register stage on the buffers' write data would take the macros off the port paths at the cost of about 1,024 flops and one cycle |
 | gate-level top-level test with part of the top only | `make gate-smoke` swaps several unit netlists into the RTL top in one build. With the edge-sampled flop models, cl_vref and cl_axi pass `smoke`, `xor` and `errors`. The passes of cl_sched and of cl_xor with cl_vref and cl_axi ran before, on the platform's flop models, and were not repeated, and the cl_xor and cl_post netlists predate their new rebuild error ports and must be synthesized again. `smoke` failed with the cl_post netlist on the platform's flop models and was not traced. The whole top at Z = 256 (about 1.42 million cells, over 20 GB by the measured rate) was not built |
 | CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), and the last `.ci/run` on this tree 8,127 s of CPU time (135 minutes) on 8 cores, so a machine with two cores of its own needs about 68 minutes, over the 30-minute aim and under the 120-minute limit (see CI time). The Z = 512 top-level runs, the coverage stage, the Z = 512 engine build and runs and the Z = 512 top-level build take most of it |
