@@ -27,7 +27,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # The code's constant tables are read as ROMs of up to 128 x Z bits, which the
 # flow's memory check counts like RAMs. Writable arrays go to macros by the
-# RAM wrappers' own rule.
+# RAM wrappers' own rule, except the output queue of cl_post_buffer (24 x 256
+# bits at Z = 256), which is written in flops outside the wrappers.
 export SYNTH_MEMORY_MAX_BITS = 65536
 export ADDER_MAP_FILE =
 
