@@ -13,15 +13,10 @@ module cl_tb_engine;
   localparam longint unsigned StallLimit = 200_000;
   localparam longint unsigned CycleLimit = 5_000_000;
   localparam int unsigned FailLimit = 200;
+  localparam realtime ClockPeriod = 2.6;
 
   // Clock and reset
-  logic clk;
-  logic rst_n;
-
-  initial begin
-    clk = 1'b0;
-    forever #1.3 clk = ~clk;
-  end
+  `include "cl_tb_clock.svh"
 
   // Configuration
   cl_cfg_t cfg;
@@ -580,10 +575,8 @@ module cl_tb_engine;
     knobs_random();
 
     // Reset falls after time zero so the asynchronous reset sees an edge
-    #0.5 rst_n = 1'b0;
-    repeat (10) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    #0.5;
+    reset_dut(10);
     repeat (3) @(posedge clk);
     players_go = 1'b1;
 

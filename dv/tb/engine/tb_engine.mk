@@ -21,7 +21,8 @@ TB_ENGINE_SV := \
   $(TB_ENGINE_DIR)/cl_tb_engine_pkg.sv \
   $(TB_ENGINE_DIR)/cl_tb_engine.sv
 TB_ENGINE_DEPS := $(TB_ENGINE_SV) $(TB_ENGINE_DIR)/cl_tb_engine_env.svh \
-  $(TB_ENGINE_DIR)/cl_tb_engine_tests.svh $(TB_ENGINE_RTL) $(CL_MODEL_SRCS) $(wildcard dv/model/*.h)
+  $(TB_ENGINE_DIR)/cl_tb_engine_tests.svh $(TB_ENGINE_RTL) $(CL_MODEL_SRCS) $(wildcard dv/model/*.h) \
+  $(wildcard dv/tb/common/*.svh)
 TB_ENGINE_C := $(abspath $(CL_MODEL_SRCS))
 
 TB_ENGINE_CFLAGS := -DCL_Z=$(TB_ENGINE_Z) -I$(abspath dv/model)
@@ -32,7 +33,7 @@ TB_ENGINE_OPT_SLOW ?= -O0
 
 TB_ENGINE_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_engine --build-jobs 2 --output-split-cfuncs 400 \
-  +incdir+rtl/common +incdir+$(TB_ENGINE_DIR) \
+  +incdir+rtl/common +incdir+dv/tb/common +incdir+$(TB_ENGINE_DIR) \
   -CFLAGS "$(TB_ENGINE_CFLAGS)" -LDFLAGS "-lz -lm" \
   -MAKEFLAGS "OPT_FAST=$(TB_ENGINE_OPT_FAST) OPT_SLOW=$(TB_ENGINE_OPT_SLOW)"
 

@@ -10,19 +10,11 @@ module cl_tb_sched;
   localparam int unsigned RotateLimit = (Reuses + 2) * CL_JOBS;
   localparam longint unsigned CycleLimit = 200_000;
   localparam int unsigned Wait = 2_000;
+  localparam realtime ClockPeriod = 10;
 
-  // Clock and reset
-  logic            clk;
-  logic            rst_n;
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  // Clock, reset and checks
+  `include "cl_tb_clock.svh"
+  `include "cl_tb_check.svh"
 
   // Design under test
   cl_cfg_t                                 cfg;
@@ -131,18 +123,6 @@ module cl_tb_sched;
       .log_ready_i         (1'b1),
       .log_o               (log_entry)
   );
-
-  // Results
-  int unsigned failures;
-  int unsigned checks;
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      failures++;
-      $display("FAIL [%0d] %s", cycle, message);
-    end
-  endtask
 
   // Jobs by tag. The block field and output address of a descriptor (and the
   // list address of a stripe) are the tag too, so commands name their job.
@@ -267,15 +247,21 @@ module cl_tb_sched;
     check(jobs[tag].done, $sformatf("job %0d completes", tag));
   endtask
 
+  // Inputs change on the falling edge and their ready is sampled 4 ns later,
+  // once the DUT's combinational paths have settled
+  task automatic wait_ready(ref logic ready);
+    #4;
+    while (!ready) begin
+      @(negedge clk);
+      #4;
+    end
+  endtask
+
   task automatic send_abort(int unsigned tag);
     @(negedge clk);
     abort_req_valid = 1'b1;
     abort_req_tag   = 16'(tag);
-    #4;
-    while (!abort_req_ready) begin
-      @(negedge clk);
-      #4;
-    end
+    wait_ready(abort_req_ready);
     @(negedge clk);
     abort_req_valid = 1'b0;
   endtask
@@ -287,11 +273,7 @@ module cl_tb_sched;
     sense_done.owner = owner;
     sense_done.role = role;
     sense_done.ok = 1'b1;
-    #4;
-    while (!sense_done_ready) begin
-      @(negedge clk);
-      #4;
-    end
+    wait_ready(sense_done_ready);
     @(negedge clk);
     sense_done_valid = 1'b0;
   endtask
@@ -310,11 +292,7 @@ module cl_tb_sched;
     xor_evt = '0;
     xor_evt.kind = CL_XOR_EVT_LIST_ERROR;
     xor_evt.owner = owner;
-    #4;
-    while (!xor_evt_ready) begin
-      @(negedge clk);
-      #4;
-    end
+    wait_ready(xor_evt_ready);
     @(negedge clk);
     xor_evt_valid = 1'b0;
   endtask
@@ -767,8 +745,6 @@ module cl_tb_sched;
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "soft_wrap";
-    failures = 0;
-    checks = 0;
     next_tag = 1;
     cfg = '0;
     cfg.enable = 1'b1;
@@ -784,10 +760,7 @@ module cl_tb_sched;
     abort_req_tag = '0;
     xor_evt_valid = 1'b0;
     xor_evt = '0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_dut(4);
     while (!idle) @(posedge clk);
 
     case (test)
@@ -802,8 +775,8 @@ module cl_tb_sched;
     endcase
     drain();
 
-    $display("tb_sched: test %s, %0d passed, %0d failed", test, checks - failures, failures);
-    if (failures != 0) $fatal(1, "FAIL");
+    $display("tb_sched: test %s, %0d passed, %0d failed", test, passed, failed);
+    if (failed != 0) $fatal(1, "FAIL");
     $finish;
   end
 

@@ -17,10 +17,10 @@ TB_SCHED_RTL := \
   $(sort $(wildcard rtl/sched/*.sv))
 
 TB_SCHED_SV := $(TB_SCHED_DIR)/cl_tb_sched.vlt $(TB_SCHED_DIR)/cl_tb_sched.sv
-TB_SCHED_DEPS := $(TB_SCHED_SV) $(TB_SCHED_RTL)
+TB_SCHED_DEPS := $(TB_SCHED_SV) $(TB_SCHED_RTL) $(wildcard dv/tb/common/*.svh)
 
 TB_SCHED_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_sched --build-jobs 2 +incdir+rtl/common -CFLAGS -O1
+  --top-module cl_tb_sched --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common -CFLAGS -O1
 
 .PHONY: tb-sched tb-sched-build
 

@@ -29,7 +29,7 @@ module cl_tb_vref;
   localparam int unsigned Beats = CL_SENSE_BEATS;
   localparam int unsigned SweepRoles = CL_SWEEP_SENSES_MAX;
   localparam longint unsigned CycleLimit = 50_000_000;
-  localparam int unsigned FailLimit = 50;
+  localparam realtime ClockPeriod = 2.6;
 
   typedef enum int {
     PROFILE_RANDOM,
@@ -43,18 +43,9 @@ module cl_tb_vref;
 
   localparam int unsigned Profiles = 7;
 
-  // Clock and reset
-  logic            clk;
-  logic            rst_n;
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1.3 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  // Clock, reset and checks
+  `include "cl_tb_clock.svh"
+  `include "cl_tb_check.svh"
 
   // Design under test
   cl_cfg_t        cfg;
@@ -87,20 +78,9 @@ module cl_tb_vref;
       .valley_rsp_o      (rsp)
   );
 
-  // Results
-  int unsigned passed;
-  int unsigned failed;
+  // Test and seed
   string       test_name;
   int unsigned seed;
-
-  function automatic void check(bit condition, string what);
-    if (condition) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= FailLimit) $display("[%0d] FAIL %s", cycle, what);
-    end
-  endfunction
 
   function automatic void finish();
     $display("%0d passed, %0d failed", passed, failed);
@@ -862,8 +842,6 @@ module cl_tb_vref;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     cl_tb_vref_seed(seed);
-    passed = 0;
-    failed = 0;
     tap_ones = 0;
     counts_checked = 0;
     head_seen = 1'b0;
@@ -889,9 +867,7 @@ module cl_tb_vref;
       finish();
     end
 
-    rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    reset_dut(5);
     repeat (2) @(negedge clk);
 
     $display("test %s seed %0d, Z = %0d", test_name, seed, cl_code_pkg::CL_Z);

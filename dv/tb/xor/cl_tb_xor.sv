@@ -9,23 +9,15 @@ module cl_tb_xor;
   localparam int unsigned Columns = CL_COLUMNS;
   localparam longint unsigned CycleLimit = 2_000_000;
   localparam int unsigned Wait = 20_000;
+  localparam realtime ClockPeriod = 2.6;
 
   typedef bit [CL_Z-1:0] column_t;
   typedef bit [Columns-1:0][CL_Z-1:0] codeword_t;
   typedef bit [9:0] key_t;
 
-  // Clock and reset
-  logic            clk;
-  logic            rst_n;
-  longint unsigned cycle;
-
-  initial begin
-    clk = 1'b0;
-    forever #1.3 clk = ~clk;
-  end
-
-  initial cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
+  // Clock, reset and checks
+  `include "cl_tb_clock.svh"
+  `include "cl_tb_check.svh"
 
   // Seeded generator (xorshift64)
   longint unsigned rng_state;
@@ -109,18 +101,6 @@ module cl_tb_xor;
       .mem_corrected_o  (mem_corrected),
       .mem_uncorrected_o(mem_uncorrected)
   );
-
-  // Results
-  int unsigned failures;
-  int unsigned checks;
-
-  task automatic check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      failures++;
-      $display("FAIL [%0d] %s", cycle, message);
-    end
-  endtask
 
   // Back-pressure of the bench's receivers, in percent of cycles ready
   int unsigned evt_ready_pct;
@@ -1345,8 +1325,6 @@ module cl_tb_xor;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "all";
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ longint'(seed);
-    failures = 0;
-    checks = 0;
     evt_ready_pct = 70;
     rebuild_ready_pct = 70;
     rd_req_ready_pct = 80;
@@ -1357,9 +1335,7 @@ module cl_tb_xor;
     beat = '0;
     abort = '0;
     inject = '0;
-    rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
+    reset_dut(5);
     repeat (5) @(negedge clk);
 
     if (test == "all" || test == "small") test_small();
@@ -1382,8 +1358,9 @@ module cl_tb_xor;
 
     idle(50);
 
-    $display("tb_xor: test %s, seed %0d, %0d checks, %0d failures", test, seed, checks, failures);
-    if (failures != 0) $fatal(1, "FAIL");
+    $display("tb_xor: test %s, seed %0d, %0d checks, %0d failures", test, seed, passed + failed,
+             failed);
+    if (failed != 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
   end
