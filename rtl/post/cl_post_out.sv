@@ -13,6 +13,9 @@
 module cl_post_out
   import cl_pkg::*, cl_code_pkg::*;
 #(
+    localparam int unsigned BurstBeats = 16,
+    localparam int unsigned BurstColumns = BurstBeats * CL_AXI_DATA_BITS / CL_Z,
+    parameter int unsigned QUEUE_COLUMNS = BurstColumns + BurstColumns / 2,
     localparam int unsigned Buffers = 2,
     localparam int unsigned BufferBits = $clog2(Buffers),
     localparam int unsigned CountBits = 16
@@ -71,11 +74,8 @@ module cl_post_out
 
   localparam int unsigned BeatsPerColumn = CL_Z / CL_AXI_DATA_BITS;
   localparam int unsigned PartBits = (BeatsPerColumn > 1) ? $clog2(BeatsPerColumn) : 1;
-  localparam int unsigned BurstBeats = 16;
   localparam int unsigned BurstShift = $clog2(BurstBeats * CL_AXI_STRB_BITS);
-  localparam int unsigned BurstColumns = BurstBeats / BeatsPerColumn;
-  localparam int unsigned QueueColumns = BurstColumns + BurstColumns / 2;
-  localparam int unsigned QueueBits = $clog2(QueueColumns + 1);
+  localparam int unsigned QueueBits = $clog2(QUEUE_COLUMNS + 1);
   localparam int unsigned Requests = (CL_PAYLOAD_BEATS + BurstBeats - 1) / BurstBeats;
   localparam int unsigned LastRequestBeats = CL_PAYLOAD_BEATS - (Requests - 1) * BurstBeats;
   localparam int unsigned RequestBits = $clog2(Requests + 1);
@@ -146,7 +146,7 @@ module cl_post_out
   logic       [QueueBits-1:0] queue_count;
 
   cl_post_buffer #(
-      .QUEUE_COLUMNS(QueueColumns)
+      .QUEUE_COLUMNS(QUEUE_COLUMNS)
   ) u_buffer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -522,5 +522,6 @@ module cl_post_out
   `CL_ASSERT_INIT(cl_post_out_payload_beats,
                   CL_PAYLOAD_BEATS == CL_PAYLOAD_COLUMNS * BeatsPerColumn)
   `CL_ASSERT_INIT(cl_post_out_burst_columns, BurstColumns * BeatsPerColumn == BurstBeats)
+  `CL_ASSERT_INIT(cl_post_out_queue_burst, QUEUE_COLUMNS >= BurstColumns)
 
 endmodule
