@@ -12,7 +12,9 @@
 
 module cl_sense
   import cl_pkg::*;
-(
+#(
+    parameter int unsigned JOBS = CL_JOBS
+) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  cl_cfg_t                                   cfg_i,
@@ -321,7 +323,9 @@ module cl_sense
   cl_slot_t      claim_slot;
   cl_soft_slot_t claim_soft_slot;
 
-  cl_sense_jobs u_jobs (
+  cl_sense_jobs #(
+      .JOBS(JOBS)
+  ) u_jobs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .issue_valid_i    (issue),
