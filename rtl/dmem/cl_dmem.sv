@@ -219,8 +219,9 @@ module cl_dmem
 
   `CL_ASSERT(cl_dmem_one_injection, $onehot0(
                                         {bank_inject_done, emem_inject_done, emem_inject_missed}))
-  `CL_ASSERT(cl_dmem_missed_armed, inject_missed_o |-> inject_i.armed)
-  `CL_ASSERT(cl_dmem_inject_armed, inject_done_o |-> inject_i.armed)
+  `CL_ASSERT(cl_dmem_missed_armed, inject_missed_o |-> $past(inject_i.armed))
+  `CL_ASSERT(cl_dmem_bank_inject_armed, (|bank_inject_done) |-> inject_i.armed)
+  `CL_ASSERT(cl_dmem_emem_inject_armed, (|emem_inject_done) |-> $past(inject_i.armed))
   `CL_ASSERT(cl_dmem_write_loading, bank_wr_valid_i |-> bank_loading[bank_wr_i.bank])
   for (genvar e = 0; e < CL_ENGINES; e++) begin : g_abort_check
     `CL_ASSERT(cl_dmem_abort_release_single, abort_stopped[e] |-> !abort_release_q[e])

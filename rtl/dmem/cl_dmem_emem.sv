@@ -6,7 +6,8 @@
 // bits of the next write into its memory. With at_iter it belongs to the
 // next codeword this engine takes, and only a write of the requested
 // iteration that the engine has decided to run takes it. When that decode
-// ends short of the iteration the request is retired as missed.
+// ends short of the iteration the request is retired as missed. Both reports
+// leave through registers, one cycle after the write or the decode end.
 `include "cl_assert.svh"
 
 module cl_dmem_emem
@@ -43,6 +44,11 @@ module cl_dmem_emem
 
   // Injection
   logic                           inject_ready;
+  logic                           inject_open;
+  logic                           inject_take;
+  logic                           inject_miss;
+  logic                           inject_done_q;
+  logic                           inject_missed_q;
   logic                           iter_request;
   logic                           app_take;
   logic                           q_take;
@@ -63,6 +69,12 @@ module cl_dmem_emem
   assign unused_abort_ack = ^req_i.abort_ack;
 
   assign inject_ready = inject_i.armed && (inject_i.engine == ENGINE);
+
+  // The engine's write enables and iterations arrive late in the cycle, so
+  // the reports are registered rather than passed from port to port. The
+  // request stays armed in the cycle of its report, and nothing may take it
+  // or retire it again then.
+  assign inject_open = inject_ready && !(inject_done_q || inject_missed_q);
   assign iter_request = inject_ready && inject_i.at_iter && (inject_i.mem != CL_MEM_LLR) &&
                         (inject_i.mem <= CL_MEM_ROW);
   assign flip = {inject_i.double_bit, 1'b1};
@@ -84,7 +96,7 @@ module cl_dmem_emem
   assign app_iter_write = req_i.app.we && !req_i.app.init;
   assign decode_end = take_i || (release_i && (release_bank_i == bound_bank_q));
   assign iter_confirmed = bound_q && (inject_i.iter <= confirmed_q);
-  assign inject_missed_o = iter_request && bound_q && decode_end && !inject_done_o;
+  assign inject_miss = inject_open && iter_request && bound_q && decode_end && !inject_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -109,16 +121,29 @@ module cl_dmem_emem
     end
   end
 
-  assign app_take = inject_ready && (inject_i.mem == CL_MEM_APP) && req_i.app.we &&
+  assign app_take = inject_open && (inject_i.mem == CL_MEM_APP) && req_i.app.we &&
                     (!inject_i.at_iter ||
                      (bound_q && app_iter_write && (req_i.app.iter == inject_i.iter)));
-  assign q_take = inject_ready && (inject_i.mem == CL_MEM_Q) && req_i.q.we &&
+  assign q_take = inject_open && (inject_i.mem == CL_MEM_Q) && req_i.q.we &&
                   (!inject_i.at_iter || (iter_confirmed && (req_i.q.iter == inject_i.iter)));
-  assign sign_take = inject_ready && (inject_i.mem == CL_MEM_SIGN) && req_i.sign.we &&
+  assign sign_take = inject_open && (inject_i.mem == CL_MEM_SIGN) && req_i.sign.we &&
                      (!inject_i.at_iter || (iter_confirmed && (req_i.sign.iter == inject_i.iter)));
-  assign row_take = inject_ready && (inject_i.mem == CL_MEM_ROW) && req_i.row.we &&
+  assign row_take = inject_open && (inject_i.mem == CL_MEM_ROW) && req_i.row.we &&
                     (!inject_i.at_iter || (iter_confirmed && (req_i.row.iter == inject_i.iter)));
-  assign inject_done_o = app_take || q_take || sign_take || row_take;
+  assign inject_take = app_take || q_take || sign_take || row_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q   <= 1'b0;
+      inject_missed_q <= 1'b0;
+    end else begin
+      inject_done_q   <= inject_take;
+      inject_missed_q <= inject_miss;
+    end
+  end
+
+  assign inject_done_o   = inject_done_q;
+  assign inject_missed_o = inject_missed_q;
 
   // APP values, one RAM per lane group with its own read request
   logic [CL_LANE_GROUPS-1:0] app_group_corrected;
@@ -268,7 +293,8 @@ module cl_dmem_emem
                                                 req_i.row.we})
   `CL_ASSERT(cl_dmem_emem_one_injection, $onehot0({app_take, q_take, sign_take, row_take}))
   `CL_ASSERT(cl_dmem_emem_missed_alone, inject_missed_o |-> !inject_done_o)
-  `CL_ASSERT(cl_dmem_emem_iter_take_bound, (inject_done_o && inject_i.at_iter) |-> bound_q)
+  `CL_ASSERT(cl_dmem_emem_iter_take_bound, (inject_take && inject_i.at_iter) |-> bound_q)
+  `CL_ASSERT(cl_dmem_emem_report_once, inject_done_q |=> !(inject_done_q || inject_missed_q))
   `CL_ASSERT_KNOWN(cl_dmem_emem_bind_known, {take_i, release_i, bound_q, inject_missed_o})
   `CL_ASSERT(cl_dmem_emem_q_copies, (req_i.q.re == '0) || (req_i.q.re == '1))
   `CL_ASSERT(

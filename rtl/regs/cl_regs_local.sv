@@ -148,7 +148,9 @@ module cl_regs_local
   assign abort_req_tag_o = abort_tag_q;
 
   // Error injection. A write replaces the request whole, and when it comes
-  // in the cycle the old request is applied the new one stays armed.
+  // in the cycle the old request is applied the new one stays armed. cl_dmem
+  // reports an engine memory injection one cycle after it takes it, so a
+  // report in the cycle after a write belongs to the request it replaced.
   assign inject_write = write_i && (addr_i == CL_REG_ERR_INJECT);
   assign inject_new = '{
           armed: wdata_i[CL_INJECT_ARM_BIT],
@@ -160,7 +162,7 @@ module cl_regs_local
       };
   assign inject_ok = (32'(inject_new.iter) <= CL_INJECT_ITER_MAX)
                      && (CL_XOR_EN || (inject_new.mem != CL_MEM_XOR));
-  assign inject_applied = inject_done_i && inject_q.armed;
+  assign inject_applied = inject_done_i;
 
   // A request an iteration-bound decode did not reach is retired as missed
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,9 +175,9 @@ module cl_regs_local
       if (inject_write && inject_ok) begin
         inject_q <= inject_new;
         inject_missed_q <= 1'b0;
-      end else if (inject_done_i) begin
+      end else if (inject_done_i && !inject_fresh_q) begin
         inject_q.armed <= 1'b0;
-      end else if (inject_missed_i && inject_q.armed) begin
+      end else if (inject_missed_i && inject_q.armed && !inject_fresh_q) begin
         inject_q.armed  <= 1'b0;
         inject_missed_q <= 1'b1;
       end
