@@ -37,6 +37,7 @@ rtl/axi/cl_axi_wr_buffer.sv
 rtl/sched/cl_sched.sv
 rtl/sched/cl_sched_abort.sv
 rtl/sched/cl_sched_cmd.sv
+rtl/sched/cl_sched_core.sv
 rtl/sched/cl_sched_cpl.sv
 rtl/sched/cl_sched_ctx.sv
 rtl/sched/cl_sched_desc.sv
