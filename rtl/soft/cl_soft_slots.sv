@@ -12,6 +12,7 @@
 module cl_soft_slots
   import cl_pkg::*;
 #(
+    parameter int unsigned SLOTS = CL_SOFT_SLOTS,
     localparam int unsigned Words = CL_N / CL_AXI_DATA_BITS,
     localparam int unsigned WordBits = $clog2(Words)
 ) (
@@ -44,7 +45,8 @@ module cl_soft_slots
     output cl_mem_events_t                      mem_uncorrected_o
 );
 
-  localparam int unsigned Slots = CL_SOFT_SLOTS;
+  localparam int unsigned Slots = SLOTS;
+  localparam int unsigned SlotBits = $clog2(Slots);
   localparam int unsigned Planes = CL_SOFT_PLANES;
   localparam int unsigned Senses = CL_SOFT_SENSES;
   localparam int unsigned HalfBits = CL_SENSE_DATA_BITS;
@@ -56,14 +58,18 @@ module cl_soft_slots
   typedef logic [SenseBits-1:0] sense_t;
   typedef logic [WordBits-1:0] word_t;
 
+  // Slot of the planes. A layout build with fewer than CL_SOFT_SLOTS slots
+  // keeps the low slot numbers only.
+  typedef logic [SlotBits-1:0] slot_index_t;
+
   // One word on its way to the RAM
   typedef struct packed {
-    cl_soft_slot_t slot;
-    plane_t        plane;
-    word_t         word;
-    cl_jobref_t    owner;
-    logic          merge;
-    cl_beat_t      data;
+    slot_index_t slot;
+    plane_t      plane;
+    word_t       word;
+    cl_jobref_t  owner;
+    logic        merge;
+    cl_beat_t    data;
   } word_entry_t;
 
   // Ownership and per-sense state
@@ -73,7 +79,7 @@ module cl_soft_slots
   cl_soft_valid_t [   Slots-1:0] begun_q;
 
   // Tap decode
-  cl_soft_slot_t                 tap_slot;
+  slot_index_t                   tap_slot;
   sense_t                        tap_sense;
   sense_t                        tap_partner;
   plane_t                        tap_plane;
@@ -89,7 +95,7 @@ module cl_soft_slots
   logic                          expect_odd_q;
   logic           [HalfBits-1:0] low_q;
 
-  assign tap_slot = tap_i.soft_slot;
+  assign tap_slot = slot_index_t'(tap_i.soft_slot);
   assign tap_soft = (tap_i.role >= CL_ROLE_SOFT_BASE)
                  && (tap_i.role < CL_ROLE_SOFT_BASE + cl_role_t'(Senses));
   assign tap_sense = tap_soft ? sense_t'(tap_i.role - CL_ROLE_SOFT_BASE) : '0;
@@ -154,7 +160,7 @@ module cl_soft_slots
       for (int unsigned s = 0; s < Slots; s++) begin
         if (flush[s]) begin
           filled_q[s] <= '0;
-        end else if (tap_pair && !tap_merge && (tap_slot == cl_soft_slot_t'(s))) begin
+        end else if (tap_pair && !tap_merge && (tap_slot == slot_index_t'(s))) begin
           filled_q[s][tap_plane] <= {1'b0, tap_word} + 1'b1;
         end
       end
@@ -200,13 +206,15 @@ module cl_soft_slots
   end
 
   // Loader reads wait for a cycle in which the tap leaves the slot alone
-  logic                        rd_blocked;
-  logic          [Latency-1:0] rd_issued_q;
-  cl_soft_slot_t               rd_slot_q   [Latency];
-  logic          [ Planes-1:0] rd_planes_q [Latency];
+  slot_index_t               rd_slot;
+  logic                      rd_blocked;
+  logic        [Latency-1:0] rd_issued_q;
+  slot_index_t               rd_slot_q   [Latency];
+  logic        [ Planes-1:0] rd_planes_q [Latency];
 
-  assign rd_blocked = tap_read && (tap_slot == rd_slot_i);
-  assign rd_gnt_o   = rd_req_i && !rd_blocked;
+  assign rd_slot = slot_index_t'(rd_slot_i);
+  assign rd_blocked = tap_read && (tap_slot == rd_slot);
+  assign rd_gnt_o = rd_req_i && !rd_blocked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,7 +225,7 @@ module cl_soft_slots
   end
 
   always_ff @(posedge clk_i) begin
-    rd_slot_q[0]   <= rd_slot_i;
+    rd_slot_q[0]   <= rd_slot;
     rd_planes_q[0] <= rd_planes_i;
     rd_slot_q[1]   <= rd_slot_q[0];
     rd_planes_q[1] <= rd_planes_q[0];
@@ -249,9 +257,8 @@ module cl_soft_slots
       logic write_hit;
       logic load_hit;
 
-      assign tap_hit = tap_read && (tap_slot == cl_soft_slot_t'(s)) && (tap_plane == plane_t'(p));
-      assign write_hit = s2_write && (s2_q.slot == cl_soft_slot_t'(s))
-                      && (s2_q.plane == plane_t'(p));
+      assign tap_hit = tap_read && (tap_slot == slot_index_t'(s)) && (tap_plane == plane_t'(p));
+      assign write_hit = s2_write && (s2_q.slot == slot_index_t'(s)) && (s2_q.plane == plane_t'(p));
       assign load_hit = rd_gnt_o && (rd_slot_i == cl_soft_slot_t'(s)) && rd_planes_i[p];
 
       cl_ram_ecc_1r1w #(
@@ -304,7 +311,7 @@ module cl_soft_slots
       for (int unsigned s = 0; s < Slots; s++) begin
         if (claim_valid_i && (claim_i.slot == cl_soft_slot_t'(s))) begin
           poisoned_q[s] <= 1'b0;
-        end else if (merge_uncorrected && s2_write && (s2_q.slot == cl_soft_slot_t'(s))) begin
+        end else if (merge_uncorrected && s2_write && (s2_q.slot == slot_index_t'(s))) begin
           poisoned_q[s] <= 1'b1;
         end
       end
@@ -342,7 +349,7 @@ module cl_soft_slots
           claimed_q[s] <= 1'b0;
           valid_q[s]   <= '0;
           begun_q[s]   <= '0;
-        end else if (tap_slot == cl_soft_slot_t'(s)) begin
+        end else if (tap_slot == slot_index_t'(s)) begin
           if (tap_data) begun_q[s][tap_sense] <= 1'b1;
           if (tap_end_good) valid_q[s][tap_sense] <= 1'b1;
         end
@@ -350,13 +357,19 @@ module cl_soft_slots
     end
   end
 
-  assign valid_o = valid_q;
-  assign owner_o = owner_q;
+  always_comb begin
+    valid_o = '0;
+    owner_o = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      valid_o[s] = valid_q[s];
+      owner_o[s] = owner_q[s];
+    end
+  end
 
   // Checks
-  logic          [WordBits-1:0] low_word_q;
-  logic                         wrote_q;
-  cl_soft_slot_t                wrote_slot_q;
+  logic        [WordBits-1:0] low_word_q;
+  logic                       wrote_q;
+  slot_index_t                wrote_slot_q;
 
   always_ff @(posedge clk_i) begin
     if (tap_data && !tap_odd) low_word_q <= tap_word;
@@ -377,8 +390,8 @@ module cl_soft_slots
   `CL_ASSERT_STABLE(cl_soft_slots_tap_stable, tap_valid_i, tap_ready_o, tap_i)
   `CL_ASSERT(
       cl_soft_slots_one_owner,
-      claim_valid_i |-> (!claimed_q[claim_i.slot] || (owner_q[claim_i.slot] == claim_i.owner)))
-  `CL_ASSERT(cl_soft_slots_release_held, release_valid_i |-> claimed_q[release_i])
+      claim_valid_i |-> (!claimed_q[slot_index_t'(claim_i.slot)] || (owner_q[slot_index_t'(claim_i.slot)] == claim_i.owner)))
+  `CL_ASSERT(cl_soft_slots_release_held, release_valid_i |-> claimed_q[slot_index_t'(release_i)])
   `CL_ASSERT(cl_soft_slots_claim_or_release,
              !(claim_valid_i && release_valid_i && (claim_i.slot == release_i)))
   `CL_ASSERT(cl_soft_slots_beat_range,
@@ -393,10 +406,12 @@ module cl_soft_slots
   // the RAM wrapper holds for one cycle
   `CL_ASSERT(
       cl_soft_slots_read_settled,
-      rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot_i)) || (s2_valid_q && (s2_q.slot == rd_slot_i)) || (wrote_q && (wrote_slot_q == rd_slot_i))))
+      rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot)) || (s2_valid_q && (s2_q.slot == rd_slot)) || (wrote_q && (wrote_slot_q == rd_slot))))
   `CL_ASSERT(cl_soft_slots_read_planes, rd_req_i |-> rd_planes_i[0])
   `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
   `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
   `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
+  `CL_ASSERT_INIT(cl_soft_slots_count,
+                  (Slots >= 2) && (Slots <= CL_SOFT_SLOTS) && ((1 << SlotBits) == Slots))
 
 endmodule
