@@ -1405,8 +1405,14 @@ Error injection
 ^^^^^^^^^^^^^^^
 
 An armed ``cl_inject_t`` from cl_regs names the memory and the engine.
-cl_dmem raises ``inject_done_o`` in the cycle of the write that takes the
-flip, and cl_regs disarms in that edge, so exactly one write is hit.
+For an LLR bank, cl_dmem raises ``inject_done_o`` in the cycle of the write
+that takes the flip, and cl_regs disarms in that edge, so exactly one write
+is hit. For the APP, Q FIFO, edge sign and compressed row memories the report
+(``inject_done_o`` or ``inject_missed_o``) comes from a register one cycle
+later, because the engine's write enables and iterations arrive late in the
+cycle. These memories take no second write while their report is on its way.
+A report in the cycle after an ``ERR_INJECT`` write belongs to the request
+that the write replaced, so cl_regs leaves the new request armed.
 
 * LLR bank: the next load write into either bank of that engine.
 * APP, Q FIFO, edge signs, compressed rows: the next write, or with
