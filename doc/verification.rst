@@ -893,27 +893,31 @@ time.
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 32 s
+     - 30 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
-       unclaimed count equals beats taken minus beats claimed; the client is
-       ready exactly when the block is live and has room
+       unclaimed count equals beats taken minus beats claimed, less the beat
+       taken in the cycle before, which is still being written; the client
+       is ready exactly when the block is live and has room
      - a burst claims only buffered beats, and the W side reads only
-       claimed ones
+       claimed ones; the RAM is read with every read and at will in between
      - PDR
-     - 29 s
+     - 54 s
    * - ``fv_axi_wr``
      - cl_axi_wr, 2 clients, 4 buffered beats each, 2 bursts outstanding
        per client, requests of 1 to 4 beats near a 4 KB boundary
      - every write response is matched to its request: a client's response
        is shown exactly when the B responses of all the bursts of an earlier
        request have come, in order, with the error set when any of them had
-       SLVERR or DECERR
+       SLVERR or DECERR. In ``fv_sim_block`` only, W beats also carry each
+       client's beats in order and in the order of the write addresses
+       (PDR did not settle that within the time-out)
      - a B response only for a burst whose address was taken, in order per
-       ID
+       ID; a burst is allowed only while fewer than 4 bursts wait for their
+       W data, the depth of the burst order queue
      - PDR
-     - 4 s
+     - 8 s
    * - ``fv_vref_search``
      - cl_vref_search at Z = 256 (15-bit counts), one search from reset
      - the request is taken, the response comes exactly 27 cycles later

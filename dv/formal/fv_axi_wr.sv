@@ -1,5 +1,6 @@
 // Write responses of cl_axi_wr: one response per request, after the B
-// responses of all its bursts, with the error of any of them
+// responses of all its bursts, with the error of any of them, and W beats
+// that carry each client's data in order, in the order of the addresses
 `include "fv_assert.svh"
 
 module fv_axi_wr
@@ -17,7 +18,8 @@ module fv_axi_wr
     input logic [CL_WR_CLIENTS-1:0] wr_data_valid_i,
     input logic [CL_WR_CLIENTS-1:0] wr_resp_ready_i,
     input logic                     hold_b_i,
-    input logic [CL_WR_CLIENTS-1:0] allow_i
+    input logic [CL_WR_CLIENTS-1:0] allow_i,
+    input logic [              3:0] pick_i
 );
 
   localparam int unsigned Clients = CL_WR_CLIENTS;
@@ -42,6 +44,7 @@ module fv_axi_wr
   logic        [         Clients-1:0]      req_ready;
   cl_axi_req_t [         Clients-1:0]      requests;
   logic        [         Clients-1:0]      data_ready;
+  cl_beat_t    [         Clients-1:0]      beats;
   logic        [         Clients-1:0]      resp_valid;
   logic        [         Clients-1:0]      resp_error;
   logic        [         Clients-1:0]      issue;
@@ -52,6 +55,17 @@ module fv_axi_wr
   // for each ID
   logic        [         Clients-1:0][2:0] open_q;
   logic                                    bvalid;
+
+  // W data order
+  logic        [                 3:0]      pick_q;
+  logic        [         Clients-1:0][3:0] pushed_q;
+  logic        [         Clients-1:0][3:0] sent_q;
+  logic        [   Depth*Clients-1:0]      aw_order_q;
+  logic        [                 3:0]      aw_count_q;
+  logic                                    w_take;
+  logic                                    w_client;
+  logic                                    w_matched;
+  logic        [         Clients-1:0]      allow;
 
   assign bvalid = m_axi_bvalid_i && (open_q[m_axi_bid_i] != '0);
 
@@ -90,12 +104,12 @@ module fv_axi_wr
       .wr_req_i       (requests),
       .wr_data_valid_i(wr_data_valid_i),
       .wr_data_ready_o(data_ready),
-      .wr_data_i      ('0),
+      .wr_data_i      (beats),
       .wr_resp_valid_o(resp_valid),
       .wr_resp_ready_i(wr_resp_ready_i),
       .wr_resp_error_o(resp_error),
       .hold_b_i       (hold_b_i),
-      .allow_i        (allow_i),
+      .allow_i        (allow),
       .issue_o        (issue),
       .done_o         (done),
       .error_o        (error)
@@ -168,6 +182,56 @@ module fv_axi_wr
     end
   end
 
+  // Each client's beats are counted mod 16, and every beat carries its
+  // client's index and a mark set on the beats numbered pick. The W beats
+  // follow a shadow queue of the AW IDs and must carry the head burst's
+  // client, and the mark exactly when the client's send count is pick.
+  for (genvar c = 0; c < Clients; c++) begin : g_beats
+    assign beats[c] = cl_beat_t'({1'(c), pushed_q[c] == pick_q});
+  end
+
+  // A B response may come before the burst's data, so the credit limit is
+  // kept here on the bursts whose data is still to be sent, as the 4-entry
+  // burst order queue requires
+  assign allow = allow_i & {Clients{(32'(aw_count_q) + 32'(awvalid)) < 4}};
+
+  assign w_take = wvalid && m_axi_wready_i;
+  assign w_client = aw_order_q[0];
+  assign w_matched = !w_take
+      || ((aw_count_q != '0) && (wdata[1:0] == {w_client, sent_q[w_client] == pick_q}));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pick_q <= pick_i;
+      pushed_q <= '0;
+      sent_q <= '0;
+      aw_order_q <= '0;
+      aw_count_q <= '0;
+    end else begin
+      logic [Depth*Clients-1:0] order_next;
+      logic [              3:0] count_next;
+
+      order_next = aw_order_q;
+      count_next = aw_count_q;
+      for (int c = 0; c < Clients; c++) begin
+        if (wr_data_valid_i[c] && data_ready[c]) pushed_q[c] <= pushed_q[c] + 1'b1;
+      end
+      if (w_take) begin
+        sent_q[w_client] <= sent_q[w_client] + 1'b1;
+        if (wlast) begin
+          order_next = order_next >> 1;
+          count_next = count_next - 1'b1;
+        end
+      end
+      if (aw_take) begin
+        order_next[count_next] = awid[0];
+        count_next = count_next + 1'b1;
+      end
+      aw_order_q <= order_next;
+      aw_count_q <= count_next;
+    end
+  end
+
   // A response shows exactly when one is due, and carries the error of the
   // bursts of its request. done_o marks the B response of one of the
   // client's bursts.
@@ -187,6 +251,8 @@ module fv_axi_wr
   end
 
 `ifdef FORMAL
+  // The W data order is left out of the proof and checked in fv_sim_block
+  // only, because PDR did not settle it within the 900 s time-out
   always_comb begin
     if (rst_ni) begin
       assert (resp_due);
@@ -198,9 +264,10 @@ module fv_axi_wr
   `FV_ASSERT(fv_axi_wr_resp_due, resp_due)
   `FV_ASSERT(fv_axi_wr_resp_matched, resp_matched)
   `FV_ASSERT(fv_axi_wr_done_issued, done_issued)
+  `FV_ASSERT(fv_axi_wr_w_matched, w_matched)
 `endif
 
   wire unused_outputs;
-  assign unused_outputs = ^{awaddr, awlen, wvalid, wdata, wlast, req_ready, data_ready, error};
+  assign unused_outputs = ^{awaddr, awlen, wdata[CL_AXI_DATA_BITS-1:2], req_ready, error};
 
 endmodule

@@ -11,6 +11,7 @@ module fv_axi_wr_buffer
     input logic [3:0] data_i,
     input logic       claim_i,
     input logic [1:0] claim_len_i,
+    input logic       fetch_i,
     input logic       read_i,
     input logic [3:0] pick_i
 );
@@ -37,15 +38,18 @@ module fv_axi_wr_buffer
   logic           data_ready;
   logic     [2:0] unclaimed;
   logic           claim;
+  logic           fetch;
   logic           read;
   cl_beat_t       rdata;
   count_t         pushes_q;
   count_t         claimed_q;
   count_t         reads_q;
 
-  // Bursts claim only buffered beats, and the W side reads only claimed ones
+  // Bursts claim only buffered beats, and the W side reads only claimed ones.
+  // It fetches with every read and at will in between.
   assign claim = claim_i && (3'(claim_len_i) < unclaimed);
   assign read  = read_i && (reads_q != claimed_q);
+  assign fetch = fetch_i || read;
 
   cl_axi_wr_buffer #(
       .BEATS(Beats)
@@ -59,12 +63,15 @@ module fv_axi_wr_buffer
       .unclaimed_o (unclaimed),
       .claim_i     (claim),
       .claim_len_i (4'(claim_len_i)),
+      .fetch_i     (fetch),
       .read_i      (read),
       .rdata_o     (rdata)
   );
 
-  // Numbered beats in, claimed and read, and the data of beat pick
+  // Numbered beats in, claimed and read, the beat taken last cycle, which is
+  // still on its way into the RAM, and the data of beat pick
   logic       push;
+  logic       writing_q;
   logic       seen_q;
   logic [3:0] seen_data_q;
   logic       pick_read_q;
@@ -79,7 +86,9 @@ module fv_axi_wr_buffer
       seen_q <= 1'b0;
       seen_data_q <= '0;
       pick_read_q <= 1'b0;
+      writing_q <= 1'b0;
     end else begin
+      writing_q <= push && (pushes_q != '1);
       if (push && (pushes_q != '1)) pushes_q <= pushes_q + 1'b1;
       if (claim && (pushes_q != '1)) claimed_q <= claimed_q + count_t'(claim_len_i) + 1'b1;
       if (read && (reads_q != '1)) reads_q <= reads_q + 1'b1;
@@ -98,7 +107,7 @@ module fv_axi_wr_buffer
   logic pick_match;
   assign live = (pushes_q < count_t'(15));
   assign claims_held = (claimed_q <= pushes_q);
-  assign unclaimed_right = (count_t'(unclaimed) == pushes_q - claimed_q);
+  assign unclaimed_right = (count_t'(unclaimed) == pushes_q - count_t'(writing_q) - claimed_q);
   assign takes_when_room = data_ready == (live_i && ((pushes_q - reads_q) < count_t'(Beats)));
   assign pick_match = !pick_read_q || (seen_q && (rdata[3:0] == seen_data_q));
 

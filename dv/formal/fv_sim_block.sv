@@ -215,6 +215,7 @@ module fv_sim_block
   logic [3:0] wr_data = '0;
   logic       wr_claim = 1'b0;
   logic [1:0] wr_claim_len = '0;
+  logic       wr_fetch = 1'b0;
   logic       wr_read = 1'b0;
   logic       wr_restart = 1'b0;
   logic [3:0] wr_pick = '0;
@@ -227,6 +228,7 @@ module fv_sim_block
       .data_i      (wr_data),
       .claim_i     (wr_claim),
       .claim_len_i (wr_claim_len),
+      .fetch_i     (wr_fetch),
       .read_i      (wr_read),
       .pick_i      (wr_pick)
   );
@@ -244,6 +246,7 @@ module fv_sim_block
   logic [CL_WR_CLIENTS-1:0] axi_resp_ready = '0;
   logic                     axi_hold_b = 1'b0;
   logic [CL_WR_CLIENTS-1:0] axi_allow = '0;
+  logic [              3:0] axi_pick = '0;
 
   fv_axi_wr u_axi_wr (
       .clk_i              (clk),
@@ -258,7 +261,8 @@ module fv_sim_block
       .wr_data_valid_i    (axi_data_valid),
       .wr_resp_ready_i    (axi_resp_ready),
       .hold_b_i           (axi_hold_b),
-      .allow_i            (axi_allow)
+      .allow_i            (axi_allow),
+      .pick_i             (axi_pick)
   );
 
   // cl_vref_search, a search alone and one behind another
@@ -310,6 +314,7 @@ module fv_sim_block
   int rd_picks = 0;
   int wr_picks = 0;
   int write_responses = 0;
+  int w_marks = 0;
   int vref_searches = 0;
   int vref_behind_searches = 0;
   int vref_ties = 0;
@@ -325,6 +330,7 @@ module fv_sim_block
     if (u_rd.pop && (u_rd.beats_out_q == 5'(u_rd.pick_q))) rd_picks++;
     if (u_wr.pick_read_q) wr_picks++;
     if ((u_axi_wr.resp_valid & u_axi_wr.wr_resp_ready_i) != '0) write_responses++;
+    if (u_axi_wr.w_take && u_axi_wr.wdata[0]) w_marks++;
     if (u_vref.rst_ni && u_vref.response_due) begin
       logic tied;
       tied = 1'b0;
@@ -458,6 +464,7 @@ module fv_sim_block
     wr_claim = ($urandom_range(0, 2) == 0);
     wr_claim_len = 2'($urandom);
     wr_read = ($urandom_range(0, 1) == 0);
+    wr_fetch = ($urandom_range(0, 1) == 0);
 
     // Requests near a 4 KB boundary, so some of them split
     axi_awready = ($urandom_range(0, 2) != 0);
@@ -474,6 +481,7 @@ module fv_sim_block
     axi_resp_ready = CL_WR_CLIENTS'($urandom);
     axi_hold_b = ($urandom_range(0, 7) == 0);
     axi_allow = CL_WR_CLIENTS'($urandom);
+    axi_pick = 4'($urandom);
 
     // One search every 32 cycles, and a pair every 64. Counts of a narrow
     // range make ties common, and centers near the ends make the offsets
@@ -512,6 +520,7 @@ module fv_sim_block
           ctrl_aborts, rd_picks, wr_picks, write_responses);
       $display("fv_sim_block: %0d hard queue picks popped, %0d pushes refused by a full hard queue",
                hard_picks, hard_full);
+      $display("fv_sim_block: %0d marked W beats", w_marks);
       $display("fv_sim_block: %0d valley searches, %0d of them with a tie, %0d behind another",
                vref_searches, vref_ties, vref_behind_searches);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);

@@ -2,8 +2,8 @@
 //
 // Each read client has a request front end and a read buffer. A burst is
 // issued only when its client's buffer has room for all its beats, which is
-// reserved as the burst is issued. R beats are routed to the buffer named by
-// RID.
+// reserved as the burst is issued. R beats are registered once and then
+// routed to the buffer named by RID.
 `include "cl_assert.svh"
 
 module cl_axi_rd
@@ -49,20 +49,24 @@ module cl_axi_rd
   typedef logic [FreeBits-1:0] free_t;
 
   // Request side
-  logic  [CL_RD_CLIENTS-1:0]      grant;
-  logic  [CL_RD_CLIENTS-1:0][3:0] burst_len;
-  logic  [CL_RD_CLIENTS-1:0]      burst_last;
-  free_t [CL_RD_CLIENTS-1:0]      free;
-  logic  [CL_RD_CLIENTS-1:0]      record_space;
+  logic     [ CL_RD_CLIENTS-1:0]      grant;
+  logic     [ CL_RD_CLIENTS-1:0][3:0] burst_len;
+  logic     [ CL_RD_CLIENTS-1:0]      burst_last;
+  free_t    [ CL_RD_CLIENTS-1:0]      free;
+  logic     [ CL_RD_CLIENTS-1:0]      record_space;
 
-  // R routing
-  logic                           r_take;
-  logic                           r_error;
-  logic  [CL_RD_CLIENTS-1:0]      beat_valid;
-  logic  [CL_RD_CLIENTS-1:0]      burst_error;
+  // R input stage and routing
+  logic                               r_take;
+  logic                               r_valid_q;
+  logic     [CL_AXI_ID_BITS-1:0]      r_id_q;
+  cl_beat_t                           r_data_q;
+  logic                               r_error_q;
+  logic                               r_last_q;
+  logic     [ CL_RD_CLIENTS-1:0]      beat_valid;
+  logic     [ CL_RD_CLIENTS-1:0]      burst_error;
 
   // The EXOKAY bit is not used
-  wire                            unused_resp;
+  wire                                unused_resp;
   assign unused_resp = m_axi_rresp_i[0];
 
   // Request fronts and AR channel
@@ -103,9 +107,9 @@ module cl_axi_rd
       .reserve_len_i (burst_len[c]),
       .reserve_last_i(burst_last[c]),
       .beat_valid_i  (beat_valid[c]),
-      .beat_data_i   (m_axi_rdata_i),
-      .beat_error_i  (r_error),
-      .beat_last_i   (m_axi_rlast_i),
+      .beat_data_i   (r_data_q),
+      .beat_error_i  (r_error_q),
+      .beat_last_i   (r_last_q),
       .burst_error_o (burst_error[c]),
       .data_valid_o  (rd_data_valid_o[c]),
       .data_ready_i  (rd_data_ready_i[c]),
@@ -118,19 +122,42 @@ module cl_axi_rd
   // R channel never stalls, the buffers hold every issued beat
   assign m_axi_rready_o = live_i;
   assign r_take = m_axi_rvalid_i && m_axi_rready_o;
-  assign r_error = m_axi_rresp_i[1];
+
+  // R beats are registered before they reach the buffer RAMs, so that no
+  // RAM pin is driven straight from a port. This returns a burst's credit a
+  // cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_id_q <= '0;
+      r_error_q <= 1'b0;
+      r_last_q <= 1'b0;
+    end else begin
+      r_valid_q <= r_take;
+      if (r_take) begin
+        r_id_q <= m_axi_rid_i;
+        r_error_q <= m_axi_rresp_i[1];
+        r_last_q <= m_axi_rlast_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_data_q <= m_axi_rdata_i;
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < CL_RD_CLIENTS; c++) begin
-      beat_valid[c] = r_take && (m_axi_rid_i == CL_AXI_ID_BITS'(c));
+      beat_valid[c] = r_valid_q && (r_id_q == CL_AXI_ID_BITS'(c));
     end
   end
 
   assign issue_o = grant;
-  assign done_o  = beat_valid & {CL_RD_CLIENTS{m_axi_rlast_i}};
+  assign done_o  = beat_valid & {CL_RD_CLIENTS{r_last_q}};
   assign error_o = ((done_o & burst_error) != '0);
 
   `CL_ASSERT(cl_axi_rd_rid_known, r_take |-> (32'(m_axi_rid_i) < CL_RD_CLIENTS))
+  `CL_ASSERT(cl_axi_rd_stage_routed, r_valid_q |-> $onehot(beat_valid))
   `CL_ASSERT(cl_axi_rd_quiet_before_live,
              !live_i |-> !(m_axi_arvalid_o || m_axi_rready_o || (rd_req_ready_o != '0)))
   for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client_check

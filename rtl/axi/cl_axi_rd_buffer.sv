@@ -74,6 +74,7 @@ module cl_axi_rd_buffer
   logic                              record_ready;
 
   // Output queue
+  logic                              fetch;
   logic                              read_beat;
   logic                              in_flight_q;
   logic                              in_flight_last_q;
@@ -93,7 +94,7 @@ module cl_axi_rd_buffer
     .WIDTH(CL_AXI_DATA_BITS)
   ) u_ram (
     .clk_i  (clk_i),
-    .re_i   (read_beat),
+    .re_i   (fetch),
     .raddr_i(read_ptr_q[BeatPtrBits-1:0]),
     .rdata_o(ram_rdata),
     .we_i   (beat_valid_i),
@@ -108,6 +109,12 @@ module cl_axi_rd_buffer
   assign out_pop = data_valid_o && data_ready_i;
   assign read_beat = record_ready
                      && ((32'(out_count) + 32'(in_flight_q)) < (OutDepth + 32'(out_pop)));
+
+  // The RAM reads the next beat whenever one is waiting, and the beat counts
+  // as read only when read_beat takes it. This keeps the client's ready off
+  // the RAM pins, at the cost of repeated reads of one beat while the client
+  // stalls with the queue full.
+  assign fetch = record_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,6 +210,7 @@ module cl_axi_rd_buffer
              beat_valid_i |-> (beat_last_i == (response_beat_q == response_len)))
   `CL_ASSERT(cl_axi_rd_buffer_records, (issue_ptr_q - drain_ptr_q) <= record_ptr_t'(RECORDS))
   `CL_ASSERT(cl_axi_rd_buffer_out_room, in_flight_q |-> out_push_ready)
+  `CL_ASSERT(cl_axi_rd_buffer_read_fetched, read_beat |-> fetch)
 `else
   wire unused_out_ready;
   assign unused_out_ready = out_push_ready;

@@ -90,6 +90,7 @@ module cl_axi_wr
   logic     [                      3:0]                           w_beat_q;
   logic                                                           w_read;
   logic                                                           w_burst_end;
+  logic     [        CL_WR_CLIENTS-1:0]                           buffer_fetch;
   logic     [        CL_WR_CLIENTS-1:0]                           buffer_read;
   logic                                                           w_pop;
   logic                                                           w_push_ready;
@@ -155,6 +156,7 @@ module cl_axi_wr
       .unclaimed_o (unclaimed[c]),
       .claim_i     (grant[c]),
       .claim_len_i (burst_len[c]),
+      .fetch_i     (buffer_fetch[c]),
       .read_i      (buffer_read[c]),
       .rdata_o     (buffer_rdata[c])
     );
@@ -221,7 +223,8 @@ module cl_axi_wr
 
   always_comb begin
     for (int unsigned c = 0; c < CL_WR_CLIENTS; c++) begin
-      buffer_read[c] = w_read && (order_head.client == client_t'(c));
+      buffer_fetch[c] = order_valid && (order_head.client == client_t'(c));
+      buffer_read[c]  = w_read && (order_head.client == client_t'(c));
     end
   end
 
