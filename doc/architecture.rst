@@ -430,10 +430,10 @@ uses at most 24. One ID per client keeps each client's responses in order.
 
 No macro pin of cl_axi is driven straight from a port. R beats and the write
 clients' beats pass one register before they are written into the buffers,
-so a read burst reaches its client, and a write burst can be issued, one
-cycle later than without it. The buffers are read whenever a beat is waiting,
-and the client's ready or WREADY only decides whether that read is used, so
-the read enables come from registers too.
+which adds a cycle before a read burst reaches its client and before a write
+burst can be issued. The buffers are read whenever a beat is waiting, and the
+client's ready or WREADY only decides whether that read is used, so the read
+enables come from registers too.
 
 Sense unit
 ----------
