@@ -298,6 +298,19 @@ Tests
        first stripe's last member, as it arrives in the buffer model. The
        run passes only when the monitor flags that slot exactly once and no
        other check fails, and that one expected failure is then taken back
+   * - top ``staging_failed_sense`` and ``staging_failed_sense_clean``
+     - the staging monitor behind a failed sense. After a three-member
+       stripe has delivered, member 0 of a six-member stripe fails on its
+       first beat while the responses of the other members are withheld, so
+       the step fails with reason SENSE. The withheld members are then
+       released and staged while the context is in quarantine, and each of
+       their fills starts while the failed response is still the oldest
+       pending one of the context. ``staging_failed_sense`` overwrites the
+       first of those fills with the sense data of the first stripe's last
+       member and passes only when the monitor flags that slot exactly once
+       and no other check fails. ``staging_failed_sense_clean`` runs the
+       same sequence without the fault, in which at least one fill must
+       start behind the failed response and be tied by its data
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
@@ -472,18 +485,36 @@ then compares the slot with the sense data it was staged from, so a slot
 reused between the two loads fails the test (design review S3).
 
 The staging monitor ties each slot fill to the sense response it came
-from, not to the newest response of the context. The block stages
-responses in stream order, so the responses of a context that have started
-on the sense stream are queued, and a write at beat 0 of a slot takes the
-oldest of them. The members of an aborted stripe that were already sent
-are staged while the context stays in quarantine, and their staging writes
-often end after the next member's response has started, which is why the
-newest response cannot be used. A failed response may stage nothing, so
-when the oldest queued response failed, the fill goes to the first later
-good response whose data the first burst holds. A fully written slot is
-then compared beat by beat with that response's sense data. In a
-stripe the member decode that takes an LLR flip depends on the engine it
-runs on, so that case is checked for status, step XOR and reason MEMORY
+from, not to the newest response of the context. The members of an aborted
+stripe that were already sent are staged while the context stays in
+quarantine, and their staging writes often end after the next member's
+response has started, which is why the newest response cannot be used.
+The block stages responses in stream order and stages every good one, so
+the responses of a context that have started on the sense stream are
+queued, and a write at beat 0 of a slot takes the oldest of them. A failed
+response may stage nothing, so when the oldest one failed, the fill goes to
+the first response in stream order whose sense data the first burst holds
+on every beat that the response had completed on the stream by the time the
+burst was written. That must be every beat of the burst for a good response
+and at least one for a failed one. A first burst that holds the data of
+none of them is a failure, so a wrong write behind a failed sense is caught
+like any other. The channel model counts the beats of every response as the
+port takes them.
+
+A fully written slot is then compared beat by beat with its response's
+sense data. A fill that is never loaded, which is that of a failed response
+or of a sweep or soft sense in the scratch slot, is compared burst by burst
+as it is written, because a later fill can overwrite it. A failed response
+ends after any number of stream beats, and the interface does not say what
+the block writes in place of the 256-bit beats that the response never
+completed. On this tree the rest of such a burst holds zeros (seen in
+``errors`` at Z = 256). Those beats are counted and not compared, so a
+wrong write there is not caught, and neither is one in a fill whose first
+burst got SLVERR behind a failed response, because it leaves no data to
+tie.
+
+In a stripe the member decode that takes an LLR flip depends on the engine
+it runs on, so that case is checked for status, step XOR and reason MEMORY
 only.
 
 The error log must hold one code 9 entry per double-bit error, one code 10

@@ -208,12 +208,13 @@ package cl_tb_pkg;
   } nand_addr_t;
 
 
-  // One sense request as the channel model saw it
+  // One sense request as the channel model saw it; serial numbers the requests of the run
   typedef struct {
     longint unsigned cycle;
     cl_sense_req_t   req;
     nand_addr_t      address;
     int              index;
+    int              serial;
     sense_fault_e    fault;
     bit              answered;
   } sense_request_t;

@@ -44,6 +44,8 @@ module cl_tb_sense
   sense_request_t  requests            [       $];
   sense_request_t  request_log         [       $];
   sense_request_t  start_log           [       $];
+  // Stream beats taken so far of each answered request, by serial
+  int              beats_taken         [int];
   response_end_t   end_log             [       $];
   response_t       stale_q             [       $];
   int              die_q               [    Dies]         [$];
@@ -162,6 +164,7 @@ module cl_tb_sense
     entry.address = request_address(req);
     key = addr_key(entry.address);
     entry.index = seen.exists(key) ? seen[key] : 0;
+    entry.serial = requests_total;
     seen[key] = entry.index + 1;
     entry.fault = SENSE_GOOD;
     if (plan.exists(key) && entry.index < plan[key].size()) entry.fault = plan[key][entry.index];
@@ -273,6 +276,7 @@ module cl_tb_sense
     ready_q.delete();
     stale_q.delete();
     start_log.delete();
+    beats_taken.delete();
     streaming = 1'b0;
     beat = 0;
   endfunction
@@ -340,6 +344,8 @@ module cl_tb_sense
       // Stream side
       if (tvalid_o && tready_i) begin
         beat++;
+        if (current.request >= 0 && !current.stale)
+          beats_taken[requests[current.request].serial] = beat;
         if (beat == current.beats) begin
           response_end_t ending;
           streaming = 1'b0;

@@ -324,6 +324,93 @@
     check_counters(1'b1);
   endtask
 
+  // The staging monitor behind a failed sense: member 0 of a stripe fails while the other
+  // members are withheld, and those are staged after the completion, behind the failed
+  // response. With plant set the first of their fills gets another stripe's member data, and
+  // the run passes only when the monitor flags that slot, once, and nothing else fails.
+  task automatic test_staging_failed_sense(bit plant);
+    /* verilator no_inline_task */
+    tb_job job;
+    int failed_before;
+    int mismatches_before;
+    int behind_before;
+    int members_out;
+    cycle_budget = scaled_budget(20_000);
+    reset_dut();
+    configure(8);
+    start_reader();
+    if (!CL_XOR_EN) $fatal(1, "test %s needs a build with XOR", test_name);
+    if (plant && fail_fast)
+      $fatal(1, "test %s expects one failed check and cannot run with +fail_fast", test_name);
+
+    // Donor: a stripe delivered as usual
+    xor_job(job, MaskXor, 1'b0, 3);
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, "staging_failed_sense donor stripe");
+    wait_done("staging_failed_sense donor stripe");
+    void'(tb_check(staged_slots > 0, "staging_failed_sense donor slots staged and checked"));
+    stage_fault_donor = stage_last_checked.request;
+
+    // Member 0 fails on its first beat and the rest wait
+    xor_job(job, MaskXor, 1'b0, 6);
+    job.member_sense_fail[0] = 1'b1;
+    job.members_ahead = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_SENSE,
+                   "staging_failed_sense stripe with a failed first member");
+    u_sense.set_plan(job.members[0], '{SENSE_FAIL_FIRST});
+    for (int m = 1; m < job.members.size(); m++)
+      u_sense.set_plan(job.members[m], '{SENSE_WITHHOLD});
+    await_completion(job);
+    members_out = u_sense.withheld;
+    void'(tb_check(members_out > 0, "staging_failed_sense members withheld at the completion"));
+
+    // Withheld members staged while the context is in quarantine
+    failed_before = int'(checks_failed);
+    mismatches_before = stage_mismatches;
+    behind_before = stage_behind_failed;
+    if (plant) begin
+      stage_fault_slot = -1;
+      stage_fault_done = 1'b0;
+      stage_fault_behind_failed = 1'b0;
+      stage_fault_ctx = job.ctx_index;
+    end
+    u_sense.release_withheld();
+    while (u_sense.outstanding() != 0) repeat (64) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    $display("%s: %0d member senses withheld at the completion, %0d fills behind the failed response tied by their data",
+             test_name, members_out, stage_behind_failed - behind_before);
+
+    if (!plant) begin
+      void'(tb_check(stage_behind_failed > behind_before,
+                     "staging_failed_sense fills behind the failed response tied by their data"));
+    end else begin
+      $display("%s: planted slot %0d of context %0d", test_name, stage_fault_slot % CL_SLOTS_PER_JOB,
+               stage_fault_slot / CL_SLOTS_PER_JOB);
+      if (tb_check(
+              stage_fault_done &&
+              stage_fault_behind_failed &&
+              stage_mismatches == mismatches_before + 1 &&
+              stage_mismatch_slot == stage_fault_slot &&
+              int'(checks_failed) == failed_before + 1,
+              $sformatf(
+                  "staging monitor on the slot planted behind the failed response: fault written %0b behind a failed response %0b, %0d mismatches flagged (slot %0d, planted %0d), %0d checks failed",
+                  stage_fault_done,
+                  stage_fault_behind_failed,
+                  stage_mismatches - mismatches_before,
+                  stage_mismatch_slot,
+                  stage_fault_slot,
+                  int'(checks_failed) - failed_before)
+          )) begin
+        checks_failed = failed_before;
+        $display("%s: the monitor flagged the planted slot and nothing else", test_name);
+      end
+    end
+
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_cov_test(string name);
     /* verilator no_inline_task */
     case (name)
@@ -331,6 +418,8 @@
       "cov_stops": test_cov_stops();
       "cov_memory": test_cov_memory();
       "staging_wrong_job": test_staging_wrong_job();
+      "staging_failed_sense": test_staging_failed_sense(1'b1);
+      "staging_failed_sense_clean": test_staging_failed_sense(1'b0);
       default: run_stress_test(name);
     endcase
   endtask

@@ -323,12 +323,20 @@ module cl_tb_top;
   int                               stage_mismatches = 0;
   int                               stage_mismatch_slot = -1;
   stage_source_t                    stage_last_checked;
+  // Fills that started while the context's oldest pending response had failed and were tied
+  // by their data, and bursts of fills that are never loaded compared as they were written
+  int                               stage_behind_failed = 0;
+  int                               stage_bursts_compared = 0;
+  // Beats that failed responses never completed on the stream but their fills wrote
+  int                               stage_uncarried = 0;
 
-  // Planted buffer fault of the staging_wrong_job test: the next fill of the context is
-  // overwritten with the donor's sense data as it arrives
+  // Planted buffer fault of the staging_wrong_job and staging_failed_sense tests: the next
+  // fill of the context is overwritten with the donor's sense data as it arrives, and
+  // behind_failed tells whether the context's oldest pending response had failed then
   int                               stage_fault_ctx = -1;
   int                               stage_fault_slot = -1;
   bit                               stage_fault_done = 1'b0;
+  bit                               stage_fault_behind_failed = 1'b0;
   sense_request_t                   stage_fault_donor;
   int                               scratch_writes = 0;
   int                               staged_slots = 0;
@@ -668,12 +676,6 @@ module cl_tb_top;
                      50));
   endtask
 
-  function automatic bit staged_matches(longint unsigned addr, int beats = CL_CW_BEATS);
-    for (int b = 0; b < beats; b++)
-    if (u_mem.read_beat(addr + 32 * b) != bytes_beat(scratch_cw, b)) return 1'b0;
-    return 1'b1;
-  endfunction
-
   // Sense data of a response into scratch_cw
   task automatic read_source(sense_request_t request);
     /* verilator no_inline_task */
@@ -690,19 +692,70 @@ module cl_tb_top;
     ));
   endtask
 
-  // A burst at beat 0 starts the fill of the context's oldest pending response. A failed
-  // response may stage nothing, so when the oldest one failed, the fill goes to the first
-  // later good response whose data the burst holds. After a failed first burst behind a
-  // failed response that cannot be told, so one good response may be passed over next.
+  // Stream beats of a response taken at the port so far
+  function automatic int carried_beats(stage_source_t source);
+    return u_sense.beats_taken.exists(source.request.serial) ?
+        u_sense.beats_taken[source.request.serial] : 0;
+  endfunction
+
+  // Whether the buffer holds a response's sense data on the beats of a burst. A good response
+  // must have carried every beat of the burst, because a write burst is issued only once its
+  // data is held. A failed response ends after any number of stream beats, and what the block
+  // writes in place of the 256-bit beats it never completed is not specified, so those are
+  // only counted in uncarried. At least one beat must be compared, and bad is the first beat
+  // that differs, or -1.
+  task automatic burst_holds(input stage_source_t source, input int slot_index, input int beat0,
+                             input int beats, output bit holds, output int uncarried,
+                             output int bad);
+    /* verilator no_inline_task */
+    longint unsigned addr;
+    int whole;
+    int compared;
+    whole = carried_beats(source) / 2;
+    holds = 1'b0;
+    uncarried = 0;
+    bad = -1;
+    compared = 0;
+    if (!source.faulted && beat0 + beats > whole) return;
+    read_source(source.request);
+    addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
+    /* verilator unroll_disable */
+    for (int b = beat0; b < beat0 + beats; b++) begin
+      if (b >= whole) begin
+        uncarried++;
+        continue;
+      end
+      if (u_mem.read_beat(addr + 32 * b) != bytes_beat(scratch_cw, b)) begin
+        bad = b;
+        return;
+      end
+      compared++;
+    end
+    holds = compared > 0;
+  endtask
+
+  function automatic void flag_stage_mismatch(int slot_index, string message);
+    stage_mismatches++;
+    stage_mismatch_slot = slot_index;
+    tb_fail(message);
+  endfunction
+
+  // A burst at beat 0 starts a new fill. The block stages responses in stream order and
+  // stages every good response, but a failed one may stage nothing, so the fill belongs to
+  // the oldest pending response of the context or to one behind failed ones. Behind a failed
+  // response we take the first candidate, in stream order, that had carried the burst's
+  // beats and whose data the burst holds, and a burst that holds none of them is flagged.
+  // A failed first burst leaves no data to tie, so behind a failed response its fill is not
+  // compared and one good response may be passed over next. The same holds after a flagged
+  // fill.
   task automatic take_stage_source(int slot_index, axi_burst_t burst);
     /* verilator no_inline_task */
     int ctx;
     int candidates[$];
     int pick;
     int passed_good;
-    longint unsigned addr;
+    stage_source_t oldest;
     ctx = slot_index / CL_SLOTS_PER_JOB;
-    addr = longint'(cfg_staging_base) + longint'(slot_index) * CW_BYTES;
     slot_sourced[slot_index] = 1'b0;
     /* verilator unroll_disable */
     for (int i = 0; i < stage_pending.size(); i++)
@@ -716,27 +769,81 @@ module cl_tb_top;
               ));
       return;
     end
+    oldest = stage_pending[candidates[0]];
 
     pick = 0;
-    if ((stage_pending[candidates[0]].faulted || stage_unsure[ctx] > 0) && !burst.fail) begin
+    if ((oldest.faulted || stage_unsure[ctx] > 0) && !burst.fail) begin
+      pick = -1;
       passed_good = 0;
       /* verilator unroll_disable */
       for (int c = 0; c < candidates.size(); c++) begin
-        if (stage_pending[candidates[c]].faulted) continue;
-        read_source(stage_pending[candidates[c]].request);
-        if (staged_matches(addr, burst.len + 1)) begin
+        bit holds;
+        int uncarried;
+        int bad;
+        burst_holds(stage_pending[candidates[c]], slot_index, 0, burst.len + 1, holds, uncarried,
+                    bad);
+        if (holds) begin
           pick = c;
           break;
         end
-        if (++passed_good > stage_unsure[ctx]) break;
+        if (!stage_pending[candidates[c]].faulted && ++passed_good > stage_unsure[ctx]) break;
       end
     end
-    stage_unsure[ctx] = (burst.fail && stage_pending[candidates[0]].faulted) ? 1 : 0;
 
+    if (pick < 0) begin
+      flag_stage_mismatch(slot_index, $sformatf(
+                          "staging write 0x%08h len %0d to slot %0d of context %0d holds the data of none of its pending responses (oldest tag %h, %s, %0d stream beats carried)",
+                          burst.addr,
+                          burst.len,
+                          slot_index % CL_SLOTS_PER_JOB,
+                          ctx,
+                          oldest.request.req.tag,
+                          oldest.faulted ? "failed" : "good",
+                          carried_beats(oldest)
+                          ));
+      stage_unsure[ctx] = 1;
+      stage_pending.delete(candidates[0]);
+      return;
+    end
+
+    if (oldest.faulted && !burst.fail) stage_behind_failed++;
     slot_source[slot_index] = stage_pending[candidates[pick]];
-    slot_sourced[slot_index] = 1'b1;
+    slot_sourced[slot_index] = !(burst.fail && (oldest.faulted || stage_unsure[ctx] > 0));
+    stage_unsure[ctx] = (burst.fail && oldest.faulted) ? 1 : 0;
     /* verilator unroll_disable */
     for (int c = pick; c >= 0; c--) stage_pending.delete(candidates[c]);
+  endtask
+
+  // A fill whose slot is never loaded (a failed response, or the scratch slot) is compared
+  // burst by burst as it is written, because a later fill may overwrite it
+  task automatic check_fill_burst(int slot_index, int beat0, int beats);
+    /* verilator no_inline_task */
+    stage_source_t source;
+    bit holds;
+    int uncarried;
+    int bad;
+    source = slot_source[slot_index];
+    burst_holds(source, slot_index, beat0, beats, holds, uncarried, bad);
+    stage_uncarried += uncarried;
+    // A burst wholly past the beats of a failed response holds nothing to compare
+    if (!holds && uncarried == beats) return;
+    if (!holds) begin
+      flag_stage_mismatch(slot_index, $sformatf(
+                          "staging slot %0d of context %0d, burst of beats %0d to %0d: beat %0d is not the sense data of tag %h (%s, %0d stream beats carried)",
+                          slot_index % CL_SLOTS_PER_JOB,
+                          slot_index / CL_SLOTS_PER_JOB,
+                          beat0,
+                          beat0 + beats - 1,
+                          bad,
+                          source.request.req.tag,
+                          source.faulted ? "failed" : "good",
+                          carried_beats(source)
+                          ));
+      slot_sourced[slot_index] = 1'b0;
+      return;
+    end
+    stage_bursts_compared++;
+    checks_passed++;
   endtask
 
   // Compare a fully staged slot with the sense data of the response it was staged from;
@@ -758,15 +865,13 @@ module cl_tb_top;
       seen = u_mem.read_beat(addr + 32 * b);
       expected = bytes_beat(scratch_cw, b);
       if (seen != expected) begin
-        stage_mismatches++;
-        stage_mismatch_slot = slot_index;
-        tb_fail($sformatf(
-                "staging slot %0d of context %0d beat %0d differs from the sense data of tag %h",
-                slot_index % CL_SLOTS_PER_JOB,
-                ctx,
-                b,
-                source.request.req.tag
-                ));
+        flag_stage_mismatch(slot_index, $sformatf(
+                            "staging slot %0d of context %0d beat %0d differs from the sense data of tag %h",
+                            slot_index % CL_SLOTS_PER_JOB,
+                            ctx,
+                            b,
+                            source.request.req.tag
+                            ));
         return;
       end
     end
@@ -811,8 +916,17 @@ module cl_tb_top;
     slot_index = int'(offset / CW_BYTES);
     beat0 = int'((offset % CW_BYTES) / 32);
     if (stage_fault_slot < 0 && beat0 == 0 && slot_index / CL_SLOTS_PER_JOB == stage_fault_ctx &&
-        slot_index % CL_SLOTS_PER_JOB != ScratchSlot)
+        slot_index % CL_SLOTS_PER_JOB != ScratchSlot) begin
       stage_fault_slot = slot_index;
+      stage_fault_behind_failed = 1'b0;
+      /* verilator unroll_disable */
+      foreach (stage_pending[i]) begin
+        if (int'(stage_pending[i].request.req.tag.job) == stage_fault_ctx) begin
+          stage_fault_behind_failed = stage_pending[i].faulted;
+          break;
+        end
+      end
+    end
     if (slot_index != stage_fault_slot) return;
     read_source(stage_fault_donor);
     for (int b = beat0; b <= beat0 + burst.len && b < CL_CW_BEATS; b++)
@@ -840,6 +954,7 @@ module cl_tb_top;
       int beat0;
       int ctx;
       int member;
+      bit scratch_fill;
       stage_source_t source;
       if (first < longint'(cfg_staging_base) || last > staging_end()) begin
         tb_fail($sformatf(
@@ -877,10 +992,18 @@ module cl_tb_top;
         return;
       end
       source = slot_source[slot_index];
+      scratch_fill = source.request.req.tag.role != CL_ROLE_READ &&
+          source.request.req.tag.role < CL_ROLE_XOR_BASE;
+      if ((scratch_fill || source.faulted) && !burst.fail) begin
+        check_fill_burst(slot_index, beat0, beats);
+        if (!slot_sourced[slot_index]) begin
+          slot_state[slot_index] = SLOT_UNTRACKED;
+          return;
+        end
+      end
 
-      // Sweep and soft senses are only counted and tapped, and share the job's scratch slot
-      if (source.request.req.tag.role != CL_ROLE_READ &&
-          source.request.req.tag.role < CL_ROLE_XOR_BASE) begin
+      // Sweep and soft senses share the job's scratch slot, which is never loaded
+      if (scratch_fill) begin
         int scratch;
         scratch = slot_index % CL_SLOTS_PER_JOB;
         ctx_scratch[ctx] = scratch;
@@ -2332,6 +2455,9 @@ module cl_tb_top;
         "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
         staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts,
         u_mem.failed_read_bursts, u_mem.max_outstanding_seen, max_cpl_fill);
+    $display(
+        "summary: %0d staging bursts of failed or scratch fills compared as written; %0d fills behind a failed response tied by their data; %0d beats written past the end of failed responses",
+        stage_bursts_compared, stage_behind_failed, stage_uncarried);
   endfunction
 
   function automatic void finish_run();

@@ -51,7 +51,8 @@ TB_TOP_VFLAGS = --binary --timing --assert -Wall --timescale 1ns/100ps \
 TB_TOP_TESTS := random:2 random:1 retry_long_sense:1 random_stops:3 xor:1 memory:1 \
   watchdog:1 valley:1 soft:1 abort:1 abort_edges:1 hard_retry:1 latency:1 reset_mid:1 \
   reset_edges:1 abort_slots:1 ring_full:1 soft_hold:1 xor_hold:1 soft_errors:1 soft_slots:1 \
-  errors:1 erased:1 soft_wrong:1 smoke:1 regs:1
+  errors:1 erased:1 soft_wrong:1 staging_failed_sense:1 staging_failed_sense_clean:1 smoke:1 \
+  regs:1
 TB_TOP_ARGS ?=
 
 # Runs outside the CI list, because the list may grow by only about three CPU
