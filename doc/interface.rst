@@ -810,7 +810,10 @@ Staging. Each sense is written to the staging buffer at
 ``STAGING_BASE`` + job x 72Z + slot x 9Z, as 9Z/32 beats of 256 bits. A read
 to be decoded takes a free slot from 0 to 6, and the sweep and soft senses
 of a job all go to slot 7, which is never read back. The block reports a
-sense done only after every write response for it has returned.
+sense done only after every write response for it has returned. A failed
+sense may leave its slot written in part. What the block stages past the
+last whole 256-bit beat that the failed response delivered is undefined, and
+the slot is not read for that sense.
 
 Buffer interface
 ----------------
