@@ -38,7 +38,7 @@ architecture in `doc/architecture.rst`. Software sees the block through
 | `rtl/` | RTL, one module per file, file lists `rtl/cl_top.f` (Z = 512, shipped) and `rtl/cl_top_z256.f` (fast tests), which add the code package to the shared list `rtl/cl_top_common.f` |
 | `dv/code/` | code design script (generates `rtl/pkg/cl_code_pkg_z*.sv` and `dv/model/cl_code_z*.h`) and the floating-point BP decoder |
 | `dv/model/` | C reference model, NAND model, DPI layer, unit tests, performance tool |
-| `dv/tb/` | engine, cl_vref, cl_xor and cl_sched unit testbenches, top-level testbench |
+| `dv/tb/` | engine, cl_vref, cl_xor and cl_sched unit testbenches with their shared clock, reset and check includes (`dv/tb/common`), top-level testbench |
 | `dv/formal/` | proof harnesses (SymbiYosys) and their random-stimulus runs in Verilator |
 | `dv/coverage/` | coverage exclusions with their reasons, cover points of the test plan, report script |
 | `dv/mutants/` | mutant draw script, runner and table |
@@ -236,8 +236,8 @@ requirements.
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
 | RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 26 of the 26 runs of the CI list pass, with 1,551 completions equal to the model in every field, behind them 1,145 HARD, 1,043 RETRY, 25 VALLEY, 63 SOFT2, 42 SOFT3 and 131 XOR member decodes; 1,245 delivered payloads compared byte for byte (844 HARD, 325 RETRY, 10 VALLEY, 27 SOFT2, 21 SOFT3, 18 XOR) | `make tb-top` (in `.ci/run`) |
 | the same on the RAM macro models (`CL_ASAP7_MACROS`), Z = 256 | reported only | the 21 runs that the CI list had before `abort_edges`, `reset_edges`, `abort_slots`, `soft_hold` and `xor_hold` joined it pass, with 1,426 completions equal to the model in every field and 1,145 delivered payloads compared | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
-| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 189 | `make tb-top` (`latency` test) |
-| the same with both engines in 20-iteration decodes | reported only | 4,541 | `make tb-top` (`latency` test) |
+| last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 190 | `make tb-top` (`latency` test) |
+| the same with both engines in 20-iteration decodes | reported only | 4,542 | `make tb-top` (`latency` test) |
 | proofs of the block's own properties (`doc/verification.rst`, Proofs) | every one proven | 12 proofs proven and both valley search BMCs passed, 224 s of CPU time (3 min 0 s wall with 2 jobs) for the whole target with both simulations | `make formal` |
 | soft slots: one owner, writes only from it, no valid sense after release (`fv_soft_slots`) | proven | k-induction, depth 6, 1 s | `make formal` |
 | request queue with 2 RAM entries (soft queue): order, no loss or duplication, withdrawal by key (`fv_dmem_queue`) | proven | k-induction, depth 4, 1 s | `make formal` |
@@ -245,9 +245,9 @@ requirements.
 | decode banks: one decode per bank, one load per request taken (`fv_dmem_dispatch`) | proven | k-induction, depth 4, 1 s | `make formal` |
 | abort handshake: one completion per abort, after all four acknowledgements, none for a latched outcome (`fv_sched_abort`) | proven | k-induction, depth 10, 5 s | `make formal` |
 | engine abort: idle within 10 cycles, no issue, stream or done after it (`fv_ldpc_ctrl`) | proven | k-induction, depth 14, 11 s | `make formal` |
-| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 32 s | `make formal` |
-| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 29 s | `make formal` |
-| write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 4 s | `make formal` |
+| AXI read buffer: order, flags, no loss or duplication (`fv_axi_rd_buffer`) | proven | k-induction, depth 10, 30 s | `make formal` |
+| AXI write buffer: order, no loss or duplication (`fv_axi_wr_buffer`) | proven | PDR (unbounded), 54 s | `make formal` |
+| write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 8 s; the W data order of the same harness is checked only in its Verilator run (`fv_sim_block`), because PDR did not settle it in 900 s | `make formal` |
 | valley search handshake, latency and best vector, ties and saturation included (`fv_vref_search`) | proven | BMC, 32 cycles (bounded, one whole search from reset), 37 s | `make fv-vref` |
 | the same for a search taken right behind another (`fv_vref_search_behind`) | proven | BMC, 52 cycles (bounded, both searches whole), 41 s | `make fv-vref` |
 | RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.45% (4,315 of 4,383 lines) | `make coverage` (in `.ci/run`) |
@@ -438,7 +438,7 @@ payload fields. One of them is a 1-bit AXI signal of cl_axi
 | item | reason |
 |---|---|
 | coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests as they stood then: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. The three runs added to the CI list since (`abort_slots`, `abort_edges`, `reset_edges`) were not measured for coverage. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
-| staging monitor behind a failed sense | a slot fill that starts while the oldest pending response of the context is a failed one, and whose first burst matches no later good response, is taken as the failed response's and not compared. A wrong write in that narrow case is not caught |
+| staging monitor after SLVERR behind a failed sense | the monitor ties each slot fill to its own sense response by the stream beats each response delivered. A fill whose first burst got SLVERR while a failed response of its context is pending leaves no data to tie, so it is not compared, and where two pending responses carry the same data on the first burst the fill is tied to the older one. Beats past the last whole beat of a failed response are not compared, because the interface leaves them undefined |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing. cl_regs whole reached detailed routing with 5.7 ps of setup and -5.2 ps of hold slack after global routing, and its run was not finished (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
