@@ -66,6 +66,8 @@ rtl/vref/cl_vref_search.sv
 rtl/vref/cl_vref_table.sv
 rtl/descr/cl_descr.sv
 rtl/soft/cl_soft_slots.sv
+rtl/soft/cl_soft_load.sv
+rtl/soft/cl_soft_map.sv
 rtl/soft/cl_soft.sv
 rtl/dmem/cl_dmem.sv
 rtl/dmem/cl_dmem_bank.sv

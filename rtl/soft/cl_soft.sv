@@ -56,12 +56,7 @@ module cl_soft
 );
 
   localparam int unsigned LfsrBits = 32;
-  localparam int unsigned BeatsPerColumn = CL_Z / CL_AXI_DATA_BITS;
-  localparam int unsigned PartShift = $clog2(BeatsPerColumn);
-  localparam int unsigned PartBits = (BeatsPerColumn > 1) ? PartShift : 1;
   localparam int unsigned BeatIndexBits = $clog2(CL_CW_BEATS);
-  localparam int unsigned BeatLlrBits = CL_AXI_DATA_BITS * CL_LLR_BITS;
-  localparam int unsigned LoadsInFlight = 2;
   localparam int unsigned DoneDepth = 2;
   localparam int unsigned OutstandingBits = $clog2(DoneDepth + 1);
   localparam int unsigned SlotDepth = 3;
@@ -69,48 +64,10 @@ module cl_soft
   localparam int unsigned SlotCountBits = $clog2(SlotDepth + 1);
   localparam int unsigned SlotWordBits = $clog2(CL_CW_BEATS + 1);
   localparam int unsigned SlotAddrBits = $clog2(CL_CW_BEATS);
-  localparam int unsigned ChoiceBits = CL_SOFT_INDEX_BITS + 1;
-  localparam int unsigned Choices = 1 << ChoiceBits;
-  localparam cl_llr_t LlrPinned = cl_llr_t'(CL_LLR_MAX);
-  localparam cl_llr_t LlrRefused = cl_llr_t'(-8);
-
-  // LLR of a raw bit, indexed by {h, w1, w2, keystream}
-  typedef cl_llr_t [Choices-1:0] llr_choice_t;
+  localparam int unsigned Choices = 1 << (CL_SOFT_INDEX_BITS + 1);
 
   // Three planes of one 256-bit word: h, w1, w2
   typedef cl_beat_t [CL_SOFT_PLANES-1:0] planes_t;
-
-  // Slot word as read, error for a double-bit error or a poisoned slot
-  typedef struct packed {
-    logic    error;
-    planes_t planes;
-  } slot_word_t;
-
-  typedef struct packed {
-    cl_bank_t            bank;
-    cl_src_e             src;
-    cl_soft_slot_t       slot;
-    logic                use_w1;
-    logic                use_w2;
-    llr_choice_t         llr;
-    logic [LfsrBits-1:0] start;
-  } load_entry_t;
-
-  typedef enum logic [1:0] {
-    CMD_IDLE,
-    CMD_TABLE,
-    CMD_LOOKUP,
-    CMD_ISSUE
-  } cmd_state_e;
-
-  // Shortened bits of one beat of the CRC column
-  function automatic cl_beat_t shortened_mask(int unsigned part);
-    cl_beat_t mask;
-    for (int unsigned j = 0; j < CL_AXI_DATA_BITS; j++) begin
-      mask[j] = (part * CL_AXI_DATA_BITS + j) >= CL_CRC_BITS;
-    end
-    return mask;
-  endfunction
 
   // Planes a soft load needs, bit r - 1 for soft role r
   function automatic cl_soft_valid_t needed_senses(cl_llr_mode_e mode);
@@ -121,113 +78,71 @@ module cl_soft
     endcase
   endfunction
 
-  // Command: table lookup, jump ahead, read request
-  cmd_state_e                           cmd_state_q;
-  cmd_state_e                           cmd_state_d;
-  cl_bank_t                             cmd_bank_q;
-  cl_src_e                              cmd_src_q;
-  cl_soft_slot_t                        cmd_slot_q;
-  cl_llr_mode_e                         cmd_mode_q;
-  cl_die_t                              cmd_die_q;
-  cl_page_type_e                        cmd_page_type_q;
-  logic          [CL_AXI_ADDR_BITS-1:0] cmd_addr_q;
-  load_entry_t                          entry_q;
-  logic                                 command_taken;
-  logic                                 entry_push;
-  logic                                 entry_push_ready;
-  logic                                 entry_from_slot;
-  logic          [        LfsrBits-1:0] jump_state;
+  // Commands and read queues
+  logic                              command_taken;
+  logic          [     LfsrBits-1:0] jump_state;
+  logic                              head_valid;
+  logic                              head_pop;
+  logic                              head_from_slot;
+  cl_bank_t                          head_bank;
+  cl_src_e                           head_src;
+  cl_soft_slot_t                     head_slot;
+  logic                              head_use_w1;
+  logic                              head_use_w2;
+  cl_llr_t       [      Choices-1:0] head_llr;
+  logic          [     LfsrBits-1:0] head_start;
+  logic                              slot_rd_valid;
+  planes_t                           slot_rd_planes;
+  logic                              slot_rd_error;
+  logic                              slot_pop;
+  logic                              slot_fifo_valid;
+  planes_t                           slot_fifo_planes;
+  logic                              slot_fifo_error;
+  logic          [SlotCountBits-1:0] slot_fifo_count;
 
-  assign load_ready_o = (cmd_state_q == CMD_IDLE);
   assign command_taken = load_valid_i && load_ready_o;
 
-  // The table is read from the registered command, so no path runs from the
-  // load port straight to the table RAM in cl_regs.
-  assign llr_rd_en_o = (cmd_state_q == CMD_TABLE);
-  assign llr_rd_die_o = cmd_die_q;
-  assign llr_rd_page_type_o = cmd_page_type_q;
-  assign llr_rd_mode_o = cmd_mode_q;
-
-  // A soft load reads its slot, so it needs no buffer request
-  assign entry_from_slot = (entry_q.src == CL_SRC_SLOT);
-  assign rd_req_valid_o = (cmd_state_q == CMD_ISSUE) && !entry_from_slot && entry_push_ready;
-  assign rd_req_o.addr = cmd_addr_q;
-  assign rd_req_o.beats = CL_AXI_REQ_BEATS_BITS'(CL_CW_BEATS);
-  assign entry_push = (cmd_state_q == CMD_ISSUE) && entry_push_ready
-                    && (entry_from_slot || rd_req_ready_i);
-
-  always_comb begin
-    cmd_state_d = cmd_state_q;
-    unique case (cmd_state_q)
-      CMD_IDLE: if (command_taken) cmd_state_d = CMD_TABLE;
-      CMD_TABLE: cmd_state_d = CMD_LOOKUP;
-      CMD_LOOKUP: cmd_state_d = CMD_ISSUE;
-      CMD_ISSUE: if (entry_push) cmd_state_d = CMD_IDLE;
-      default: cmd_state_d = CMD_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_state_q <= CMD_IDLE;
-    end else begin
-      cmd_state_q <= cmd_state_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (command_taken) begin
-      cmd_bank_q <= load_i.bank;
-      cmd_src_q <= load_i.src;
-      cmd_slot_q <= load_i.soft_slot;
-      cmd_mode_q <= load_i.mode;
-      cmd_die_q <= load_i.die;
-      cmd_page_type_q <= load_i.page_type;
-      cmd_addr_q <= load_i.src_addr;
-    end
-    if (cmd_state_q == CMD_LOOKUP) begin
-      entry_q.bank   <= cmd_bank_q;
-      entry_q.src    <= cmd_src_q;
-      entry_q.slot   <= cmd_slot_q;
-      entry_q.use_w1 <= (cmd_src_q == CL_SRC_SLOT) && (cmd_mode_q != CL_MODE_HARD);
-      entry_q.use_w2 <= (cmd_src_q == CL_SRC_SLOT) && (cmd_mode_q == CL_MODE_SOFT3);
-      for (int unsigned i = 0; i < CL_SOFT_INDICES; i++) begin
-        entry_q.llr[2*i]   <= llr_rd_table_i[i];
-        entry_q.llr[2*i+1] <= -llr_rd_table_i[i];
-      end
-      entry_q.start <= jump_state;
-    end
-  end
-
-  // Loads waiting for their data
-  load_entry_t                               head;
-  logic                                      head_valid;
-  logic                                      head_pop;
-  logic                                      head_from_slot;
-  logic        [$clog2(LoadsInFlight+1)-1:0] entry_count_unused;
-
-  cl_fifo #(
-      .T    (load_entry_t),
-      .DEPTH(LoadsInFlight)
-  ) u_entry_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(entry_push),
-      .push_ready_o(entry_push_ready),
-      .push_data_i (entry_q),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (head_pop),
-      .pop_data_o  (head),
-      .count_o     (entry_count_unused)
+  cl_soft_load #(
+      .SLOT_DEPTH(SlotDepth)
+  ) u_load (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .load_valid_i      (load_valid_i),
+      .load_ready_o      (load_ready_o),
+      .load_i            (load_i),
+      .jump_state_i      (jump_state),
+      .llr_rd_en_o       (llr_rd_en_o),
+      .llr_rd_die_o      (llr_rd_die_o),
+      .llr_rd_page_type_o(llr_rd_page_type_o),
+      .llr_rd_mode_o     (llr_rd_mode_o),
+      .llr_rd_table_i    (llr_rd_table_i),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_req_o          (rd_req_o),
+      .head_valid_o      (head_valid),
+      .head_pop_i        (head_pop),
+      .head_bank_o       (head_bank),
+      .head_src_o        (head_src),
+      .head_slot_o       (head_slot),
+      .head_use_w1_o     (head_use_w1),
+      .head_use_w2_o     (head_use_w2),
+      .head_llr_o        (head_llr),
+      .head_start_o      (head_start),
+      .slot_push_valid_i (slot_rd_valid),
+      .slot_push_planes_i(slot_rd_planes),
+      .slot_push_error_i (slot_rd_error),
+      .slot_valid_o      (slot_fifo_valid),
+      .slot_pop_i        (slot_pop),
+      .slot_planes_o     (slot_fifo_planes),
+      .slot_error_o      (slot_fifo_error),
+      .slot_count_o      (slot_fifo_count)
   );
 
-  assign head_from_slot = head_valid && (head.src == CL_SRC_SLOT);
+  assign head_from_slot = head_valid && (head_src == CL_SRC_SLOT);
 
   // Soft slots
   logic                           slot_rd_req;
   logic                           slot_rd_gnt;
-  logic                           slot_rd_valid;
-  slot_word_t                     slot_rd_word;
   logic       [ SlotWordBits-1:0] slot_word_q;
   cl_jobref_t [CL_SOFT_SLOTS-1:0] slot_owner;
 
@@ -245,27 +160,22 @@ module cl_soft
       .owner_o          (slot_owner),
       .rd_req_i         (slot_rd_req),
       .rd_gnt_o         (slot_rd_gnt),
-      .rd_slot_i        (head.slot),
+      .rd_slot_i        (head_slot),
       .rd_word_i        (slot_word_q[SlotAddrBits-1:0]),
-      .rd_planes_i      ({head.use_w2, head.use_w1, 1'b1}),
+      .rd_planes_i      ({head_use_w2, head_use_w1, 1'b1}),
       .rd_valid_o       (slot_rd_valid),
-      .rd_planes_o      (slot_rd_word.planes),
-      .rd_error_o       (slot_rd_word.error),
+      .rd_planes_o      (slot_rd_planes),
+      .rd_error_o       (slot_rd_error),
       .inject_i         (inject_i),
       .inject_done_o    (inject_done_o),
       .mem_corrected_o  (mem_corrected_o),
       .mem_uncorrected_o(mem_uncorrected_o)
   );
 
-  // Slot reads run ahead of the beat intake into a small FIFO, because the
-  // RAM data is only defined two cycles after the read.
-  logic                           slot_pop;
-  logic                           slot_fifo_valid;
-  slot_word_t                     slot_fifo_data;
-  logic                           slot_push_ready;
-  logic       [SlotCountBits-1:0] slot_fifo_count;
-  logic       [  SlotLatency-1:0] slot_issued_q;
-  logic       [  SlotCountBits:0] slot_in_flight;
+  // Slot reads wait for room in the slot FIFO of cl_soft_load, counting the
+  // reads still on their way out of the RAM.
+  logic [SlotLatency-1:0] slot_issued_q;
+  logic [SlotCountBits:0] slot_in_flight;
 
   assign slot_in_flight = (SlotCountBits + 1)'(slot_issued_q[0])
                         + (SlotCountBits + 1)'(slot_issued_q[1]);
@@ -291,21 +201,6 @@ module cl_soft
     end
   end
 
-  cl_fifo #(
-      .T    (slot_word_t),
-      .DEPTH(SlotDepth)
-  ) u_slot_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(slot_rd_valid),
-      .push_ready_o(slot_push_ready),
-      .push_data_i (slot_rd_word),
-      .pop_valid_o (slot_fifo_valid),
-      .pop_ready_i (slot_pop),
-      .pop_data_o  (slot_fifo_data),
-      .count_o     (slot_fifo_count)
-  );
-
   // Beat intake
   logic    [  BeatIndexBits-1:0] beat_q;
   logic                          beat_first;
@@ -315,6 +210,8 @@ module cl_soft
   logic                          beat_take;
   logic                          beat_error;
   logic                          beat_mem_error;
+  logic                          load_error;
+  logic                          load_mem_error;
   logic                          load_error_q;
   logic                          load_mem_error_q;
   logic    [OutstandingBits-1:0] outstanding_q;
@@ -327,7 +224,9 @@ module cl_soft
   assign beat_valid = head_from_slot ? slot_fifo_valid : rd_data_valid_i;
   assign beat_take = beat_open && beat_valid;
   assign beat_error = !head_from_slot && rd_data_error_i;
-  assign beat_mem_error = head_from_slot && slot_fifo_data.error;
+  assign beat_mem_error = head_from_slot && slot_fifo_error;
+  assign load_error = beat_error || (!beat_first && load_error_q);
+  assign load_mem_error = beat_mem_error || (!beat_first && load_mem_error_q);
   assign rd_data_ready_o = beat_open && !head_from_slot;
   assign slot_pop = beat_open && head_from_slot;
   assign head_pop = beat_take && beat_last;
@@ -335,9 +234,9 @@ module cl_soft
   // Plane words of the beat, unused planes as zero
   always_comb begin
     if (head_from_slot) begin
-      beat_raw[0] = slot_fifo_data.planes[0];
-      beat_raw[1] = head.use_w1 ? slot_fifo_data.planes[1] : '0;
-      beat_raw[2] = head.use_w2 ? slot_fifo_data.planes[2] : '0;
+      beat_raw[0] = slot_fifo_planes[0];
+      beat_raw[1] = head_use_w1 ? slot_fifo_planes[1] : '0;
+      beat_raw[2] = head_use_w2 ? slot_fifo_planes[2] : '0;
     end else begin
       beat_raw = '0;
       beat_raw[0] = rd_data_i;
@@ -353,8 +252,8 @@ module cl_soft
     end else begin
       if (beat_take) begin
         beat_q <= beat_last ? '0 : beat_q + 1'b1;
-        load_error_q <= beat_error || (!beat_first && load_error_q);
-        load_mem_error_q <= beat_mem_error || (!beat_first && load_mem_error_q);
+        load_error_q <= load_error;
+        load_mem_error_q <= load_mem_error;
       end
       outstanding_q <= outstanding_q + OutstandingBits'(beat_take && beat_first)
                      - OutstandingBits'(done_pop);
@@ -376,92 +275,41 @@ module cl_soft
       .beat_valid_i   (beat_take),
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
-      .beat_start_i   (head.start),
+      .beat_start_i   (head_start),
       .beat_raw_i     (beat_raw[0]),
       .keystream_o    (keystream),
       .count_valid_o  (count_valid),
       .zero_count_o   (zero_count)
   );
 
-  // Stage 1: raw planes beside the keystream
-  logic                            map_valid_q;
-  logic                            map_last_q;
-  logic                            map_error_q;
-  logic                            map_mem_error_q;
-  cl_bank_t                        map_bank_q;
-  llr_choice_t                     map_llr_q;
-  logic        [BeatIndexBits-1:0] map_beat_q;
-  planes_t                         map_raw_q;
-  cl_column_t                      map_column;
-  logic        [     PartBits-1:0] map_part;
+  // LLR mapping, two stages up to the bank write. The stage 1 registers sit
+  // in cl_soft_map, so the map_*_q nets below are their outputs.
+  logic     map_valid_q;
+  logic     map_last_q;
+  logic     map_error_q;
+  logic     map_mem_error_q;
+  cl_bank_t map_bank_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      map_valid_q <= 1'b0;
-    end else begin
-      map_valid_q <= beat_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      map_last_q <= beat_last;
-      map_error_q <= beat_error || (!beat_first && load_error_q);
-      map_mem_error_q <= beat_mem_error || (!beat_first && load_mem_error_q);
-      map_bank_q <= head.bank;
-      map_llr_q <= head.llr;
-      map_beat_q <= beat_q;
-      map_raw_q <= beat_raw;
-    end
-  end
-
-  assign map_column = cl_column_t'(map_beat_q >> PartShift);
-
-  if (BeatsPerColumn > 1) begin : gen_parts
-    assign map_part = map_beat_q[PartBits-1:0];
-  end else begin : gen_single_part
-    assign map_part = '0;
-  end
-
-  // Stage 2: LLR mapping into the column register
-  cl_beat_t                         pinned;
-  logic           [BeatLlrBits-1:0] beat_llr;
-  logic                             bank_wr_valid_q;
-  cl_bank_write_t                   bank_wr_q;
-
-  always_comb begin
-    pinned = '0;
-    for (int unsigned p = 0; p < BeatsPerColumn; p++) begin
-      if ((map_column == cl_column_t'(CL_CRC_COLUMN)) && (map_part == PartBits'(p))) begin
-        pinned = shortened_mask(p);
-      end
-    end
-    for (int unsigned j = 0; j < CL_AXI_DATA_BITS; j++) begin
-      beat_llr[j*CL_LLR_BITS+:CL_LLR_BITS] = pinned[j] ? LlrPinned
-          : map_llr_q[{map_raw_q[0][j], map_raw_q[1][j], map_raw_q[2][j], keystream[j]}];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_wr_valid_q <= 1'b0;
-    end else begin
-      bank_wr_valid_q <= map_valid_q && (map_part == PartBits'(BeatsPerColumn - 1));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (map_valid_q) begin
-      bank_wr_q.bank   <= map_bank_q;
-      bank_wr_q.column <= map_column;
-      for (int unsigned p = 0; p < BeatsPerColumn; p++) begin
-        if (map_part == PartBits'(p)) bank_wr_q.llr[p*BeatLlrBits+:BeatLlrBits] <= beat_llr;
-      end
-    end
-  end
-
-  assign bank_wr_valid_o = bank_wr_valid_q;
-  assign bank_wr_o = bank_wr_q;
+  cl_soft_map u_map (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .beat_valid_i    (beat_take),
+      .beat_last_i     (beat_last),
+      .beat_error_i    (load_error),
+      .beat_mem_error_i(load_mem_error),
+      .beat_index_i    (beat_q),
+      .beat_bank_i     (head_bank),
+      .beat_llr_i      (head_llr),
+      .beat_raw_i      (beat_raw),
+      .keystream_i     (keystream),
+      .map_valid_o     (map_valid_q),
+      .map_last_o      (map_last_q),
+      .map_error_o     (map_error_q),
+      .map_mem_error_o (map_mem_error_q),
+      .map_bank_o      (map_bank_q),
+      .bank_wr_valid_o (bank_wr_valid_o),
+      .bank_wr_o       (bank_wr_o)
+  );
 
   // Load done once the zero count of the last beat is in
   logic                                    finish_pending_q;
@@ -510,27 +358,14 @@ module cl_soft
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, slot_push_ready};
+  assign unused_inputs = ^cfg_i;
 
   // Checks
-  logic table_refused;
-
-  always_comb begin
-    table_refused = 1'b0;
-    for (int unsigned i = 0; i < CL_SOFT_INDICES; i++) begin
-      table_refused |= (llr_rd_table_i[i] == LlrRefused);
-    end
-  end
-
-  `CL_ASSERT_KNOWN(cl_soft_load_valid_known, load_valid_i)
   `CL_ASSERT_KNOWN(cl_soft_rd_data_valid_known, rd_data_valid_i)
-  `CL_ASSERT_STABLE(cl_soft_rd_req_stable, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `CL_ASSERT_STABLE(cl_soft_load_done_stable, load_done_valid_o, load_done_ready_i, load_done_o)
-  `CL_ASSERT_STABLE(cl_soft_load_stable, load_valid_i, load_ready_o, load_i)
   `CL_ASSERT(cl_soft_data_has_load, rd_data_valid_i |-> head_valid)
   `CL_ASSERT(cl_soft_data_last_aligned,
              (rd_data_valid_i && rd_data_ready_o) |-> (rd_data_last_i == beat_last))
-  `CL_ASSERT(cl_soft_table_in_range, (cmd_state_q == CMD_LOOKUP) |-> !table_refused)
   `CL_ASSERT(
       cl_soft_slot_planes_valid,
       (command_taken && (load_i.src == CL_SRC_SLOT)) |-> ((soft_valid_o[load_i.soft_slot] & needed_senses(
@@ -538,7 +373,6 @@ module cl_soft
   `CL_ASSERT(
       cl_soft_slot_owner,
       (command_taken && (load_i.src == CL_SRC_SLOT)) |-> (slot_owner[load_i.soft_slot] == load_i.owner))
-  `CL_ASSERT(cl_soft_slot_fifo_room, slot_rd_valid |-> slot_push_ready)
   `CL_ASSERT(cl_soft_slot_read_lands, slot_rd_valid == slot_issued_q[SlotLatency-1])
   `CL_ASSERT(cl_soft_mem_error_from_slot,
              load_done_valid_o |-> !(load_done_o.mem_error && load_done_o.error))
@@ -546,7 +380,5 @@ module cl_soft
   `CL_ASSERT(cl_soft_done_room, count_valid |-> done_push_ready)
   `CL_ASSERT(cl_soft_done_after_columns, count_valid |-> finish_pending_q)
   `CL_ASSERT(cl_soft_outstanding_range, outstanding_q <= OutstandingBits'(DoneDepth))
-  `CL_ASSERT_INIT(cl_soft_beats_fit, CL_CW_BEATS < (1 << CL_AXI_REQ_BEATS_BITS))
-  `CL_ASSERT_INIT(cl_soft_column_beats, BeatsPerColumn * CL_AXI_DATA_BITS == CL_Z)
 
 endmodule
