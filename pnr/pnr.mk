@@ -81,7 +81,29 @@ gate-smoke: $(GATE_DIR)/files.f
 # Reset from X in Icarus, on the unit's routed netlist unless told otherwise
 GATE_XRESET_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
+GATE_XRESET_TIMEOUT ?= 3600
+
 gate-xreset: $(GATE_XRESET_NETLIST)
 	mkdir -p $(BUILD)/gate/$(UNIT)_xreset
 	python3 pnr/gate_xreset.py --netlist "$(GATE_XRESET_NETLIST)" --top $(UNIT) \
-	  --cells "$(GATE_CELLS)" --models syn/models --out $(BUILD)/gate/$(UNIT)_xreset
+	  --cells "$(GATE_CELLS)" --models syn/models --out $(BUILD)/gate/$(UNIT)_xreset \
+	  --timeout $(GATE_XRESET_TIMEOUT)
+
+# The check itself on small netlists: one passes, and an output left X, a
+# port without a declaration and a run stopped early each fail for that reason
+GATE_XRESET_CASES := dv/tests/cases/xreset
+gate_xreset_case = python3 pnr/gate_xreset.py --netlist $(GATE_XRESET_CASES)/cl_xreset_$(1).v \
+  --top cl_xreset_$(1) --cells "$(GATE_CELLS)" --models syn/models \
+  --out $(BUILD)/gate/xreset_$(1) > $(BUILD)/gate/xreset_$(1).log 2>&1
+
+.PHONY: gate-xreset-selftest
+gate-xreset-selftest:
+	mkdir -p $(BUILD)/gate
+	$(call gate_xreset_case,pass)
+	grep -qx 'gate-xreset: 2 of 2 control outputs known after reset' $(BUILD)/gate/xreset_pass.log
+	! $(call gate_xreset_case,fail)
+	grep -qx 'gate-xreset: unknown control outputs: out_ready_o' $(BUILD)/gate/xreset_fail.log
+	! $(call gate_xreset_case,undeclared)
+	grep -q 'without a declaration: out_ready_o' $(BUILD)/gate/xreset_undeclared.log
+	! $(call gate_xreset_case,early)
+	grep -q 'ended before the check' $(BUILD)/gate/xreset_early.log
