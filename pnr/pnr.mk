@@ -102,7 +102,7 @@ gate-xreset-selftest:
 	$(call gate_xreset_case,pass)
 	grep -qx 'gate-xreset: 2 of 2 control outputs known after reset' $(BUILD)/gate/xreset_pass.log
 	! $(call gate_xreset_case,fail)
-	grep -qx 'gate-xreset: unknown control outputs: out_ready_o' $(BUILD)/gate/xreset_fail.log
+	grep -qx 'gate-xreset: unknown control outputs: out_valid_o out_ready_o' $(BUILD)/gate/xreset_fail.log
 	! $(call gate_xreset_case,undeclared)
 	grep -q 'without a declaration: out_ready_o' $(BUILD)/gate/xreset_undeclared.log
 	! $(call gate_xreset_case,early)

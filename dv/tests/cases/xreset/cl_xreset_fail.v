@@ -1,8 +1,8 @@
-// Ready from a flop without reset, so it stays X after reset
-module cl_xreset_fail(clk_i, rst_ni, in_valid_i, out_valid_o, out_ready_o);
+// Ready from a flop without reset, and valid from a reset flop that takes
+// the unknown ready on the first edge after reset
+module cl_xreset_fail(clk_i, rst_ni, out_valid_o, out_ready_o);
   input clk_i;
   input rst_ni;
-  input in_valid_i;
   output out_valid_o;
   output out_ready_o;
   wire valid_qn;
@@ -14,7 +14,7 @@ module cl_xreset_fail(clk_i, rst_ni, in_valid_i, out_valid_o, out_ready_o);
   );
   DFFASRHQNx1_ASAP7_75t_R u_valid (
     .CLK(clk_i),
-    .D(in_valid_i),
+    .D(ready_qn),
     .RESETN(rst_ni),
     .SETN(high),
     .QN(valid_qn)
