@@ -32,7 +32,9 @@ def fail(message):
     sys.exit(f"gate-xreset: {message}")
 
 
-def is_control(name):
+def is_control(name, named=()):
+    if name in named:
+        return True
     name = name.lower()
     return (any(part in name for part in CONTROL_PARTS)
             or any(word in CONTROL_WORDS for word in name.split("_")))
@@ -126,17 +128,17 @@ def declare(module, statement):
         module.ports[name] = (direction, width)
 
 
-def port_list(modules, top):
+def port_list(modules, top, named):
     if top not in modules:
         fail(f"module {top} not found in the netlists")
     module = modules[top]
     if not module.header:
         fail(f"module {top} has no ports")
     undeclared = [name for name in module.header if name not in module.ports]
-    extra = [name for name in module.ports if name not in module.header]
-    if undeclared or extra:
+    surplus = [name for name in module.ports if name not in module.header]
+    if undeclared or surplus:
         fail(f"ports of {top} without a declaration: {' '.join(undeclared) or '-'}, "
-             f"declared but not in the header: {' '.join(extra) or '-'}")
+             f"declared but not in the header: {' '.join(surplus) or '-'}")
     found = [(module.ports[name][0], name, module.ports[name][1]) for name in module.header]
     for direction, name, width in found:
         if direction == "inout":
@@ -144,8 +146,12 @@ def port_list(modules, top):
     for name in ("clk_i", "rst_ni"):
         if ("input", name, 1) not in found:
             fail(f"{top} has no 1-bit input {name}")
-    if not any(direction == "output" and is_control(name) for direction, name, _ in found):
-        fail(f"{top} has no valid, ready, enable or interrupt output to check")
+    outputs = [name for direction, name, _ in found if direction == "output"]
+    for name in named:
+        if name not in outputs:
+            fail(f"{name} of --control is not an output of {top}")
+    if not any(is_control(name, named) for name in outputs):
+        fail(f"{top} has no valid, ready, enable or interrupt output and none named by --control")
     return found
 
 
@@ -167,7 +173,7 @@ def leaf_cells(modules, top):
     return sum(cells.values()) - macros, macros
 
 
-def testbench(top, ports):
+def testbench(top, ports, named):
     lines = ["`timescale 1ns/1ps", "module cl_xreset_tb;", "  reg clk_i = 1'b0;",
              "  reg rst_ni = 1'b0;"]
     for direction, name, width in ports:
@@ -196,7 +202,7 @@ def testbench(top, ports):
     for direction, name, width in ports:
         if direction != "output":
             continue
-        kind = "control" if is_control(name) else "data"
+        kind = "control" if is_control(name, named) else "data"
         lines.append(f"    if ((^{name}) === 1'bx) begin")
         lines.append(f"      $display(\"unknown {kind} {name} {width} %b\", {name});")
         if kind == "control":
@@ -231,14 +237,14 @@ def run(command, log_path, timeout):
     return process.returncode, time.monotonic() - start, usage.ru_maxrss * 1024
 
 
-def check_log(text, top, ports):
+def check_log(text, top, ports, named):
     """Every output reported once, at the expected time, and the count agrees."""
     checked = re.search(r"^check at (\d+) ps$", text, re.M)
     if not checked:
         fail(f"{top} simulation ended before the check")
     if int(checked.group(1)) != CHECK_TIME_PS:
         fail(f"{top} checked at {checked.group(1)} ps, not at {CHECK_TIME_PS} ps")
-    expected = {name: ("control" if is_control(name) else "data", width)
+    expected = {name: ("control" if is_control(name, named) else "data", width)
                 for direction, name, width in ports if direction == "output"}
     reported = {}
     for state, kind, name, width in re.findall(r"^(known|unknown) (control|data) (\w+) (\d+)\b",
@@ -266,6 +272,8 @@ def main():
     parser.add_argument("--cells", required=True)
     parser.add_argument("--models", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--control", default="",
+                        help="further outputs to check, space separated, such as done strobes")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for each tool")
     args = parser.parse_args()
 
@@ -280,11 +288,12 @@ def main():
     if not models:
         fail(f"no macro models in {args.models}")
     modules = read_modules(netlists)
-    ports = port_list(modules, args.top)
+    named = args.control.split()
+    ports = port_list(modules, args.top, named)
     cells, macros = leaf_cells(modules, args.top)
     tb = os.path.join(args.out, "cl_xreset_tb.v")
     with open(tb, "w") as f:
-        f.write(testbench(args.top, ports))
+        f.write(testbench(args.top, ports, named))
 
     sim = os.path.join(args.out, "sim.vvp")
     if os.path.exists(sim):
@@ -301,18 +310,18 @@ def main():
         text = f.read()
     if code:
         fail(f"{args.top} simulation exited with {code}, see {sim_log}")
-    controls, unknown, reported = check_log(text, args.top, ports)
+    controls, unknown, reported = check_log(text, args.top, ports, named)
 
     widths = {name: width for _, name, width in ports}
     data_unknown = [name for name, state in reported.items()
                     if state == "unknown" and name not in controls]
-    strobes = [name for name in data_unknown if widths[name] == 1]
     summary = [
         f"{args.top}: {cells} cells, {macros} macros",
-        f"{len(controls) - len(unknown)} of {len(controls)} control outputs known after reset",
+        f"{len(controls) - len(unknown)} of {len(controls)} control outputs known after reset"
+        + (f", {len(named)} of them named by --control" if named else ""),
         f"unknown control outputs: {' '.join(unknown) or '-'}",
-        f"other outputs still X: {len(data_unknown)}, of them 1 bit wide: "
-        f"{' '.join(strobes) or '-'}",
+        "other outputs still X: "
+        + (" ".join(f"{name} ({widths[name]})" for name in data_unknown) or "-"),
         f"iverilog {compile_seconds:.0f} s {compile_memory / 1e9:.2f} GB, "
         f"vvp {sim_seconds:.0f} s {sim_memory / 1e9:.2f} GB",
     ]

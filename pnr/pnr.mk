@@ -83,11 +83,30 @@ GATE_XRESET_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
 GATE_XRESET_TIMEOUT ?= 3600
 
+# Strobes checked beside the valid, ready, enable and interrupt outputs
+GATE_XRESET_CONTROL_cl_dmem := inject_done_o inject_missed_o abort_ack_o
+GATE_XRESET_CONTROL_cl_ldpc := decode_done_o stall_o
+GATE_XRESET_CONTROL_cl_post := inject_done_o abort_ack_o
+GATE_XRESET_CONTROL_cl_sched := idle_o
+GATE_XRESET_CONTROL_cl_sense := abort_ack_o
+GATE_XRESET_CONTROL_cl_soft := inject_done_o
+GATE_XRESET_CONTROL_cl_xor := inject_done_o abort_ack_o
+GATE_XRESET_CONTROL_cl_post_crc := done_o
+GATE_XRESET_CONTROL_cl_post_buffer := inject_done_o read_idle_o read_done_o
+GATE_XRESET_CONTROL_cl_dmem_bank := inject_done_o
+GATE_XRESET_CONTROL_cl_sched_abort := request_o timeout_o open_o sent_o done_request_o
+GATE_XRESET_CONTROL_cl_ldpc_out := decode_start_o decode_abort_o pass_read_o init_read_o \
+  init_write_o decode_done_o
+GATE_XRESET_CONTROL_cl_dmem_dispatch := abort_ack_o bank_loading_o bank_decoding_o
+GATE_XRESET_CONTROL_cl_sense_ingest := burst_open_o burst_end_o
+GATE_XRESET_CONTROL_cl_ldpc_ctrl := idle_o done_o app_read_o q_pop_o stall_o
+GATE_XRESET_CONTROL ?= $(GATE_XRESET_CONTROL_$(UNIT))
+
 gate-xreset: $(GATE_XRESET_NETLIST)
 	mkdir -p $(BUILD)/gate/$(UNIT)_xreset
 	python3 pnr/gate_xreset.py --netlist "$(GATE_XRESET_NETLIST)" --top $(UNIT) \
 	  --cells "$(GATE_CELLS)" --models syn/models --out $(BUILD)/gate/$(UNIT)_xreset \
-	  --timeout $(GATE_XRESET_TIMEOUT)
+	  --control "$(GATE_XRESET_CONTROL)" --timeout $(GATE_XRESET_TIMEOUT)
 
 # The check itself on small netlists: one passes, and an output left X, a
 # port without a declaration and a run stopped early each fail for that reason
