@@ -207,7 +207,10 @@ def testbench(top, ports, named):
         lines.append(f"      $display(\"unknown {kind} {name} {width} %b\", {name});")
         if kind == "control":
             lines.append("      unknown = unknown + 1;")
-        lines.append(f"    end else $display(\"known {kind} {name} {width}\");")
+        if kind == "control":
+            lines.append(f"    end else $display(\"known {kind} {name} {width} %b\", {name});")
+        else:
+            lines.append(f"    end else $display(\"known {kind} {name} {width}\");")
     lines.append("    $display(\"unknown control outputs: %0d\", unknown);")
     lines.append("    $finish;")
     lines.append("  end")
