@@ -32,6 +32,7 @@ gate_netlist = $(abspath $(PNR_WORK))/$(1)/results/asap7/$(1)/$(GATE_VARIANT)/1_
 GATE_FLOW_NETLISTS = $(foreach unit,$(GATE_UNITS),$(call gate_netlist,$(unit)))
 GATE_NETLIST ?= $(GATE_FLOW_NETLISTS)
 gate_empty :=
+gate_comma := ,
 GATE_NAME = $(if $(filter all,$(UNIT)),all,$(subst $(gate_empty) $(gate_empty),-,$(strip $(GATE_UNITS))))
 GATE_DIR = $(BUILD)/gate/$(GATE_NAME)_z$(GATE_Z)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -54,7 +55,7 @@ gate-netlist:
 	  SYNTH_BLACKBOXES="$(GATE_BLACKBOXES_$(UNIT))" \
 	  pnr/pnr.sh $(UNIT)
 	$(if $(GATE_BLACKBOXES_$(UNIT)),python3 syn/strip_black_box_params.py \
-	  $(call gate_netlist,$(UNIT)) $(GATE_BLACKBOXES_$(UNIT)))
+	  $(call gate_netlist,$(UNIT)) $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(GATE_BLACKBOXES_$(UNIT)))))
 
 $(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
 	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
