@@ -59,11 +59,73 @@ gate-netlist:
 $(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
 	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
 
-$(GATE_DIR)/files.f: $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_NETLIST)
+# Each unit netlist is verilated alone into a library behind a wrapper module
+# of the same name (--lib-create), and the testbench takes the wrappers and
+# libraries in place of the netlists. A build then needs the memory of its
+# largest netlist, not of all of them, and the lane group netlist is built
+# once for its eight instances in the engine netlist. GATE_SPLIT=0 puts the
+# netlists straight into the testbench build instead.
+GATE_SPLIT ?= 1
+# A unit's library is kept per Z and shared by the builds that name the unit
+GATE_LIB_DIR = $(BUILD)/gate/lib_z$(GATE_Z)
+gate_pairs = $(join $(addsuffix :,$(GATE_UNITS)),$(GATE_NETLIST))
+gate_unit_netlist = $(patsubst $(1):%,%,$(filter $(1):%,$(gate_pairs)))
+gate_lib = $(abspath $(GATE_LIB_DIR)/$(1)/lib$(1).a)
+gate_wrapper = $(GATE_LIB_DIR)/$(1)/$(1).sv
+gate_inner = $(filter $(GATE_BLACKBOXES_$(1)),$(GATE_UNITS))
+GATE_MODELS = $(sort $(wildcard syn/models/*.sv))
+GATE_MISSING = $(if $(filter 1,$(GATE_SPLIT)),$(filter-out $(GATE_UNITS), \
+  $(foreach unit,$(GATE_UNITS),$(GATE_BLACKBOXES_$(unit)))))
+# Units instantiated by another unit netlist stay out of the top's list, and
+# a library comes before the libraries it calls when linked
+GATE_OUTER = $(filter-out $(foreach unit,$(GATE_UNITS),$(call gate_inner,$(unit))),$(GATE_UNITS))
+GATE_LINK = $(foreach unit,$(GATE_OUTER),$(call gate_lib,$(unit)) \
+  $(foreach inner,$(call gate_inner,$(unit)),$(call gate_lib,$(inner))))
+
+# The units are verilated without timing, which a library cannot have. Their
+# time precision is forced to the testbench's, because every model sets the
+# precision of the simulation it joins, and the cells' own 10 ps would make the
+# testbench report its times ten times too small. Their C++ is compiled at
+# GATE_LIB_OPT, and the Verilator run time library comes from the testbench
+# build alone.
+GATE_LIB_OPT ?= -O1
+gate_lib_command = verilator --cc --lib-create $(1) --top-module $(1) --Mdir $(GATE_LIB_DIR)/$(1) \
+  --no-timing --assert --timescale-override 1ns/100ps --output-split-cfuncs 400 --output-groups 0 \
+  pnr/gate.vlt $(GATE_MODELS) $(GATE_SIM_CELLS) \
+  $(foreach inner,$(call gate_inner,$(1)),$(call gate_wrapper,$(inner))) $(call gate_unit_netlist,$(1))
+
+define gate_lib_rule
+$(GATE_LIB_DIR)/$(1)/command: FORCE
+	@$$(call write_if_changed,$$(call gate_lib_command,$(1)),$$@)
+
+$(call gate_lib,$(1)): $(GATE_LIB_DIR)/$(1)/command $(call gate_unit_netlist,$(1)) $(GATE_MODELS) \
+    $(GATE_SIM_CELLS) pnr/gate.vlt $(foreach inner,$(call gate_inner,$(1)),$(call gate_lib,$(inner)))
+	@echo "gate library $(1)"
+	/usr/bin/time -f "%e %U %S %M" -o $(GATE_LIB_DIR)/$(1)/verilate.time \
+	  $$(call gate_lib_command,$(1)) > $(GATE_LIB_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -n 40 $(GATE_LIB_DIR)/$(1)/build.log; exit 1; }
+	/usr/bin/time -f "%e %U %S %M" -o $(GATE_LIB_DIR)/$(1)/compile.time \
+	  $(MAKE) -C $(GATE_LIB_DIR)/$(1) -f V$(1).mk lib$(1).a VM_GLOBAL_FAST= VM_GLOBAL_SLOW= \
+	  OPT_FAST=$(GATE_LIB_OPT) OPT_SLOW=-O0 >> $(GATE_LIB_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -n 40 $(GATE_LIB_DIR)/$(1)/build.log; exit 1; }
+endef
+$(foreach unit,$(if $(filter 1,$(GATE_SPLIT)),$(GATE_UNITS)),$(eval $(call gate_lib_rule,$(unit))))
+
+GATE_INPUTS = $(if $(filter 1,$(GATE_SPLIT)),$(GATE_LINK),$(GATE_NETLIST))
+
+$(GATE_DIR)/inputs: FORCE
+	@$(call write_if_changed,$(GATE_SPLIT) $(GATE_NETLIST),$@)
+
+$(GATE_DIR)/files.f: $(GATE_DIR)/inputs $(call rtl_list_files,$(GATE_RTL_F)) $(GATE_INPUTS)
+	$(if $(GATE_MISSING),@echo "a unit netlist instantiates $(GATE_MISSING) and UNIT must name it too"; exit 1)
 	mkdir -p $(GATE_DIR)
 	printf '%s\n' $(call rtl_list_entries,$(GATE_RTL_F)) \
 	  | grep -v $(foreach unit,$(GATE_UNITS),-e '/$(unit)\.sv$$') > $@
-	ls syn/models/*.sv $(GATE_SIM_CELLS) $(GATE_NETLIST) >> $@
+ifeq ($(GATE_SPLIT),1)
+	printf '%s\n' $(foreach unit,$(GATE_OUTER),$(call gate_wrapper,$(unit))) $(GATE_LINK) >> $@
+else
+	ls $(GATE_MODELS) $(GATE_SIM_CELLS) $(GATE_NETLIST) >> $@
+endif
 	echo '--output-groups 0' >> $@
 
 # The netlists make the C++ large and the runs are short, so the netlist
