@@ -113,6 +113,9 @@ $(foreach unit,$(if $(filter 1,$(GATE_SPLIT)),$(GATE_UNITS)),$(eval $(call gate_
 
 GATE_INPUTS = $(if $(filter 1,$(GATE_SPLIT)),$(GATE_LINK),$(GATE_NETLIST))
 
+# One top-level test flips bits in cl_xor's accumulator array by name, so with
+# the cl_xor netlist it is built to fail at once
+
 $(GATE_DIR)/inputs: FORCE
 	@$(call write_if_changed,$(GATE_SPLIT) $(GATE_NETLIST),$@)
 
@@ -126,6 +129,7 @@ ifeq ($(GATE_SPLIT),1)
 else
 	ls $(GATE_MODELS) $(GATE_SIM_CELLS) $(GATE_NETLIST) >> $@
 endif
+	$(if $(filter cl_xor,$(GATE_UNITS)),echo '+define+CL_GATE_XOR' >> $@)
 	echo '--output-groups 0' >> $@
 
 # The netlists make the C++ large and the runs are short, so the netlist

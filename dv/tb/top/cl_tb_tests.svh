@@ -2483,7 +2483,11 @@
   // as an accumulator error found at the rebuild of a one-member stripe.
   task automatic memory_xor_upset();
     /* verilator no_inline_task */
-`ifndef CL_NO_XOR
+`ifdef CL_GATE_XOR
+    // The gate-level build has cl_xor as a netlist, whose array cannot be reached by name
+    void'(tb_check(1'b0, "accumulator upset needs the RTL of cl_xor"));
+`elsif CL_NO_XOR
+`else
     localparam int XorUpsetBank = (CL_COLUMNS - 1) % 4;
     tb_job job;
     logic [31:0] value;
