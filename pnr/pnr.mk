@@ -47,6 +47,8 @@ GATE_RTL_F := $(if $(filter 256,$(GATE_Z)),rtl/cl_top_z256.f,rtl/cl_top.f)
 # The engine netlist keeps the parameters of its lane group instances, which
 # the lane group netlist does not have, so they are dropped.
 GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
+# The top's own cells, for the reset check of the whole netlist
+GATE_BLACKBOXES_cl_top := $(filter-out cl_ldpc_lanes,$(GATE_TOP_UNITS))
 GATE_PARAMS_cl_ldpc_lanes := LANES=64
 
 gate-netlist:
@@ -57,7 +59,9 @@ gate-netlist:
 	$(if $(GATE_BLACKBOXES_$(UNIT)),python3 syn/strip_black_box_params.py \
 	  $(call gate_netlist,$(UNIT)) $(subst $(gate_empty) $(gate_empty),$(gate_comma),$(strip $(GATE_BLACKBOXES_$(UNIT)))))
 
-$(GATE_FLOW_NETLISTS): %/1_2_yosys.v:
+GATE_ALL_NETLISTS = $(sort $(foreach unit,cl_top $(GATE_TOP_UNITS),$(call gate_netlist,$(unit))))
+
+$(GATE_ALL_NETLISTS): %/1_2_yosys.v:
 	$(MAKE) --no-print-directory gate-netlist UNIT=$(notdir $(*D)) GATE_Z=$(GATE_Z)
 
 # Each unit netlist is verilated alone into a library behind a wrapper module
@@ -146,7 +150,10 @@ gate-smoke: $(GATE_DIR)/files.f
 	  TB_TOP_LINT_VLT="$(LINT_VLT) pnr/gate.vlt"
 
 # Reset from X in Icarus, on the unit's routed netlist unless told otherwise
-GATE_XRESET_NETLIST ?= $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+# or, for cl_top, on the netlists of the flow's synthesis of the top's own
+# cells and of every unit
+GATE_XRESET_NETLIST ?= $(if $(filter cl_top,$(UNIT)),$(GATE_ALL_NETLISTS), \
+  $(PNR_WORK)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v)
 
 GATE_XRESET_TIMEOUT ?= 3600
 
