@@ -90,8 +90,8 @@ coverage run to a `.time` file beside its log.
 | `make mutants` | the planted-fault runs (part of `make ci`) |
 | `make synth` | unit-by-unit synthesis on ASAP7 and slow-corner timing of the whole design at 384 MHz (outside CI) |
 | `make pnr` | layout of the units in `pnr/units.txt` one after another with the stock OpenROAD flow on ASAP7 at 384 MHz, then their result table (`make pnr PNR_UNIT=<unit>` for one unit, `make pnr-report` for the table alone; outside CI) |
-| `make gate-smoke UNIT=<unit>` | the top-level `smoke` test at Z = 256 with the unit's netlist from the flow's synthesis (`make gate-netlist UNIT=<unit>`) in place of its RTL (outside CI) |
-| `make gate-xreset UNIT=<unit>` | reset of the unit's routed netlist (or `GATE_XRESET_NETLIST`) from X in Icarus, with every valid, ready, enable and interrupt output known afterwards (outside CI) |
+| `make gate-smoke UNIT=<unit>` | the top-level `smoke` test at Z = 256 with the unit's netlist from the flow's synthesis (`make gate-netlist UNIT=<unit>`) in place of its RTL, `UNIT=all` for every unit (outside CI) |
+| `make gate-xreset UNIT=<unit>` | reset of the unit's routed netlist (or `GATE_XRESET_NETLIST`) from X in Icarus, with every valid, ready, enable, interrupt and named strobe output known afterwards, `UNIT=cl_top` for the whole netlist (outside CI). `make gate-xreset-selftest` runs the check on small netlists |
 | `make formal` | SymbiYosys proofs of cl_fifo's order, cl_arb_rr's wait bound, cl_axi_credit's burst limits, the soft slots' ownership, the decode banks, the abort handshake, the engine's abort, the AXI buffers and write responses, both request queue sizes and the valley search's result, and the same properties as assertions in two Verilator runs (part of `make ci`) |
 | `make coverage` | line and branch coverage of the RTL at Z = 256 from the runs of the CI list that reach records no other run reaches and the directed coverage tests, with the cover points of the test plan; fails on a short figure, a failed run, a missed cover point or an RTL line it can no longer find (part of `make ci`) |
 | `make fv-vref` | the valley search proofs alone: handshake, latency and best vector of a search alone and of one behind another (run by `make formal`) |
@@ -106,10 +106,14 @@ wall time and 7,577 s of user and 155 s of system CPU time (129 minutes).
 The other users of the machine held the two cores in part (147% of CPU
 for the run), so the wall time is longer than on a machine of its own. There
 the CPU time alone needs about 65 minutes, over the 30-minute aim.
-The last `.ci/run` on this tree, with the runs added since (26 top-level runs, the
-scheduler testbench, 14 proofs), passed in 35 min 14 s of wall time on the
-shared 8-core machine with 7,940 s of user and 187 s of system CPU time
-(135 minutes), so about 68 minutes on two cores of its own. The
+The last `.ci/run` on this tree, with the runs added since (28 top-level runs, the
+scheduler testbench, 14 proofs), took 45 min 29 s of wall time on the 8-core
+machine, shared with a layout, a synthesis and gate-level builds, with 9,217 s
+of user and 206 s of system CPU time (157 minutes) and a cold ccache, so
+about 79 minutes on two cores of its own. Every stage passed except the
+planted-fault stage, which killed all 27 rows but failed on three rows whose
+lines had moved (M04, M28 and M29). They were re-pointed and the stage was
+run again alone (see Planted faults). The
 earlier `.ci/run` figures (93 minutes of CPU time on 8 cores) had ccache hits
 for two thirds of the compiles, which a first run on a clean machine does not
 have. The builds and runs of the two-core run:
@@ -234,7 +238,7 @@ requirements.
 | undetected miscorrections delivered, all tests | 0 | 0 | `make test`, `make perf-soft`, `make perf-hard` |
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine | 300 codewords | 320 random decodes plus the directed ones, every one bit-exact | `make tb-engine` |
-| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 26 of the 26 runs of the CI list pass, with 1,551 completions equal to the model in every field, behind them 1,145 HARD, 1,043 RETRY, 25 VALLEY, 63 SOFT2, 42 SOFT3 and 131 XOR member decodes; 1,245 delivered payloads compared byte for byte (844 HARD, 325 RETRY, 10 VALLEY, 27 SOFT2, 21 SOFT3, 18 XOR) | `make tb-top` (in `.ci/run`) |
+| RTL bit-exact with the C model, top level | 300 codewords | at Z = 512, 28 of the 28 runs of the CI list pass, with 1,555 completions equal to the model in every field, behind them 1,144 HARD, 1,039 RETRY, 26 VALLEY, 63 SOFT2, 40 SOFT3 and 137 XOR member decodes; 1,246 delivered payloads compared byte for byte (845 HARD, 323 RETRY, 11 VALLEY, 27 SOFT2, 20 SOFT3, 20 XOR) | `make tb-top` (in `.ci/run`) |
 | the same on the RAM macro models (`CL_ASAP7_MACROS`), Z = 256 | reported only | the 21 runs that the CI list had before `abort_edges`, `reset_edges`, `abort_slots`, `soft_hold` and `xor_hold` joined it pass, with 1,426 completions equal to the model in every field and 1,145 delivered payloads compared | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free, full AXI bandwidth | at most 700 cycles | 190 | `make tb-top` (`latency` test) |
 | the same with both engines in 20-iteration decodes | reported only | 4,542 | `make tb-top` (`latency` test) |
@@ -250,8 +254,8 @@ requirements.
 | write responses matched to their bursts (`fv_axi_wr`) | proven | PDR (unbounded), 8 s; the W data order of the same harness is checked only in its Verilator run (`fv_sim_block`), because PDR did not settle it in 900 s | `make formal` |
 | valley search handshake, latency and best vector, ties and saturation included (`fv_vref_search`) | proven | BMC, 32 cycles (bounded, one whole search from reset), 37 s | `make fv-vref` |
 | the same for a search taken right behind another (`fv_vref_search_behind`) | proven | BMC, 52 cycles (bounded, both searches whole), 41 s | `make fv-vref` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.45% (4,315 of 4,383 lines) | `make coverage` (in `.ci/run`) |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 96.98% (2,662 of 2,745 branch arms) | `make coverage` (in `.ci/run`) |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.62% (4,356 of 4,417 lines) | `make coverage` (in `.ci/run`) |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.14% (2,684 of 2,763 branch arms) | `make coverage` (in `.ci/run`) |
 | cover points of the test plan hit | all | 7 of 7 | `make coverage` |
 | worst setup slack at 384 MHz, slow corner, whole design before placement, data pins | 0 or more | +88.8 ps, 0 failing endpoints, every unit netlist synthesized from the same tree (worst path inside cl_soft, from one slot word register to another) | `make synth` |
 | cells and macros at Z = 512 | | 2,221,334 cells (307,992 um2) and 766 macros (190,807 um2), on the tree before the small arrays of cl_regs and cl_sense moved to macros (see Synthesis) | `make synth` |
@@ -283,14 +287,19 @@ whole design meet timing:
 | cl_sense | 1 | 71,125 | 9,855 | 6 fakeregfile_128x64, 1 fakeregfile_64x64 | 159.6 |
 | cl_sched | 1 | 65,124 | 9,035 | 8 fakeregfile_64x64 | 88.1 |
 | cl_xor | 1 | 59,179 | 8,831 | 84 fakeram7_64x28 | 93.3 |
-| cl_axi | 1 | 15,454 | 2,196 | 12 fakeregfile_32x46, 8 fakeregfile_64x64 | 414.7 |
+| cl_axi | 1 | 16,243 | 2,481 | 12 fakeregfile_32x46, 8 fakeregfile_64x64 | 463.3 |
 | cl_vref | 1 | 4,961 | 648 | 21 fakeram7_64x21 | 228.2 |
 | whole design | | 2,221,334 | 307,992 | 766 | 88.8 |
 
 The cl_regs and cl_sense rows come from unit runs of
 `make synth SYNTH_UNITS=cl_regs` and `make synth SYNTH_UNITS=cl_sense` after
 the RAM wrappers' rule changed (see Memories in the architecture document),
-and the whole-design row is of the earlier tree. Before the change both units
+the cl_axi row from `make synth SYNTH_UNITS=cl_axi` after its inputs got a
+register stage in front of the buffer macros (15,454 cells, 2,196 um2 and
+414.7 ps before), and the whole-design row is of the earlier tree. The
+other unit rows predate the registered injection reports of cl_dmem, the
+split of cl_sched and cl_soft into sub-modules and the size parameters of
+cl_sense, cl_soft_slots and cl_post_out, and were not measured again. Before the change both units
 kept their small arrays in flops: cl_regs had 228,057 cells (32,302 um2, of
 which 211,093 cells were the ring, retry table and error log arrays) with 5
 macros and 133.4 ps alone, and cl_sense 111,798 cells (15,638 um2) with no
@@ -356,44 +365,70 @@ runs the builds named. A build passes with every net routed, no DRC
 violation left by the detailed router, and no negative setup or hold slack at
 either corner. `make pnr-report` builds the table below from the flow's own
 metrics, the worst slack of each corner being written into them by
-`pnr/corners.tcl` at the end of the flow. Every macro gets a clock buffer of
-its own (`CTS_ARGS` in `pnr/config.mk`), because with the flow's default of up
-to four 25 fF macro clock pins on one buffer the clock reached cl_axi's
-macros 360 to 390 ps after its registers' inputs could change. The cl_vref,
-cl_axi and lane group runs were made before that setting.
+`pnr/corners.tcl` at the end of the flow.
+
+Two settings deal with the clock at the macros. Every macro gets a clock
+buffer of its own (`CTS_ARGS` in `pnr/config.mk`), because with the flow's
+default of up to four 25 fF macro clock pins on one buffer the clock reached
+cl_axi's macros 360 to 390 ps after its registers' inputs could change. Even
+so, the first layout of a RAM wrapper (cl_dmem_emem_min) stopped in clock tree
+synthesis: after placement parasitics, the clock reached its macro clock pins
+at 273 ps against 119 ps at the registers that write them (fast corner), and
+the flow's hold repair stopped at its limit of buffers (20% of the instances)
+with -133 ps left. `pnr/hold_buffers.tcl` raises that limit to the instance
+count in clock tree synthesis and global routing, and with it the same
+placement met hold after 2,538 buffers (+8.9% of the area). The cl_vref,
+cl_axi (first two runs) and lane group runs were made before both settings,
+cl_regs, cl_descr, cl_post_crc, cl_ldpc_ctrl and cl_sense_ingest before the
+second.
 
 | unit | build | cells | macros | die (µm) | worst setup WC (ps) | worst hold WC (ps) | worst setup BC (ps) | worst hold BC (ps) | routed nets | DRC | run time | result | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | cl_vref | whole, Z = 512 | 6,545 | 21 | 73.1 x 73.1 | 652.5 | 64.3 | 1,110.3 | 9.1 | 6,684 | 0 | 73 min on 2 cores | pass | `make pnr PNR_UNIT=cl_vref` |
-| cl_ldpc_lanes | one lane group of 32 lanes instead of 64 (`LANES=32`), Z = 512 | 28,435 | 0 | 97.1 x 97.1 | 871.1 | 54.8 | 1,215.0 | 26.4 | 27,727 | 0 | 164 min on 4 cores (13 to the clock tree, then 151 from its result, the first run having been ended in global routing) | pass | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+| cl_ldpc_engine | one lane group of 32 lanes instead of 64 (cl_ldpc_lanes, `LANES=32`), Z = 512 | 28,435 | 0 | 97.1 x 97.1 | 871.1 | 54.8 | 1,215.0 | 26.4 | 27,727 | 0 | 164 min on 4 cores (13 to the clock tree, then 151 from its result, the first run having been ended in global routing) | pass | `make pnr PNR_UNIT=cl_ldpc_lanes` |
+| cl_ldpc_engine | cl_ldpc_ctrl alone, Z = 256 | 10,677 | 0 | 57.2 x 57.2 | 170.9 | 57.2 | 303.5 | 21.9 | 10,040 | 0 | 85 min on 8 shared cores | pass | `make pnr PNR_UNIT=cl_ldpc_ctrl` |
 | cl_soft | cl_descr alone, Z = 256 | 7,837 | 0 | 53.3 x 53.3 | 722.4 | 68.0 | 1,132.7 | 31.1 | 7,566 | 0 | 27 min on 8 cores | pass | `make pnr PNR_UNIT=cl_descr` |
-| cl_regs | whole, Z = 512, its small arrays in macros | 28,836 after global routing, 4,780 of them hold buffers | 24 | 145.9 x 145.9 | 5.7 after global routing | -5.2 after global routing | | | 28,202 in global routing | | over 47 min on 8 cores, unfinished | not finished: detailed routing was in its second iteration with about 8,000 violations left when this tree was landed, so there is no routed result. After clock tree synthesis, with every macro on its own clock buffer, hold was met (+0.02 ps) | `make pnr PNR_UNIT=cl_regs` |
-| cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis (see known issues) | `make pnr PNR_UNIT=cl_axi` |
+| cl_post | cl_post_crc alone, Z = 256 | 3,912 | 0 | 38.9 x 38.9 | 926.5 | 65.9 | 1,216.6 | 30.9 | 3,825 | 0 | 23 min on 8 shared cores | pass | `make pnr PNR_UNIT=cl_post_crc` |
+| cl_sense | cl_sense_ingest alone, Z = 512 | 13,055 | 0 | 83.9 x 83.9 | 74.2 | 40.9 | 261.6 | 30.2 | 12,254 | 0 | 38 min on 8 shared cores | pass | `make pnr PNR_UNIT=cl_sense_ingest` |
+| cl_dmem | cl_dmem_emem_min: the SECDED RAM wrapper of one engine's compressed rows (`cl_ram_ecc_1r1w`, 114 x 256 bits), Z = 256 | 7,669, 2,538 of them hold buffers | 5 | 72.4 x 72.4 | 941.5 | 43.5 | 1,242.0 | 18.3 | 7,594 | 0 | 43 min on 8 shared cores | pass on the second attempt. The first stopped in clock tree synthesis at the flow's hold buffer limit with -133.5 ps left (see above) | `make pnr PNR_UNIT=cl_dmem_emem_min` |
+| cl_regs | whole, Z = 512, its small arrays in macros | 28,836 after global routing, 4,780 of them hold buffers | 24 | 145.9 x 145.9 | 5.7 after global routing | -5.2 after global routing | | | 28,202 in global routing | | over 47 min on 8 cores, unfinished | not finished: detailed routing was in its second iteration with about 8,000 violations left when the run was ended, so there is no routed result. After clock tree synthesis, with every macro on its own clock buffer, hold was met (+0.02 ps) | `make pnr PNR_UNIT=cl_regs` |
+| cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis, first two attempts, before the input register stage (see known issues) | `make pnr PNR_UNIT=cl_axi` |
 
 The cell counts are the flow's own and include the tap cells. The run times
-are wall-clock times on the shared machine, loaded by other builds.
+are wall-clock times on a machine shared with other builds and tests.
 
 The whole design at Z = 512 is about 2.2 million cells and 766 macros, and
-on the shared machine a layout takes about an hour per 30,000 cells, so each
-unit is laid out whole where it has at most about 30,000 cells, otherwise at
-Z = 256 or split into sub-modules laid out as their own tops with the unit's
-port budgets. The other builds of `pnr/units.txt` were synthesized by the flow
-(`PNR_TARGET=synth`) but not laid out in the time:
+a layout takes about an hour per 30,000 cells, so each unit is laid out whole
+where it has at most about 30,000 cells, otherwise at Z = 256, at a reduced
+size or split into sub-modules laid out as their own tops with the unit's
+port budgets. Three size parameters exist for this: `JOBS` of cl_sense (rows
+of the job table, 64 in the unit), `SLOTS` of cl_soft_slots (4) and
+`QUEUE_COLUMNS` of cl_post_out (24 at Z = 256). The other builds of
+`pnr/units.txt` were synthesized by the flow (`PNR_TARGET=synth`) but not
+laid out in the time:
 
-| unit | build in the list, not laid out | cells after the flow's synthesis | macros | what the unit's builds leave out |
+| unit | builds in the list, not laid out | cells after the flow's synthesis | macros | what the unit's builds leave out |
 |---|---|---|---|---|
 | cl_xor | whole, Z = 256 | 31,155 | 56 | nothing |
-| cl_dmem | cl_dmem_bank (engine 0) and cl_dmem_dispatch, Z = 256 | 30,048 and 12,272 | 36 and 2 | both cl_dmem_emem instances (62,361 cells at Z = 256), about 65% of the unit |
-| cl_post | cl_post_buffer (`QUEUE_COLUMNS=12`, 24 in the unit) and cl_post_crc, Z = 256 | 24,304 and 3,431 | 10 and 0 | cl_post_syndrome (40,738 cells), cl_post_out's own logic (43,841 with its buffers) and cl_post_count |
-| cl_sched | cl_sched_queues and cl_sched_abort | 21,739 and 16,324 | 0 | about 42% of the unit: its step, generation, context, free list, XOR, input and output sub-modules. cl_sched_xor and cl_sched_in fail alone on paths that pass from an input port straight to an output port, which cannot meet two 40% port budgets |
-| cl_sense | cl_sense_hist and cl_sense_ingest | 21,217 and 11,414 (before the history table moved to macros) | 0 | cl_sense_jobs (51,293 cells in `make synth`), the job metadata array and cl_sense_plan |
-| cl_ldpc_engine | cl_ldpc_shifter (`LANES=128`, `GROUPS=2`), cl_ldpc_out and cl_ldpc_ctrl, Z = 256 | 16,670, 14,540 and 9,548 | 0 | half of the shifter's lanes and the engine's own glue |
-| cl_soft | cl_descr only | | | cl_soft_slots (52,231 cells at Z = 256) and the unit's loader and LLR mapping |
+| cl_dmem | cl_dmem_bank (engine 0), cl_dmem_dispatch, and the RAM wrappers of one engine's APP and Q lane groups and edge signs with the APP error filter, Z = 256 | 30,048, 12,272, 6,259, 7,176, 4,634 and 519 | 36, 2, 8, 9, 15 and 0 | the injection binding of cl_dmem_emem, whose whole build (62,353 cells, 8,890 port bits) is too large |
+| cl_post | cl_post_buffer (`QUEUE_COLUMNS=12`), cl_post_syndrome, cl_post_count and cl_post_out with a 16-column queue (`QUEUE_COLUMNS=16`), Z = 256 | 24,304, 40,738, 2,515 and 32,193 | 10, 0, 0 and 10 | cl_post's own source pick, decisions and abort |
+| cl_sched | cl_sched_queues, cl_sched_abort and cl_sched_core | 21,739, 16,324 and 26,958 | 0, 0 and 8 | nothing, but cl_sched_core misses its port budgets alone (see known issues) |
+| cl_sense | the whole unit with a job table of 16 rows (`JOBS=16`) and cl_sense_hist, Z = 512 | 33,431 and 21,217 | 7 and 0 | 48 of the 64 rows of the job table |
+| cl_ldpc_engine | cl_ldpc_shifter whole (`LANES=256`, `GROUPS=4`) and at half size (`LANES=128`, `GROUPS=2`), and cl_ldpc_out, Z = 256 | 34,490, 16,670 and 14,540 | 0 | the engine's own logic, which is wiring and one buffer |
+| cl_soft | cl_soft_slots with two slots (`SLOTS=2`), cl_soft_map (the LLR mapping) and cl_soft_load (the load commands and slot read queues), Z = 256 | 25,827, 33,435 and 12,282 | 30, 0 and 0 | two of the four slots, and the unit's own beat intake, slot read request and load-done queue (1,565 cells) |
 | cl_top | | 73 of its own | | only the units are laid out |
+
+Before placement, with the unit SDC on the flow's netlist (`syn/sta.tcl`),
+every new build meets timing except cl_sched_core and cl_soft_slots (see
+known issues). The paths of cl_dmem_emem from the engine's write request to
+the injection reports (`inject_done_o`, `inject_missed_o`) ran from port to
+port and missed by 69 ps alone, so the reports now leave through registers, one
+cycle later (doc/architecture.rst, Error injection).
 
 `make gate-smoke UNIT="<units>"` builds the top-level testbench at Z = 256
 with the netlists of the units named in place of their RTL and runs `smoke`
-(`GATE_TESTS` names other runs). Each netlist comes from the flow's own
+(`GATE_TESTS` names other runs). `UNIT=all` names every unit, so only the
+top's own 73 cells stay RTL. Each netlist comes from the flow's own
 synthesis of the unit at Z = 256 (`make gate-netlist UNIT=<unit>`) and is
 simulated in Verilator with the platform's combinational cell models
 (`*RVT*.v` and `empty.v`), the macro models in `syn/models`, and
@@ -403,48 +438,74 @@ Verilator turns their primitives into writes made while the clock is high,
 run one after another, so a flop could take the value its neighbour was
 given on the same edge. That made the top-level `xor` run fail with the
 cl_vref netlist, which the same netlist passes in Icarus with the platform's
-models. The rest of the top stays RTL. The whole top at Z = 256 (about 1.42
-million cells) was not built, because Verilator needed about 15 KB of memory
-per cell with the platform's models.
+models.
 
-`make gate-xreset UNIT=<unit>` starts one unit netlist from X in Icarus with
-every input held at zero, releases the reset after 8 cycles and checks 4
-cycles later that every valid, ready, enable and interrupt output is known.
-The whole design is too large for Icarus on this machine, so each unit's
-netlist from `make synth` (`GATE_XRESET_NETLIST`) is run on its own, with the
-engine's lane groups in the engine netlist.
+Verilator needs about 18 KB per cell, so the whole top as one model
+(1,158,133 cells with the eight lane groups of each engine) would need over
+20 GB. Each unit netlist is therefore verilated on its own into a library
+behind a wrapper module of the same name (`--lib-create`), and the testbench
+build takes the wrappers and libraries in place of the netlists. The largest
+library, cl_dmem's, takes 4.0 GB and 20 minutes. The engine netlist calls the
+lane group library for its lane groups, so UNIT must name cl_ldpc_lanes along
+with cl_ldpc. `GATE_SPLIT=0` builds one model as before. A wrapper updates
+every output of its unit from every input at once, so Verilator settles the
+paths through the top by evaluating them again. With the cl_xor netlist the
+accumulator upset of the `memory` run fails at once, because it flips bits in
+cl_xor's array by name.
+
+`make gate-xreset UNIT=<unit>` starts a netlist from X in Icarus with every
+input held at zero, releases the reset after 8 cycles and checks 4 cycles
+later (at 31,248 ps) that every control output is known. Control outputs are
+those whose name contains valid, ready, irq or interrupt, or has en, enable,
+re, we, ren or wen as a whole word, and the strobes listed for the unit in
+`pnr/pnr.mk` (`GATE_XRESET_CONTROL_<unit>`, such as `abort_ack_o` and
+`inject_done_o`). The check fails if a port of the netlist cannot be read, if
+the clock, the reset or any control output is missing, if the run ends before
+the check, or if an output is not reported. `make gate-xreset-selftest` shows
+each of these cases on the small netlists in `dv/tests/cases/xreset`.
+`UNIT=cl_top` runs the whole netlist: the flow's synthesis of the top's own
+cells with the units as black boxes, and every unit netlist.
 
 | check | netlist | result | make target |
 |---|---|---|---|
-| top-level `smoke`, Z = 256 | cl_vref from the flow's synthesis at Z = 256 (5,601 cells, 21 macros) | passed (187 checks, 1 completion equal to the model in every field, its payload delivered) | `make gate-smoke UNIT=cl_vref` |
-| top-level `smoke`, Z = 256 | cl_axi from the flow's synthesis at Z = 256 (15,699 cells, 20 macros) | passed (187 checks) | `make gate-smoke UNIT=cl_axi` |
-| top-level `errors` and `hard_retry`, Z = 256 | the same cl_axi netlist | both passed (1,929 and 2,407 checks, 30 completions equal to the model) | `make gate-smoke UNIT=cl_axi GATE_TESTS="errors:1 hard_retry:1"` |
-| top-level `smoke`, Z = 256 | cl_sched from the flow's synthesis at Z = 256 (64,188 cells, 8 macros) | passed (194 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_sched` |
-| top-level `smoke`, Z = 256 | cl_post from the flow's synthesis at Z = 256 (95,504 cells, 10 macros) | failed: the one job is never completed (1 decoder start, 0 completions in the budget of 5,000 cycles, 143 checks passed and 1 failed), the same with seed 2. The cl_post netlist predates the port `rebuild_error_i`, so it no longer builds against the current RTL and has to be synthesized again. The failure was not traced to a cycle. Its build has the same flop lowering in Verilator that breaks the cl_vref run below, so that is the first thing to rule out | `make gate-smoke UNIT=cl_post` |
-| top-level `smoke`, Z = 256 | cl_xor, cl_vref and cl_axi in one build, each from the flow's synthesis at Z = 256 (31,155, 5,601 and 15,741 cells, 97 macros in all) | passed (194 checks, 1 completion equal to the model in every field). The build took 17 min and 2.3 GB | `make gate-smoke UNIT="cl_xor cl_vref cl_axi"` |
-| top-level `smoke`, `xor` and `errors`, Z = 256 | cl_vref and cl_axi from the flow's synthesis at Z = 256 (5,601 and 15,741 cells), with the edge-sampled flop models | all three passed (194, 5,624 and 1,968 checks, 38 completions equal to the model in every field, 98 XOR member decodes and 8 rebuilt payloads behind them). The build took 261 s. With the platform's flop models `xor` had failed on assertion `cl_sense_ingest_count_on_time` at 1,907 ns, because the third valid stage of cl_vref_count took the new value of the second on the same edge | `make gate-smoke UNIT="cl_vref cl_axi" GATE_TESTS="smoke:1 xor:1 errors:1"` |
-| top-level `smoke`, Z = 256 | cl_soft (103,022 cells, 60 macros), cl_sense (102,321 cells), cl_regs (239,237 cells, 5 macros), cl_dmem (194,521 cells, 250 macros) and cl_ldpc (133,426 cells, with 8 instances of the cl_ldpc_lanes netlist of 54,529 cells), each from the flow's synthesis at Z = 256 | not run. The netlists were synthesized but not built into the testbench in the time. Two larger builds (cl_sched, cl_soft and cl_post, then cl_soft, cl_xor, cl_vref and cl_axi) were stopped when the shared machine fell below 3 GB of free memory | `make gate-smoke UNIT="cl_ldpc cl_ldpc_lanes"` and the like |
+| top-level `smoke`, Z = 256 | every unit from the flow's synthesis at Z = 256 (776,438 cells in distinct netlists, 1,158,133 with the lane groups, 456 macros), the top's own cells in RTL | passed (194 checks, 1 completion equal to the model in every field, its payload delivered) in 15 s | `make gate-smoke UNIT=all` |
+| top-level `errors` and `xor`, Z = 256 | the same | both passed (1,968 and 5,624 checks, 37 completions equal to the model, 98 XOR member decodes and 8 rebuilt payloads behind them) in 141 s and 863 s | `make gate-smoke UNIT=all GATE_TESTS="errors:1 xor:1"` |
+| top-level `smoke` and `errors`, Z = 256 | the same, with the cl_dmem, cl_regs and cl_axi netlists synthesized again after the engine memories' injection reports were registered and cl_axi's inputs got their register stage | both passed (194 and 1,979 checks, 25 completions equal to the model) | `make gate-smoke UNIT=all GATE_TESTS="smoke:1 errors:1"` |
+| top-level `smoke`, Z = 256 | cl_post (95,176 cells, 10 macros), cl_sched (65,041 cells, 8 macros) and cl_xor (31,197 cells, 56 macros), each alone | each passed (194 checks) | `make gate-smoke UNIT=<unit>` |
+| top-level `smoke`, `xor` and `errors`, Z = 256 | cl_vref and cl_axi from the flow's synthesis at Z = 256 (5,601 and 15,741 cells) | all three passed (194, 5,624 and 1,968 checks) | `make gate-smoke UNIT="cl_vref cl_axi" GATE_TESTS="smoke:1 xor:1 errors:1"` |
 | top-level `smoke`, Z = 512 | routed cl_vref (`6_final.v` of `make pnr`, with its clock tree and hold buffers) | passed (181 checks, 1 completion equal to the model in every field) | `make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<run>/cl_vref/results/asap7/cl_vref/base/6_final.v` |
-| reset from X | routed cl_vref (`6_final.v` of `make pnr`) | 4 of 4 control outputs known | `make gate-xreset UNIT=cl_vref` |
-| reset from X | each of cl_axi, cl_regs, cl_sched, cl_sense, cl_soft, cl_post, cl_xor, cl_dmem, cl_ldpc_lanes and cl_ldpc_engine (with its lane groups) from `make synth` at Z = 512 | every control output known (11, 12, 19, 15, 9, 10, 7, 7, 5 and 4), cl_dmem, the largest, taking 259 s and 4.8 GB | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
+| reset from X | the whole top at Z = 256: the top's own cells and every unit from the flow's synthesis (1,158,524 cells, 456 macros) | 13 of 13 control outputs known. iverilog took 670 s and 12.3 GB, vvp 260 s and 4.6 GB | `make gate-xreset UNIT=cl_top` |
+| reset from X | each unit of cl_top from the flow's synthesis at Z = 256 (cl_regs, cl_sched, cl_sense, cl_vref, cl_soft, cl_dmem, cl_ldpc with its lane groups, cl_post, cl_xor and cl_axi) | every control output known (11, 18, 15, 3, 9, 9, 5, 11, 8 and 10). cl_ldpc, the largest at 569,650 cells, took 78 s and 5.4 GB in iverilog | `make gate-xreset UNIT=<unit> GATE_XRESET_NETLIST=<netlist>` |
+| reset from X | routed cl_post_crc and cl_ldpc_ctrl at Z = 256 (`6_final.v`) | 1 of 1 and 12 of 12 control outputs known | `make gate-xreset UNIT=<build>` |
+
+The unit netlists of these runs come from an earlier tree. cl_dmem, cl_regs
+and cl_axi were synthesized again after the engine memories' injection
+reports were registered and cl_axi's inputs got their register stage, and
+the second whole-top run and the whole-top reset check use those. cl_sched
+and cl_soft have since been split into sub-modules with the same ports and
+cycles, and cl_sense, cl_soft_slots and cl_post_out gained size parameters
+whose defaults keep the shipped sizes. Those units were not synthesized again.
 
 After reset only outputs outside the check stay X: data, addresses and
-payload fields. One of them is a 1-bit AXI signal of cl_axi
-(`m_axi_wlast_o`), which the AXI protocol allows to be X while
-`m_axi_wvalid_o` is low. The whole design was not run.
+payload fields (at cl_top `m_axi_wdata_o`, `m_axi_wlast_o` and `sense_req_o`).
+Three 1-bit outputs of the units are among them, `hist_req_write_o` of cl_regs,
+`rebuild_error_o` of cl_xor and `m_axi_wlast_o` of cl_axi, each belonging to a
+request whose valid is low at the check.
 
 ## Known issues
 
 | item | reason |
 |---|---|
-| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests as they stood then: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. The three runs added to the CI list since (`abort_slots`, `abort_edges`, `reset_edges`) were not measured for coverage. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
+| coverage list chosen on this tree | `make coverage` runs 12 of the 25 runs of the CI list and the coverage tests as they stood then: the runs of the CI list that reach a line or branch arm no other run reaches, the tests that own cover points and the directed coverage tests. The other 13 added no record on this tree, and the whole list (`make coverage COV_TESTS="$(COV_TESTS_ALL)"`, 1,711 s of CPU time with the build) gave the same 98.54% and 97.01%. The five runs added to the CI list since (`abort_slots`, `abort_edges`, `reset_edges`, `staging_failed_sense` and `staging_failed_sense_clean`) were not measured for coverage. After RTL changes a left-out run may again reach something the list does not, so the whole list should be run now and then |
 | staging monitor after SLVERR behind a failed sense | the monitor ties each slot fill to its own sense response by the stream beats each response delivered. A fill whose first burst got SLVERR while a failed response of its context is pending leaves no data to tie, so it is not compared, and where two pending responses carry the same data on the first burst the fill is tied to the older one. Beats past the last whole beat of a failed response are not compared, because the interface leaves them undefined |
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
-| layout of most units not run | `make pnr` has laid out cl_vref whole, a 32-lane lane group of the engine and cl_descr, all passing. cl_regs whole reached detailed routing with 5.7 ps of setup and -5.2 ps of hold slack after global routing, and its run was not finished (see Physical design and gate level). The other builds of `pnr/units.txt` (cl_xor at Z = 256 and sub-modules of cl_dmem, cl_post, cl_sched, cl_sense and the engine) were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. Even with all of them, parts of cl_dmem, cl_post, cl_sched, cl_sense, cl_soft and the engine have no build that the flow takes alone, and the whole design was never laid out |
+| layout of most units not run | `make pnr` has laid out, all passing, cl_vref whole, a 32-lane lane group of the engine, cl_ldpc_ctrl, cl_descr, cl_post_crc, cl_sense_ingest and the SECDED RAM wrapper of one engine's compressed rows. cl_regs whole reached detailed routing and its run was not finished (see Physical design and gate level). The other builds of `pnr/units.txt`, which with the ones above leave out only small parts of each unit (listed there), were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. cl_xor, the rest of cl_dmem, cl_post, cl_sched and cl_soft, and cl_regs therefore have no routed build, and the whole design was never laid out |
 | cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step. A later reading of the placed database put the worst pins on paths from input ports through one buffer straight to the macros, and the clock at those macros 360 to 390 ps after the edge, against the SDC's 200 ps minimum input delay. `pnr/config.mk` now gives every macro a clock buffer of its own (`CTS_ARGS`), but cl_axi was not laid out a third time, so this miss stands with its best figure of -93.3 ps of hold slack after clock tree synthesis. A register stage on the buffers' write data would take the macros off the port paths at the cost of about 1,024 flops and one cycle |
+| cl_sched_core and cl_soft_slots miss their port budgets alone | before placement, with the unit SDC on the flow's netlist, cl_sched_core misses on 7 endpoints, by up to 352.7 ps from `cfg_i` into the job queue pushes and by 144.4 ps from the abort block's done request to `desc_ready_o`. cl_soft_slots misses by 175.0 ps from `tap_i` to `rd_gnt_o` (298.5 ps with four slots). Each path ends in a register of the same unit, and the whole cl_sched meets timing alone with 89.5 ps, so only a cut that keeps these paths inside (the whole unit, 65,500 cells) would pass, and it is over the size a layout allows here |
+| macro clocks late in the layout | the flow's clock tree reaches the macro clock pins of a RAM wrapper about 150 ps after the registers that write them (fast corner, placement parasitics), because each tree buffer drives several macros over long wires. Hold is then met by hold buffers (2,538 in the 7,669-cell RAM wrapper build, +8.9% of its area), which `pnr/hold_buffers.tcl` lets the flow insert, not by a balanced tree. A per-macro clock buffer placed at each macro would cost less and was not found among the flow's settings tried (`CTS_ARGS` with macro clustering of 1 or 2, buffer distance 10 µm) |
 | gate-level runs on the synthesized netlists | the whole top passes `smoke`, `errors` and `xor` at Z = 256 with every unit netlist in place, and its whole netlist leaves reset from X with every control output known. The netlists come from the flow's synthesis, with no clock tree or hold buffers, and run in 2-state Verilator with edge-sampled flop models. Only cl_vref has run a top-level test as a routed netlist. The earlier `smoke` failure with an old cl_post netlist on the platform's flop models was not traced; the current netlist passes |
-| CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), and the last `.ci/run` on this tree 8,127 s of CPU time (135 minutes) on 8 cores, so a machine with two cores of its own needs about 68 minutes, over the 30-minute aim and under the 120-minute limit (see CI time). The Z = 512 top-level runs, the coverage stage, the Z = 512 engine build and runs and the Z = 512 top-level build take most of it |
+| CI time | `make -j2 ci` from a clean build folder, pinned to two cores of the shared machine and without ccache, took 87 min 29 s of wall time and 7,732 s of CPU time (129 minutes), and the last `.ci/run` on this tree 9,423 s of CPU time (157 minutes) on 8 cores with a cold ccache, so a machine with two cores of its own needs about 79 minutes, over the 30-minute aim and under the 120-minute limit (see CI time). The Z = 512 top-level runs, the coverage stage, the Z = 512 engine build and runs and the Z = 512 top-level build take most of it |
 | soft slot owner check not reached from the ports | cl_sense drains a stale soft response before it reaches cl_soft, so the slot's own owner check is covered only by its assertions |
 | generation wrap behind a queue head | generations are 4 bits. A context whose job ended while it had an entry in the decode, sense, valley, soft slot or XOR start queue is held, counted as quarantined, until the entry has left the queue, so a dead entry cannot meet a later job of the context with the same generation (`make tb-sched`). On the earlier RTL, which held contexts for the soft slot and XOR start queues only, `sense_wrap`, `decode_wrap` and `valley_wrap` each see the 16th later job of the aborted job's context send its command twice, and `sense_fill` overflows the sense queue's 64 places. What remains is the cost of the hold. While a unit stalls, every job aborted with a command queued for it keeps its context, so descriptors are held back once all 64 contexts are taken and flow again when the unit takes its commands |
 | repeated code left | `duplicates rtl` still pairs the two plain RAM wrappers `cl_ram_1p` and `cl_ram_1r1w`. Their address split, row enables and read row select stay in each wrapper. In a shared module, the macro address (and, for an array of one macro row, the read data and the row enable) would pass straight from an input port to an output port, and synthesis puts a buffer on every such bit (about 20 um2 more for each RAM of `cl_axi`, measured with `make synth SYNTH_UNITS=cl_axi`). Their macro instantiations differ only in the macro's module name. It also pairs the `cl_axi_request` instances of `cl_axi_rd` and `cl_axi_wr` and the ports that `cl_regs` passes on to `cl_regs_local`. The rest of its pairs are alike only in shape (the generated code packages, type declarations, port lists) |
