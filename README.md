@@ -367,20 +367,21 @@ either corner. `make pnr-report` builds the table below from the flow's own
 metrics, the worst slack of each corner being written into them by
 `pnr/corners.tcl` at the end of the flow.
 
-Two settings deal with the clock at the macros. Every macro gets a clock
-buffer of its own (`CTS_ARGS` in `pnr/config.mk`), because with the flow's
-default of up to four 25 fF macro clock pins on one buffer the clock reached
-cl_axi's macros 360 to 390 ps after its registers' inputs could change. Even
-so, the first layout of a RAM wrapper (cl_dmem_emem_min) stopped in clock tree
-synthesis: after placement parasitics, the clock reached its macro clock pins
-at 273 ps against 119 ps at the registers that write them (fast corner), and
-the flow's hold repair stopped at its limit of buffers (20% of the instances)
-with -133 ps left. `pnr/hold_buffers.tcl` raises that limit to the instance
-count in clock tree synthesis and global routing, and with it the same
-placement met hold after 2,538 buffers (+8.9% of the area). The cl_vref,
-cl_axi (first two runs) and lane group runs were made before both settings,
-cl_regs, cl_descr, cl_post_crc, cl_ldpc_ctrl and cl_sense_ingest before the
-second.
+Two settings deal with the clock at the macros. `CTS_ARGS` in
+`pnr/config.mk` asks for at most two macros on a clock buffer, because with
+the flow's default of up to four 25 fF macro clock pins on one buffer the
+clock reached cl_axi's macros 360 to 390 ps after its registers' inputs could
+change. The flow did not follow it in the RAM wrapper build cl_dmem_emem_min,
+where one buffer still drove five or six macros, and that layout first
+stopped in clock tree synthesis: after placement parasitics, the clock
+reached its macro clock pins at 273 ps against 119 ps at the registers that
+write them (fast corner), and the flow's hold repair stopped at its limit of
+buffers (20% of the instances) with -133 ps left. `pnr/hold_buffers.tcl`
+raises that limit to the instance count in clock tree synthesis and global
+routing, and with it the same placement met hold after 2,538 buffers (+8.9%
+of the area). The cl_vref, cl_axi (first two runs) and lane group runs were
+made before both settings, cl_regs, cl_descr, cl_post_crc, cl_ldpc_ctrl and
+cl_sense_ingest before the second.
 
 | unit | build | cells | macros | die (µm) | worst setup WC (ps) | worst hold WC (ps) | worst setup BC (ps) | worst hold BC (ps) | routed nets | DRC | run time | result | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
