@@ -163,6 +163,9 @@ rows. Most rows moved with
 the abort, SECDED and XOR work and were re-pointed at their fault sites (the
 table says how).
 
+After the last `.ci/run` three rows were re-pointed at lines that had moved,
+and the stage alone (`make mutants` with the CI unit list and 6 jobs) then
+killed all 27 rows with none left out, in 405 s of wall time.
 In the two-core `make -j2 ci` run above the stage killed all 27 rows and
 left none alive (737 s with 2 jobs), every killed row stopping at its first
 failed check. A
