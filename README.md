@@ -397,6 +397,7 @@ cl_sense_ingest before the second.
 | cl_dmem | cl_dmem_emem_min: the SECDED RAM wrapper of one engine's compressed rows (`cl_ram_ecc_1r1w`, 114 x 256 bits), Z = 256 | 7,669, 2,538 of them hold buffers | 5 | 72.4 x 72.4 | 941.5 | 43.5 | 1,242.0 | 18.3 | 7,594 | 0 | 43 min on 8 shared cores | pass on the second attempt. The first stopped in clock tree synthesis at the flow's hold buffer limit with -133.5 ps left (see above) | `make pnr PNR_UNIT=cl_dmem_emem_min` |
 | cl_regs | whole, Z = 512, its small arrays in macros | 28,836 after global routing, 4,780 of them hold buffers | 24 | 145.9 x 145.9 | 5.7 after global routing | -5.2 after global routing | | | 28,202 in global routing | | over 47 min on 8 cores, unfinished | not finished: detailed routing was in its second iteration with about 8,000 violations left when the run was ended, so there is no routed result. After clock tree synthesis, with every macro on its own clock buffer, hold was met (+0.02 ps) | `make pnr PNR_UNIT=cl_regs` |
 | cl_axi | whole, Z = 512 | 17,390 after placement | 20 | 147.5 x 147.5 (25% utilization) | 313.5 after placement, ideal clock | 9.4 after placement, ideal clock | | | | | 15 min to the failure | fail in clock tree synthesis, first two attempts, before the input register stage (see known issues) | `make pnr PNR_UNIT=cl_axi` |
+| cl_axi | whole, Z = 512, third attempt, with the input register stage and `pnr/hold_buffers.tcl` | 28,355 after hold repair, 8,705 of them hold buffers | 20 | 151.5 x 151.5 (25% utilization) | no setup violation after clock tree synthesis | +0.03 after repair in clock tree synthesis | | | | | 16 min to the failure | fail: detailed placement could not place 109 hold buffers (see known issues) | `make pnr PNR_UNIT=cl_axi` |
 
 The cell counts are the flow's own and include the tap cells. The run times
 are wall-clock times on a machine shared with other builds and tests.
@@ -505,7 +506,7 @@ request whose valid is low at the check.
 | girth 6, not 8 | three approaches (a seeded greedy search with cycle checks, a C search over the whole matrix, and whole-column re-placement with `dv/code/cl_girth_search.c`) reached 26 closed 6-cycle classes at Z = 512 at best; 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction (`doc/code_design.rst`) |
 | proofs at reduced sizes only | the dispatch proof replaces both request queues of cl_dmem_dispatch with free stand-ins (the queues are proven on their own as cl_dmem_queue with 2 and 64 RAM entries). The valley search is proven at Z = 256 for a search alone after reset and for one right behind another, with its response taken at once. A held response and a second request later than the earliest cycle are left to the simulations (`make tb-vref` holds the response queue). cl_ldpc_ctrl is proven with one lane group at Z = 256. The soft slot proof replaces the plane RAMs with stand-ins whose read data is free, so it says nothing about the planes' contents. The abort proof covers cl_sched_abort with a model of the step stage's decision, not cl_sched_step itself |
 | layout of most units not run | `make pnr` has laid out, all passing, cl_vref whole, a 32-lane lane group of the engine, cl_ldpc_ctrl, cl_descr, cl_post_crc, cl_sense_ingest and the SECDED RAM wrapper of one engine's compressed rows. cl_regs whole reached detailed routing and its run was not finished (see Physical design and gate level). The other builds of `pnr/units.txt`, which with the ones above leave out only small parts of each unit (listed there), were synthesized by the flow but not laid out, because a layout of one build at a time takes about an hour per 30,000 cells on the shared machine. cl_xor, the rest of cl_dmem, cl_post, cl_sched and cl_soft, and cl_regs therefore have no routed build, and the whole design was never laid out |
-| cl_axi layout fails | two attempts, both in `make pnr PNR_UNIT=cl_axi`. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed with 313.5 ps of setup and 9.4 ps of hold slack on the ideal clock, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst of them at write data pins of the fakeregfile macros of the read and write buffers. The macros sit on a clock tree of their own (40 sinks, 225 µm of wire per sink on average), which probably reaches them later than the register tree reaches the registers, and the flow stopped at its limit of hold buffers after 4,191 of them with -93.3 ps left. The skew itself was not measured. Balancing the macro tree against the register tree, or a register stage in front of the macro write data, is the next step. A later reading of the placed database put the worst pins on paths from input ports through one buffer straight to the macros, and the clock at those macros 360 to 390 ps after the edge, against the SDC's 200 ps minimum input delay. `pnr/config.mk` now gives every macro a clock buffer of its own (`CTS_ARGS`), but cl_axi was not laid out a third time, so this miss stands with its best figure of -93.3 ps of hold slack after clock tree synthesis. A register stage on the buffers' write data would take the macros off the port paths at the cost of about 1,024 flops and one cycle |
+| cl_axi layout fails | the first two attempts (`make pnr PNR_UNIT=cl_axi`) failed. At 40% core utilization (a 117 µm die) detailed placement could not place 4 output buffers among the 1,893 pins. At 25% (147.5 µm) placement passed, but after clock tree synthesis 1,524 endpoints missed hold by up to 177.5 ps, the worst at write data pins of the buffer macros on paths from input ports through one buffer, with the clock at those macros 360 to 390 ps after the edge against the SDC's 200 ps minimum input delay, and the flow stopped at its limit of hold buffers with -93.3 ps left. The RTL was then changed: cl_axi's R beats and the write clients' beats pass one register before the buffer RAMs, and the RAMs' read enables come from registers, so no macro pin of cl_axi is reached from an input port (OpenSTA on `make synth SYNTH_UNITS=cl_axi`: 1,064 such pins before, none after), at the cost of 777 flops and one cycle (`latency` 189 to 190). The third layout, of this RTL and with `pnr/hold_buffers.tcl`, met hold after clock tree synthesis (+0.03 ps) with 8,705 hold buffers (+10.6% of the area), the worst endpoints before repair now being the new input registers (-270.5 ps against the 200 ps minimum input delay). Detailed placement then could not place 109 of those buffers, which crowd the input pins (about eight for each of the 1,000 or so input bits), so the run stopped in clock tree synthesis. After three attempts this miss stands. The hold buffers at the inputs come from the SDC's minimum input delay of 200 ps, which is below cl_axi's own clock insertion delay, so a minimum input delay taken from the unit's measured insertion delay, or a wider die, is the next thing to try |
 | cl_sched_core and cl_soft_slots miss their port budgets alone | before placement, with the unit SDC on the flow's netlist, cl_sched_core misses on 7 endpoints, by up to 352.7 ps from `cfg_i` into the job queue pushes and by 144.4 ps from the abort block's done request to `desc_ready_o`. cl_soft_slots misses by 175.0 ps from `tap_i` to `rd_gnt_o` (298.5 ps with four slots). Each path ends in a register of the same unit, and the whole cl_sched meets timing alone with 89.5 ps, so only a cut that keeps these paths inside (the whole unit, 65,500 cells) would pass, and it is over the size a layout allows here |
 | macro clocks late in the layout | the flow's clock tree reaches the macro clock pins of a RAM wrapper about 150 ps after the registers that write them (fast corner, placement parasitics), because each tree buffer drives several macros over long wires. Hold is then met by hold buffers (2,538 in the 7,669-cell RAM wrapper build, +8.9% of its area), which `pnr/hold_buffers.tcl` lets the flow insert, not by a balanced tree. A per-macro clock buffer placed at each macro would cost less and was not found among the flow's settings tried (`CTS_ARGS` with macro clustering of 1 or 2, buffer distance 10 µm) |
 | gate-level runs on the synthesized netlists | the whole top passes `smoke`, `errors` and `xor` at Z = 256 with every unit netlist in place, and its whole netlist leaves reset from X with every control output known. The netlists come from the flow's synthesis, with no clock tree or hold buffers, and run in 2-state Verilator with edge-sampled flop models. Only cl_vref has run a top-level test as a routed netlist. The earlier `smoke` failure with an old cl_post netlist on the platform's flop models was not traced; the current netlist passes |
