@@ -259,7 +259,7 @@ module cl_soft_slots
 
       assign tap_hit = tap_read && (tap_slot == slot_index_t'(s)) && (tap_plane == plane_t'(p));
       assign write_hit = s2_write && (s2_q.slot == slot_index_t'(s)) && (s2_q.plane == plane_t'(p));
-      assign load_hit = rd_gnt_o && (rd_slot_i == cl_soft_slot_t'(s)) && rd_planes_i[p];
+      assign load_hit = rd_gnt_o && (rd_slot == slot_index_t'(s)) && rd_planes_i[p];
 
       cl_ram_ecc_1r1w #(
           .DEPTH(Words),
