@@ -49,6 +49,13 @@ export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = $(PNR_DENSITY)
 export MACRO_PLACE_HALO = 2 2
 
+# cl_xor's small RAM macros are placed by hand in columns. The flow's placer
+# left rows between them that the power grid could not reach (PDN-0179) or
+# that were too short for detailed placement.
+ifeq ($(PNR_BUILD),cl_xor)
+export MACRO_PLACEMENT_TCL = $(PNR_REPO)/pnr/macro_columns.tcl
+endif
+
 # Every macro gets a clock buffer of its own beside its two clock pins. A
 # macro clock pin is 25 fF, about fifty flop clock pins, and at the default of
 # up to four pins to a buffer over up to 56 um the clock reached cl_axi's
