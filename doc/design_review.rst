@@ -34,14 +34,25 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        and cl_sched drops any that does not match the context. An abort
        completes only after cl_sense, cl_dmem with the engines, cl_post and
        cl_xor have acknowledged it.
-     - ``errors`` and ``random`` (top) send sense responses that carry a
-       waiting job's tag with its generation changed, and check that they are
-       drained, logged and ignored. ``abort`` (top) aborts a job queued, with
+     - ``stale_generation`` (top) sends, while six RETRY jobs wait for a
+       withheld read, copies of each job's tag with the previous, the next
+       and a far generation and one with a role the job does not await, and
+       checks that every copy is counted and logged, that no job moves, and
+       that each job completes as the model says once its read comes.
+       ``errors`` and ``random`` (top) send such copies only by chance (half
+       of their unknown tags take the tag of a pending request, when there
+       is one, with its generation changed) and check that every unknown
+       tag is drained, logged and ignored. ``abort`` (top) aborts a job queued, with
        a sense outstanding, while staging, loading, with its bank queued,
        inside an engine, near the end of a decode and in data out, and
        checks a new job started at once against the model. In its sweep
        across data out the other 63 contexts are quarantined, so the new
-       job takes the aborted job's context. ``watchdog``
+       job takes the aborted job's context. ``abort_reuse`` (top, ``make
+       tb-top-extra``) aborts a job while it loads, with its bank queued
+       behind two 20-iteration decodes and inside an engine, twice each,
+       with the other 61 contexts quarantined, so the job posted at once
+       must take the aborted context while the old decode may still be on
+       its way out, and checks that job against the model. ``watchdog``
        (top) expires jobs queued and in an engine and sweeps the expiry
        across decode results, sense results and ``ABORT`` writes.
        ``random_stops`` (top) aborts one job in ten and runs a short
@@ -184,7 +195,13 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        reported beside it.
      - ``latency`` (top) times the last beat of a SOFT3 read to the engine
        start at full AXI bandwidth, failing above 700 cycles with an engine
-       free, and prints the figure with both engines busy.
+       free, and prints the figure with both engines busy. ``soft_first``
+       (top) holds all four banks with 20-iteration HARD decodes and queues
+       two HARD jobs without a bank ahead of a SOFT3 decode request, and
+       fails if either HARD job loads before the bank freed second, so the
+       first bank must go to the SOFT3 job. The engine testbench fails any
+       hard load taken while a soft request waited, and ``random``
+       (engine) must see one.
    * - S1
      - CRC-32 is affine. If parity is the XOR of whole codewords, a failed
        parity codeword can never be delivered, and if parity is encoded
@@ -221,8 +238,12 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``memory`` (top) restarts a staged RETRY read after a double-bit
        error in its LLR bank. The restart loads the staging slot a second
        time, and the testbench's monitor compares the slot with the sense
-       data it was staged from, so a slot reused between the two loads fails
-       the test.
+       data it was staged from. Note that the job has no other sense in
+       flight between the two loads, because a walk senses its next read
+       only after the decode's final result, so this run shows that the
+       reload reads the staged read but cannot show that the slot is held.
+       No case was found from the ports that stages another read of the job
+       between the load and the reload.
    * - S4
      - A double-bit error in a soft slot failed the job instead of
        restarting it.
@@ -249,7 +270,8 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        shows each change at most 2 cycles after the ring pointer (8 after
        the end of a sense hold), so a read that follows a ``DESC_HEAD`` or
        ``CPL_TAIL`` read includes every change that read showed.
-     - ``status_counts`` (top) reads ``STATUS`` between two reads of each
+     - ``status_counts`` (top, ``make tb-top-extra``, not in CI) reads
+       ``STATUS`` between two reads of each
        ring pointer throughout two rounds of HARD and RETRY jobs and
        checks the active count against the fetches and completions the
        reads showed, with no context quarantined. It then aborts a RETRY

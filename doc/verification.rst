@@ -132,6 +132,25 @@ Tests
        slots at once, and of two stripes on long senses the second must
        sense a member while the first still holds the other accumulator,
        so a slot or accumulator that an abort did not give back fails
+   * - top ``abort_reuse`` (``make tb-top-extra``)
+     - a HARD job aborted while it loads, with its bank loaded behind two
+       20-iteration decodes and inside an engine, twice each, with the
+       other 61 contexts quarantined. The job posted right after each
+       abort must take the aborted context and complete as the model says
+   * - top ``stale_generation``
+     - six RETRY jobs wait for a withheld read while copies of each job's
+       tag go out with the previous, the next and a far generation, and
+       with the right generation and a role the job does not await. Every
+       copy must be counted in ``SENSE_ERRORS`` and logged, no job may
+       stage, sense again or complete, and each completes as the model
+       says once its read is released
+   * - top ``soft_first``
+     - four 20-iteration HARD decodes hold all four banks, the first
+       starting 2,500 cycles ahead of the second, and two HARD jobs wait
+       without a bank when a SOFT3 job's last sense ends. Neither HARD job
+       may start its load until 1,000 cycles before the second bank frees
+       (taken as the fourth engine start), so the first freed bank goes to
+       the SOFT3 job
    * - top ``status_counts`` (``make tb-top-extra``)
      - ``STATUS`` read between two reads of ``DESC_HEAD`` and ``CPL_TAIL``
        while jobs are fetched, complete and hold senses back, checked
@@ -392,9 +411,10 @@ A few checks are specific to the soft path:
 * The soft read latency runs from the handshake of the last beat of the
   job's last SOFT3 response to the next engine start handshake. The engine
   start is taken from cl_top's internal nets ``eng_start_valid`` and
-  ``eng_start_ready`` by a hierarchical reference. The ``abort`` test times
-  its abort inside an engine from the same nets, and these are the only
-  places where the testbench looks inside the block. Only the measured job decodes at that
+  ``eng_start_ready`` by a hierarchical reference. The ``abort`` and
+  ``abort_reuse`` tests time their aborts inside an engine from the same
+  nets, ``soft_first`` takes the moments the banks free from them, and
+  these are the only places where the testbench looks inside the block. Only the measured job decodes at that
   time, so the next start is its own. With both engines busy, two HARD-only
   jobs with 20-iteration decodes are launched during the SOFT3 senses, and
   the test checks that both started before the last beat.
@@ -411,9 +431,10 @@ of the bit-exact requirement and ``latency`` measures its target. A column
 takes two 256-bit beats in the loader and in data out only at Z = 512, and
 ``abort``, ``memory`` and ``errors`` stop or fail loads and data out part way
 while ``soft`` loads from the soft slots. ``regs`` reads the size back from
-``BUILD``. The other 21 runs go at Z = 256, where the whole list took 651 s
-of CPU time against 1,614 s at Z = 512 (both builds at ``-O1``, on the
-shared machine). They run on the coverage build, and a run that the
+``BUILD``. The other 23 runs go at Z = 256. Before ``soft_first`` and
+``stale_generation`` joined it, the whole list took 651 s of CPU time
+there against 1,614 s at Z = 512 (both builds at ``-O1``, on the shared
+machine). Those two add about 5 s each at Z = 256. They run on the coverage build, and a run that the
 coverage list also holds is run only once. ``make tb-top`` still runs the
 whole list at one size (``TB_TOP_Z``).
 
@@ -503,8 +524,12 @@ times), so ``MEM_CORRECTED`` must lie between one and four per flip,
 ``DECODES`` may include the stopped decodes.
 
 A restarted retry read loads its staging slot a second time. The monitor
-then compares the slot with the sense data it was staged from, so a slot
-reused between the two loads fails the test (design review S3).
+then compares the slot with the sense data it was staged from. The job
+senses nothing else between the two loads, because a walk senses its next
+read only after the decode's final result, so the run shows that the
+reload reads the staged read, not that the slot stays held (design review
+S3). We found no case at the ports that stages another read of the job in
+between.
 
 The staging monitor ties each slot fill to the sense response it came
 from, not to the newest response of the context. The members of an aborted
@@ -768,6 +793,15 @@ one of these runs passed: ``abort_edges`` used 112,964 cycles of 250,000
 ``storm`` 214,289 and 237,128 of 650,000 with seeds 1 and 2 (15,291 and
 14,593 checks, 108 and 125 s).
 
+``soft_first``, ``stale_generation`` and ``abort_reuse`` were added later
+and run at Z = 256 with seed 1 beside the whole CI list, every run of which
+passed at that size. ``soft_first`` used 18,982 cycles of 45,000 (1,005
+checks, 6 s), ``stale_generation`` 18,771 of 40,000 (1,380, 5 s) and
+``abort_reuse`` 72,915 of 150,000 (5,585, 18 s). In ``soft_first`` the last
+soft beat came at cycle 6,585, the two banks freed at about 8,269 and
+10,985, and the waiting HARD jobs loaded at 11,262 and 14,460. With seed 2
+all three passed as well. They were not run at Z = 512.
+
 Known gaps
 ----------
 
@@ -782,7 +816,9 @@ an abort hits only its own tag but not where in the job it lands.
 The ``abort`` test forces the new job into the aborted job's context only
 in its data-out sweep, where the other 63 contexts are quarantined. In its
 other cases it counts how often the new job lands there, because the
-block's free list decides. The ``watchdog`` test forces it for three
+block's free list decides, and with seed 1 at Z = 256 it landed there in
+none of them. ``abort_reuse`` forces it for aborts while loading, with the
+bank queued and inside an engine, but it runs outside CI. The ``watchdog`` test forces it for three
 of its five stages in the same way. An expiry on
 exactly the cycle of a decode result, a sense result or an abort cannot be
 placed from the ports. The ``watchdog`` test sweeps the expiry across those

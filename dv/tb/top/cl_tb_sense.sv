@@ -223,6 +223,34 @@ module cl_tb_sense
     return rsp;
   endfunction
 
+  // Responses that no job waits for, with the tag of an address's withheld request: one per
+  // generation move, with the role replaced when role_value is not negative. They go out in
+  // the stream's turn. Returns how many were queued.
+  function automatic int inject_tag_copies(nand_addr_t address, int moves[$], int role_value);
+    int count;
+    count = 0;
+    foreach (requests[i]) begin
+      if (!requests[i].answered && requests[i].fault == SENSE_WITHHOLD &&
+          addr_key(requests[i].address) == addr_key(address)) begin
+        foreach (moves[m]) begin
+          response_t rsp;
+          rsp.request = -1;
+          rsp.fault = SENSE_GOOD;
+          rsp.beats = CL_SENSE_BEATS;
+          rsp.fail_beat = -1;
+          rsp.spurious = 1'b1;
+          rsp.stale = 1'b0;
+          rsp.tag = requests[i].req.tag;
+          rsp.tag.gen = cl_gen_t'(int'(rsp.tag.gen) + moves[m]);
+          if (role_value >= 0) rsp.tag.role = cl_role_t'(role_value);
+          ready_q.push_back(rsp);
+          count++;
+        end
+      end
+    end
+    return count;
+  endfunction
+
   function automatic void load_stream(response_t rsp);
     byte offsets[7];
     cl_sense_req_t req;
@@ -371,9 +399,9 @@ module cl_tb_sense
         pick = rng.range(0, ready_q.size() - 1);
         current = ready_q[pick];
         ready_q.delete(pick);
-        if (current.stale) begin
+        if (current.stale || current.request < 0) begin
           spurious_sent++;
-          stale_sent++;
+          if (current.stale) stale_sent++;
         end else begin
           if (current.fault inside {SENSE_FAIL_FIRST, SENSE_FAIL_MID, SENSE_FAIL_LAST})
             failed_sent++;

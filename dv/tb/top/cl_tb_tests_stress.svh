@@ -876,6 +876,249 @@
     check_counters(1'b1);
   endtask
 
+  // Aborts with the decode still in cl_dmem or an engine, the context taken again at once
+
+  // The job is aborted while its load runs (where 0), with its bank loaded behind two
+  // 20-iteration decodes (1) or inside an engine (2). Every other context is quarantined or
+  // held by the two long decodes, so the job posted right after the abort can only take the
+  // aborted job's context, under its next generation, while the old decode may still be on
+  // its way out. The new job must complete as the model says (design review R1).
+  task automatic reuse_case(int where, ref int reused);
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job busy[2];
+    int starts;
+    int reused_before;
+    string what;
+    what = (where == 0) ? "while loading" : (where == 1) ? "with its bank queued" : "inside an engine";
+
+    // Victim first when it must reach an engine
+    if (where == 2) begin
+      long_hard_job(job);
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+      starts = eng_starts;
+      launch(job);
+      while (eng_starts == starts) @(posedge clk);
+    end
+    foreach (busy[e]) begin
+      long_hard_job(busy[e]);
+      launch(busy[e]);
+    end
+    while (busy[0].load_cycle == 0 || busy[1].load_cycle == 0) @(posedge clk);
+    repeat (600) @(posedge clk);
+
+    if (where == 2) begin
+      repeat (rng.range(0, 900)) @(posedge clk);
+    end else begin
+      new_job(job, MaskHard, CW_NORMAL, 1'b0);
+      expect_stop(job, CL_STATUS_ABORTED, ABORT_AT_DECODE, 0);
+      if (where == 0) u_mem.r_valid_pct = 3;
+      launch(job);
+      while (job.load_cycle == 0) @(posedge clk);
+      repeat ((where == 0) ? 20 : 4 * CL_CW_BEATS) @(posedge clk);
+    end
+    abort_tag(job);
+    u_mem.r_valid_pct = 80;
+
+    reused_before = reused;
+    follow_up(job, reused);
+    void'(tb_check(reused == reused_before + 1, $sformatf(
+                   "%s aborted %s: the next job took another context than the only free one",
+                   job.describe(), what)));
+    progress($sformatf("abort_reuse: %s aborted %s, %s", job.describe(), what,
+                       status_name(job.result[RES_STATUS])));
+    wait_done($sformatf("abort_reuse %s", what));
+  endtask
+
+  task automatic test_abort_reuse();
+    /* verilator no_inline_task */
+    int reused;
+    cycle_budget = scaled_budget(150_000);
+    reset_dut();
+    configure(20);
+    start_reader();
+    tune_retry_vectors();
+    set_retry_length(4, 4, 4);
+    set_retry_limit(4);
+    for (int t = 0; t < CL_PAGE_TYPES; t++) load_retry_table(t, 4, 1);
+    log_internal_free = 1'b1;
+    reused = 0;
+
+    // Three contexts left: the victim and the two long decodes
+    quarantine_contexts(CL_JOBS - 3);
+    /* verilator unroll_disable */
+    for (int round = 0; round < 2; round++) begin
+      /* verilator unroll_disable */
+      for (int where = 0; where < 3; where++) reuse_case(where, reused);
+    end
+    release_quarantine();
+    $display("abort_reuse: the job after an abort took the aborted context %0d of 6 times", reused);
+
+    launch_fresh(2);
+    wait_done("abort_reuse");
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Responses with a waiting job's tag under another generation
+
+  // RETRY jobs wait for their first read, which is withheld. Copies of each job's tag with
+  // the previous, the next and a far generation, and one with the right generation but a
+  // role the job does not await, are sent while they wait. Each copy must be drained,
+  // counted in SENSE_ERRORS and logged, and must not move its job, which completes as the
+  // model says once the real response comes (design review R1 and R4).
+  task automatic test_stale_generation();
+    /* verilator no_inline_task */
+    tb_job job;
+    tb_job waiting[$];
+    int moves[$];
+    int copies;
+    int sent_before;
+    logic [31:0] value;
+    cycle_budget = scaled_budget(40_000);
+    reset_dut();
+    configure(8);
+    start_reader();
+
+    // Earlier jobs move the generations of the contexts on
+    launch_fresh(8);
+    wait_done("stale_generation earlier jobs");
+
+    /* verilator unroll_disable */
+    for (int i = 0; i < 6; i++) begin
+      new_job(job, MaskRetry, CW_NORMAL, 1'b0);
+      add_sense_fault(job, 0, SENSE_WITHHOLD);
+      launch(job);
+      require(job, CL_STATUS_DELIVERED, CL_STEP_RETRY, "stale_generation waiting job");
+      waiting.push_back(job);
+    end
+    foreach (waiting[i]) while (waiting[i].senses_seen == 0) @(posedge clk);
+
+    // Copies of each waiting tag
+    moves = '{-1, 1, 8};
+    sent_before = u_sense.spurious_sent;
+    copies = 0;
+    foreach (waiting[i]) begin
+      copies += u_sense.inject_tag_copies(waiting[i].address, moves, -1);
+      copies += u_sense.inject_tag_copies(waiting[i].address, '{0}, int'(CL_ROLE_VALLEY_BASE) + i);
+    end
+    void'(tb_check_eq(copies, 4 * waiting.size(), "tag copies queued"));
+    while (u_sense.spurious_sent < sent_before + copies || !u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
+
+    // Drained and counted, and no job moved
+    reg_read(CL_REG_SENSE_ERRORS, value);
+    void'(tb_check_eq(value, copies, "SENSE_ERRORS after the tag copies"));
+    reg_read(CL_REG_STATUS, value);
+    void'(tb_check_eq(value[6:0], waiting.size(), "STATUS active jobs after the tag copies"));
+    foreach (waiting[i]) begin
+      void'(tb_check(!waiting[i].completed && waiting[i].senses_seen == 1 && waiting[i].stage_cycle == 0,
+                     $sformatf("%s moved on a copy of its tag (%0d senses, completed %0d)",
+                               waiting[i].describe(), waiting[i].senses_seen, waiting[i].completed)));
+    end
+
+    u_sense.release_withheld();
+    wait_done("stale_generation");
+    while (!u_sense.stream_idle()) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
+  // Soft decode requests ahead of hard ones
+
+  // Engine starts seen so far, with the cycle of each
+  longint unsigned start_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && |(u_dut.eng_start_valid & u_dut.eng_start_ready)) start_cycles.push_back(cycle);
+  end
+
+  // Four 20-iteration HARD decodes take every bank, two decoding and two loaded, and two
+  // HARD jobs wait in the hard request queue when a SOFT3 job's decode request comes. The
+  // first long decode starts about 2500 cycles before the second, so its bank frees well
+  // ahead. cl_dmem serves the soft queue first, so that bank goes to the SOFT3 job and no
+  // waiting HARD job may start its load before the second bank frees (design review R12).
+  // The soft job's last sense is withheld until the waiting jobs are queued.
+  localparam int SoftFirstGap = 2500;
+  localparam int SoftFirstMargin = 1000;
+
+  task automatic test_soft_first();
+    /* verilator no_inline_task */
+    tb_job soft_job;
+    tb_job long_jobs[4];
+    tb_job waiting[2];
+    int n;
+    int base;
+    int responses_before;
+    longint unsigned soft_done;
+    longint unsigned second_free;
+    cycle_budget = scaled_budget(45_000);
+    reset_dut();
+    soft_setup(20);
+    start_reader();
+    u_sense.sense_min = 200;
+    u_sense.sense_max = 200;
+
+    // SOFT3 job with its +2 sense withheld
+    find_job(soft_job, MaskSoft3, CW_NORMAL, 250.0, 0.0, CL_STATUS_DELIVERED, CL_STEP_SOFT3, "soft_first");
+    n = sense_index(soft_job, CL_ROLE_SOFT_PLUS2, 0);
+    if (n < 0) $fatal(1, "setup of soft_first: %s has no +2 sense", soft_job.describe());
+    add_sense_fault(soft_job, n, SENSE_WITHHOLD);
+    launch(soft_job);
+    while (soft_job.senses_seen < 5 || u_sense.outstanding() != 0 || !u_sense.stream_idle()) @(posedge clk);
+    repeat (500) @(posedge clk);
+
+    // Four long decodes take every bank
+    base = start_cycles.size();
+    long_hard_job(long_jobs[0]);
+    launch(long_jobs[0]);
+    while (start_cycles.size() < base + 1) @(posedge clk);
+    repeat (SoftFirstGap) @(posedge clk);
+    long_hard_job(long_jobs[1]);
+    launch(long_jobs[1]);
+    while (start_cycles.size() < base + 2) @(posedge clk);
+    /* verilator unroll_disable */
+    for (int i = 2; i < 4; i++) begin
+      long_hard_job(long_jobs[i]);
+      launch(long_jobs[i]);
+    end
+    while (long_jobs[2].load_cycle == 0 || long_jobs[3].load_cycle == 0) @(posedge clk);
+    repeat (4 * CL_CW_BEATS) @(posedge clk);
+
+    // Two HARD jobs queue without a bank
+    foreach (waiting[i]) begin
+      new_job(waiting[i], MaskHard, CW_NORMAL, 1'b0);
+      launch(waiting[i]);
+    end
+    wait_fetched();
+    repeat (300) @(posedge clk);
+    void'(tb_check(waiting[0].load_cycle == 0 && waiting[1].load_cycle == 0,
+                   "soft_first setup: the HARD jobs wait without a bank"));
+
+    // The soft job's last sense, then its decode request, while every bank is held
+    responses_before = u_sense.responses_sent;
+    u_sense.release_withheld();
+    while (u_sense.responses_sent == responses_before) @(posedge clk);
+    soft_done = cycle;
+    while (start_cycles.size() < base + 4 && !soft_job.completed) @(posedge clk);
+    void'(tb_check(start_cycles.size() >= base + 4 && start_cycles[base+2] > soft_done + 300,
+                   $sformatf("soft_first setup: last soft beat at cycle %0d before the first bank frees (%0d engine starts since)",
+                             soft_done, start_cycles.size() - base - 2)));
+    second_free = (start_cycles.size() >= base + 4) ? start_cycles[base+3] : cycle;
+
+    wait_done("soft_first");
+    $display("soft_first: last soft beat at %0d, next decodes started at %0d and %0d, waiting HARD loads at %0d and %0d",
+             soft_done, start_cycles[base+2], second_free, waiting[0].load_cycle, waiting[1].load_cycle);
+    foreach (waiting[i]) begin
+      void'(tb_check(waiting[i].load_cycle + SoftFirstMargin >= second_free, $sformatf(
+                     "%s loaded at cycle %0d, before the SOFT3 request had the bank freed at about cycle %0d",
+                     waiting[i].describe(), waiting[i].load_cycle, start_cycles[base+2])));
+    end
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_stress_test(string name);
     /* verilator no_inline_task */
     case (name)
@@ -884,6 +1127,9 @@
       "storm": test_storm();
       "abort_erased": test_abort_erased();
       "abort_slots": test_abort_slots();
+      "abort_reuse": test_abort_reuse();
+      "stale_generation": test_stale_generation();
+      "soft_first": test_soft_first();
       default: run_status_test(name);
     endcase
   endtask

@@ -66,14 +66,14 @@ TB_TOP_TESTS_Z512 += regs:1
 TB_TOP_TESTS_Z256 := random:2 random_stops:3 watchdog:1 retry_long_sense:1 xor:1 valley:1 \
   abort_edges:1 reset_edges:1 hard_retry:1 abort_slots:1 ring_full:1 reset_mid:1 soft_slots:1 \
   soft_errors:1 soft_hold:1 xor_hold:1 soft_wrong:1 erased:1 staging_failed_sense:1 \
-  staging_failed_sense_clean:1 smoke:1
+  staging_failed_sense_clean:1 soft_first:1 stale_generation:1 smoke:1
 
 TB_TOP_TESTS := $(TB_TOP_TESTS_Z512) $(TB_TOP_TESTS_Z256)
 TB_TOP_ARGS ?=
 
 # Runs outside the CI list, because the list may grow by only about three CPU
 # minutes (make tb-top-extra runs them)
-TB_TOP_EXTRA_TESTS := storm:1 storm:2 abort_erased:1 status_counts:1
+TB_TOP_EXTRA_TESTS := storm:1 storm:2 abort_erased:1 status_counts:1 abort_reuse:1
 
 # Runs that fail today and stay in the list, each with its line in the
 # README's known issues. They are run and reported but do not stop the build;
