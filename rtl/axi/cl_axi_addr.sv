@@ -4,22 +4,22 @@
 module cl_axi_addr
   import cl_pkg::*;
 #(
-  parameter int unsigned CLIENTS = 2,
-  localparam int unsigned ClientBits = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
+    parameter int unsigned CLIENTS = 2,
+    localparam int unsigned ClientBits = (CLIENTS > 1) ? $clog2(CLIENTS) : 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [CLIENTS-1:0]                       eligible_i,
-  input  logic [CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] addr_i,
-  input  logic [CLIENTS-1:0][                 3:0] len_i,
-  output logic [CLIENTS-1:0]                       grant_o,
+    input  logic [CLIENTS-1:0]                       eligible_i,
+    input  logic [CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] addr_i,
+    input  logic [CLIENTS-1:0][                 3:0] len_i,
+    output logic [CLIENTS-1:0]                       grant_o,
 
-  output logic                        valid_o,
-  input  logic                        ready_i,
-  output logic [  CL_AXI_ID_BITS-1:0] id_o,
-  output logic [CL_AXI_ADDR_BITS-1:0] addr_o,
-  output logic [                 7:0] len_o
+    output logic                        valid_o,
+    input  logic                        ready_i,
+    output logic [  CL_AXI_ID_BITS-1:0] id_o,
+    output logic [CL_AXI_ADDR_BITS-1:0] addr_o,
+    output logic [                 7:0] len_o
 );
 
   logic                        valid_q;
@@ -34,14 +34,14 @@ module cl_axi_addr
   assign open = !valid_q || ready_i;
 
   cl_arb_rr #(
-    .N(CLIENTS)
+      .N(CLIENTS)
   ) u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (open ? eligible_i : '0),
-    .accept_i     (load),
-    .grant_o      (grant_o),
-    .grant_index_o(grant_index)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (open ? eligible_i : '0),
+      .accept_i     (load),
+      .grant_o      (grant_o),
+      .grant_index_o(grant_index)
   );
 
   assign load = (grant_o != '0);

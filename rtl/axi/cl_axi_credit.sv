@@ -9,20 +9,20 @@
 module cl_axi_credit
   import cl_pkg::*;
 #(
-  parameter int unsigned OUTSTANDING = 32,
-  parameter int unsigned RESERVED = 4,
-  parameter int unsigned CAP = 24
+    parameter int unsigned OUTSTANDING = 32,
+    parameter int unsigned RESERVED = 4,
+    parameter int unsigned CAP = 24
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [CL_RD_CLIENTS-1:0] rd_issue_i,
-  input  logic [CL_RD_CLIENTS-1:0] rd_done_i,
-  output logic [CL_RD_CLIENTS-1:0] rd_allow_o,
+    input  logic [CL_RD_CLIENTS-1:0] rd_issue_i,
+    input  logic [CL_RD_CLIENTS-1:0] rd_done_i,
+    output logic [CL_RD_CLIENTS-1:0] rd_allow_o,
 
-  input  logic [CL_WR_CLIENTS-1:0] wr_issue_i,
-  input  logic [CL_WR_CLIENTS-1:0] wr_done_i,
-  output logic [CL_WR_CLIENTS-1:0] wr_allow_o
+    input  logic [CL_WR_CLIENTS-1:0] wr_issue_i,
+    input  logic [CL_WR_CLIENTS-1:0] wr_done_i,
+    output logic [CL_WR_CLIENTS-1:0] wr_allow_o
 );
 
   localparam int unsigned Clients = CL_RD_CLIENTS + CL_WR_CLIENTS;

@@ -9,39 +9,39 @@
 module cl_axi_rd
   import cl_pkg::*;
 #(
-  parameter int unsigned BUFFER_BEATS = 64,
-  parameter int unsigned RECORDS = 32,
-  parameter int unsigned REQ_DEPTH = 2
+    parameter int unsigned BUFFER_BEATS = 64,
+    parameter int unsigned RECORDS = 32,
+    parameter int unsigned REQ_DEPTH = 2
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
 
-  output logic                            m_axi_arvalid_o,
-  input  logic                            m_axi_arready_i,
-  output logic     [  CL_AXI_ID_BITS-1:0] m_axi_arid_o,
-  output logic     [CL_AXI_ADDR_BITS-1:0] m_axi_araddr_o,
-  output logic     [                 7:0] m_axi_arlen_o,
-  input  logic                            m_axi_rvalid_i,
-  output logic                            m_axi_rready_o,
-  input  logic     [  CL_AXI_ID_BITS-1:0] m_axi_rid_i,
-  input  cl_beat_t                        m_axi_rdata_i,
-  input  logic     [                 1:0] m_axi_rresp_i,
-  input  logic                            m_axi_rlast_i,
+    output logic                            m_axi_arvalid_o,
+    input  logic                            m_axi_arready_i,
+    output logic     [  CL_AXI_ID_BITS-1:0] m_axi_arid_o,
+    output logic     [CL_AXI_ADDR_BITS-1:0] m_axi_araddr_o,
+    output logic     [                 7:0] m_axi_arlen_o,
+    input  logic                            m_axi_rvalid_i,
+    output logic                            m_axi_rready_o,
+    input  logic     [  CL_AXI_ID_BITS-1:0] m_axi_rid_i,
+    input  cl_beat_t                        m_axi_rdata_i,
+    input  logic     [                 1:0] m_axi_rresp_i,
+    input  logic                            m_axi_rlast_i,
 
-  input  logic        [CL_RD_CLIENTS-1:0] rd_req_valid_i,
-  output logic        [CL_RD_CLIENTS-1:0] rd_req_ready_o,
-  input  cl_axi_req_t [CL_RD_CLIENTS-1:0] rd_req_i,
-  output logic        [CL_RD_CLIENTS-1:0] rd_data_valid_o,
-  input  logic        [CL_RD_CLIENTS-1:0] rd_data_ready_i,
-  output cl_beat_t    [CL_RD_CLIENTS-1:0] rd_data_o,
-  output logic        [CL_RD_CLIENTS-1:0] rd_data_last_o,
-  output logic        [CL_RD_CLIENTS-1:0] rd_data_error_o,
+    input  logic        [CL_RD_CLIENTS-1:0] rd_req_valid_i,
+    output logic        [CL_RD_CLIENTS-1:0] rd_req_ready_o,
+    input  cl_axi_req_t [CL_RD_CLIENTS-1:0] rd_req_i,
+    output logic        [CL_RD_CLIENTS-1:0] rd_data_valid_o,
+    input  logic        [CL_RD_CLIENTS-1:0] rd_data_ready_i,
+    output cl_beat_t    [CL_RD_CLIENTS-1:0] rd_data_o,
+    output logic        [CL_RD_CLIENTS-1:0] rd_data_last_o,
+    output logic        [CL_RD_CLIENTS-1:0] rd_data_error_o,
 
-  input  logic [CL_RD_CLIENTS-1:0] allow_i,
-  output logic [CL_RD_CLIENTS-1:0] issue_o,
-  output logic [CL_RD_CLIENTS-1:0] done_o,
-  output logic                     error_o
+    input  logic [CL_RD_CLIENTS-1:0] allow_i,
+    output logic [CL_RD_CLIENTS-1:0] issue_o,
+    output logic [CL_RD_CLIENTS-1:0] done_o,
+    output logic                     error_o
 );
 
   localparam int unsigned FreeBits = $clog2(BUFFER_BEATS + 1);
@@ -71,51 +71,51 @@ module cl_axi_rd
 
   // Request fronts and AR channel
   cl_axi_request #(
-    .CLIENTS  (CL_RD_CLIENTS),
-    .REQ_DEPTH(REQ_DEPTH),
-    .ROOM_BITS(FreeBits)
+      .CLIENTS  (CL_RD_CLIENTS),
+      .REQ_DEPTH(REQ_DEPTH),
+      .ROOM_BITS(FreeBits)
   ) u_request (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .live_i        (live_i),
-    .req_valid_i   (rd_req_valid_i),
-    .req_ready_o   (rd_req_ready_o),
-    .req_i         (rd_req_i),
-    .allow_i       (allow_i),
-    .record_space_i(record_space),
-    .room_i        (free),
-    .grant_o       (grant),
-    .burst_len_o   (burst_len),
-    .burst_last_o  (burst_last),
-    .valid_o       (m_axi_arvalid_o),
-    .ready_i       (m_axi_arready_i),
-    .id_o          (m_axi_arid_o),
-    .addr_o        (m_axi_araddr_o),
-    .len_o         (m_axi_arlen_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .live_i        (live_i),
+      .req_valid_i   (rd_req_valid_i),
+      .req_ready_o   (rd_req_ready_o),
+      .req_i         (rd_req_i),
+      .allow_i       (allow_i),
+      .record_space_i(record_space),
+      .room_i        (free),
+      .grant_o       (grant),
+      .burst_len_o   (burst_len),
+      .burst_last_o  (burst_last),
+      .valid_o       (m_axi_arvalid_o),
+      .ready_i       (m_axi_arready_i),
+      .id_o          (m_axi_arid_o),
+      .addr_o        (m_axi_araddr_o),
+      .len_o         (m_axi_arlen_o)
   );
 
   for (genvar c = 0; c < CL_RD_CLIENTS; c++) begin : g_client
     cl_axi_rd_buffer #(
-      .BEATS  (BUFFER_BEATS),
-      .RECORDS(RECORDS)
+        .BEATS  (BUFFER_BEATS),
+        .RECORDS(RECORDS)
     ) u_buffer (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .free_o        (free[c]),
-      .record_space_o(record_space[c]),
-      .reserve_i     (grant[c]),
-      .reserve_len_i (burst_len[c]),
-      .reserve_last_i(burst_last[c]),
-      .beat_valid_i  (beat_valid[c]),
-      .beat_data_i   (r_data_q),
-      .beat_error_i  (r_error_q),
-      .beat_last_i   (r_last_q),
-      .burst_error_o (burst_error[c]),
-      .data_valid_o  (rd_data_valid_o[c]),
-      .data_ready_i  (rd_data_ready_i[c]),
-      .data_o        (rd_data_o[c]),
-      .data_last_o   (rd_data_last_o[c]),
-      .data_error_o  (rd_data_error_o[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .free_o        (free[c]),
+        .record_space_o(record_space[c]),
+        .reserve_i     (grant[c]),
+        .reserve_len_i (burst_len[c]),
+        .reserve_last_i(burst_last[c]),
+        .beat_valid_i  (beat_valid[c]),
+        .beat_data_i   (r_data_q),
+        .beat_error_i  (r_error_q),
+        .beat_last_i   (r_last_q),
+        .burst_error_o (burst_error[c]),
+        .data_valid_o  (rd_data_valid_o[c]),
+        .data_ready_i  (rd_data_ready_i[c]),
+        .data_o        (rd_data_o[c]),
+        .data_last_o   (rd_data_last_o[c]),
+        .data_error_o  (rd_data_error_o[c])
     );
   end
 

@@ -11,30 +11,30 @@
 module cl_axi_rd_buffer
   import cl_pkg::*;
 #(
-  parameter int unsigned BEATS = 64,
-  parameter int unsigned RECORDS = 32,
-  localparam int unsigned FreeBits = $clog2(BEATS + 1)
+    parameter int unsigned BEATS = 64,
+    parameter int unsigned RECORDS = 32,
+    localparam int unsigned FreeBits = $clog2(BEATS + 1)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  output logic [FreeBits-1:0] free_o,
-  output logic                record_space_o,
-  input  logic                reserve_i,
-  input  logic [         3:0] reserve_len_i,
-  input  logic                reserve_last_i,
+    output logic [FreeBits-1:0] free_o,
+    output logic                record_space_o,
+    input  logic                reserve_i,
+    input  logic [         3:0] reserve_len_i,
+    input  logic                reserve_last_i,
 
-  input  logic     beat_valid_i,
-  input  cl_beat_t beat_data_i,
-  input  logic     beat_error_i,
-  input  logic     beat_last_i,
-  output logic     burst_error_o,
+    input  logic     beat_valid_i,
+    input  cl_beat_t beat_data_i,
+    input  logic     beat_error_i,
+    input  logic     beat_last_i,
+    output logic     burst_error_o,
 
-  output logic     data_valid_o,
-  input  logic     data_ready_i,
-  output cl_beat_t data_o,
-  output logic     data_last_o,
-  output logic     data_error_o
+    output logic     data_valid_o,
+    input  logic     data_ready_i,
+    output cl_beat_t data_o,
+    output logic     data_last_o,
+    output logic     data_error_o
 );
 
   localparam int unsigned BeatPtrBits = $clog2(BEATS);
@@ -90,16 +90,16 @@ module cl_axi_rd_buffer
   assign burst_error_o = error_seen_q || beat_error_i;
 
   cl_ram_1r1w #(
-    .DEPTH(BEATS),
-    .WIDTH(CL_AXI_DATA_BITS)
+      .DEPTH(BEATS),
+      .WIDTH(CL_AXI_DATA_BITS)
   ) u_ram (
-    .clk_i  (clk_i),
-    .re_i   (fetch),
-    .raddr_i(read_ptr_q[BeatPtrBits-1:0]),
-    .rdata_o(ram_rdata),
-    .we_i   (beat_valid_i),
-    .waddr_i(write_ptr_q[BeatPtrBits-1:0]),
-    .wdata_i(beat_data_i)
+      .clk_i  (clk_i),
+      .re_i   (fetch),
+      .raddr_i(read_ptr_q[BeatPtrBits-1:0]),
+      .rdata_o(ram_rdata),
+      .we_i   (beat_valid_i),
+      .waddr_i(write_ptr_q[BeatPtrBits-1:0]),
+      .wdata_i(beat_data_i)
   );
 
   // Drain complete bursts while the output queue has room for the beat
@@ -174,18 +174,18 @@ module cl_axi_rd_buffer
   assign out_push = '{last: in_flight_last_q, error: in_flight_error_q, data: ram_rdata};
 
   cl_fifo #(
-    .T    (out_beat_t),
-    .DEPTH(OutDepth)
+      .T    (out_beat_t),
+      .DEPTH(OutDepth)
   ) u_out (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(in_flight_q),
-    .push_ready_o(out_push_ready),
-    .push_data_i (out_push),
-    .pop_valid_o (data_valid_o),
-    .pop_ready_i (data_ready_i),
-    .pop_data_o  (out_head),
-    .count_o     (out_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(in_flight_q),
+      .push_ready_o(out_push_ready),
+      .push_data_i (out_push),
+      .pop_valid_o (data_valid_o),
+      .pop_ready_i (data_ready_i),
+      .pop_data_o  (out_head),
+      .count_o     (out_count)
   );
 
   assign data_o = out_head.data;

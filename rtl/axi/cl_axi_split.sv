@@ -5,18 +5,18 @@
 module cl_axi_split
   import cl_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic        req_valid_i,
-  output logic        req_ready_o,
-  input  cl_axi_req_t req_i,
+    input  logic        req_valid_i,
+    output logic        req_ready_o,
+    input  cl_axi_req_t req_i,
 
-  output logic                        burst_valid_o,
-  input  logic                        burst_ready_i,
-  output logic [CL_AXI_ADDR_BITS-1:0] burst_addr_o,
-  output logic [                 3:0] burst_len_o,
-  output logic                        burst_last_o
+    output logic                        burst_valid_o,
+    input  logic                        burst_ready_i,
+    output logic [CL_AXI_ADDR_BITS-1:0] burst_addr_o,
+    output logic [                 3:0] burst_len_o,
+    output logic                        burst_last_o
 );
 
   localparam int unsigned BeatBytesBits = $clog2(CL_AXI_STRB_BITS);

@@ -11,45 +11,45 @@
 module cl_axi_wr
   import cl_pkg::*;
 #(
-  parameter int unsigned BUFFER_BEATS = 32,
-  parameter int unsigned OUTSTANDING = 32,
-  parameter int unsigned CAP = 24,
-  parameter int unsigned REQ_DEPTH = 2,
-  parameter int unsigned RESP_DEPTH = 2
+    parameter int unsigned BUFFER_BEATS = 32,
+    parameter int unsigned OUTSTANDING = 32,
+    parameter int unsigned CAP = 24,
+    parameter int unsigned REQ_DEPTH = 2,
+    parameter int unsigned RESP_DEPTH = 2
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
 
-  output logic                            m_axi_awvalid_o,
-  input  logic                            m_axi_awready_i,
-  output logic     [  CL_AXI_ID_BITS-1:0] m_axi_awid_o,
-  output logic     [CL_AXI_ADDR_BITS-1:0] m_axi_awaddr_o,
-  output logic     [                 7:0] m_axi_awlen_o,
-  output logic                            m_axi_wvalid_o,
-  input  logic                            m_axi_wready_i,
-  output cl_beat_t                        m_axi_wdata_o,
-  output logic                            m_axi_wlast_o,
-  input  logic                            m_axi_bvalid_i,
-  output logic                            m_axi_bready_o,
-  input  logic     [  CL_AXI_ID_BITS-1:0] m_axi_bid_i,
-  input  logic     [                 1:0] m_axi_bresp_i,
+    output logic                            m_axi_awvalid_o,
+    input  logic                            m_axi_awready_i,
+    output logic     [  CL_AXI_ID_BITS-1:0] m_axi_awid_o,
+    output logic     [CL_AXI_ADDR_BITS-1:0] m_axi_awaddr_o,
+    output logic     [                 7:0] m_axi_awlen_o,
+    output logic                            m_axi_wvalid_o,
+    input  logic                            m_axi_wready_i,
+    output cl_beat_t                        m_axi_wdata_o,
+    output logic                            m_axi_wlast_o,
+    input  logic                            m_axi_bvalid_i,
+    output logic                            m_axi_bready_o,
+    input  logic     [  CL_AXI_ID_BITS-1:0] m_axi_bid_i,
+    input  logic     [                 1:0] m_axi_bresp_i,
 
-  input  logic        [CL_WR_CLIENTS-1:0] wr_req_valid_i,
-  output logic        [CL_WR_CLIENTS-1:0] wr_req_ready_o,
-  input  cl_axi_req_t [CL_WR_CLIENTS-1:0] wr_req_i,
-  input  logic        [CL_WR_CLIENTS-1:0] wr_data_valid_i,
-  output logic        [CL_WR_CLIENTS-1:0] wr_data_ready_o,
-  input  cl_beat_t    [CL_WR_CLIENTS-1:0] wr_data_i,
-  output logic        [CL_WR_CLIENTS-1:0] wr_resp_valid_o,
-  input  logic        [CL_WR_CLIENTS-1:0] wr_resp_ready_i,
-  output logic        [CL_WR_CLIENTS-1:0] wr_resp_error_o,
+    input  logic        [CL_WR_CLIENTS-1:0] wr_req_valid_i,
+    output logic        [CL_WR_CLIENTS-1:0] wr_req_ready_o,
+    input  cl_axi_req_t [CL_WR_CLIENTS-1:0] wr_req_i,
+    input  logic        [CL_WR_CLIENTS-1:0] wr_data_valid_i,
+    output logic        [CL_WR_CLIENTS-1:0] wr_data_ready_o,
+    input  cl_beat_t    [CL_WR_CLIENTS-1:0] wr_data_i,
+    output logic        [CL_WR_CLIENTS-1:0] wr_resp_valid_o,
+    input  logic        [CL_WR_CLIENTS-1:0] wr_resp_ready_i,
+    output logic        [CL_WR_CLIENTS-1:0] wr_resp_error_o,
 
-  input  logic                     hold_b_i,
-  input  logic [CL_WR_CLIENTS-1:0] allow_i,
-  output logic [CL_WR_CLIENTS-1:0] issue_o,
-  output logic [CL_WR_CLIENTS-1:0] done_o,
-  output logic                     error_o
+    input  logic                     hold_b_i,
+    input  logic [CL_WR_CLIENTS-1:0] allow_i,
+    output logic [CL_WR_CLIENTS-1:0] issue_o,
+    output logic [CL_WR_CLIENTS-1:0] done_o,
+    output logic                     error_o
 );
 
   localparam int unsigned CountBits = $clog2(BUFFER_BEATS + 1);
@@ -120,76 +120,76 @@ module cl_axi_wr
 
   // Request fronts and AW channel
   cl_axi_request #(
-    .CLIENTS  (CL_WR_CLIENTS),
-    .REQ_DEPTH(REQ_DEPTH),
-    .ROOM_BITS(CountBits)
+      .CLIENTS  (CL_WR_CLIENTS),
+      .REQ_DEPTH(REQ_DEPTH),
+      .ROOM_BITS(CountBits)
   ) u_request (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .live_i        (live_i),
-    .req_valid_i   (wr_req_valid_i),
-    .req_ready_o   (wr_req_ready_o),
-    .req_i         (wr_req_i),
-    .allow_i       (allow_i),
-    .record_space_i(record_space),
-    .room_i        (unclaimed),
-    .grant_o       (grant),
-    .burst_len_o   (burst_len),
-    .burst_last_o  (burst_last),
-    .valid_o       (m_axi_awvalid_o),
-    .ready_i       (m_axi_awready_i),
-    .id_o          (m_axi_awid_o),
-    .addr_o        (m_axi_awaddr_o),
-    .len_o         (m_axi_awlen_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .live_i        (live_i),
+      .req_valid_i   (wr_req_valid_i),
+      .req_ready_o   (wr_req_ready_o),
+      .req_i         (wr_req_i),
+      .allow_i       (allow_i),
+      .record_space_i(record_space),
+      .room_i        (unclaimed),
+      .grant_o       (grant),
+      .burst_len_o   (burst_len),
+      .burst_last_o  (burst_last),
+      .valid_o       (m_axi_awvalid_o),
+      .ready_i       (m_axi_awready_i),
+      .id_o          (m_axi_awid_o),
+      .addr_o        (m_axi_awaddr_o),
+      .len_o         (m_axi_awlen_o)
   );
 
   for (genvar c = 0; c < CL_WR_CLIENTS; c++) begin : g_client
     cl_axi_wr_buffer #(
-      .BEATS(BUFFER_BEATS)
+        .BEATS(BUFFER_BEATS)
     ) u_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .live_i      (live_i),
-      .data_valid_i(wr_data_valid_i[c]),
-      .data_ready_o(wr_data_ready_o[c]),
-      .data_i      (wr_data_i[c]),
-      .unclaimed_o (unclaimed[c]),
-      .claim_i     (grant[c]),
-      .claim_len_i (burst_len[c]),
-      .fetch_i     (buffer_fetch[c]),
-      .read_i      (buffer_read[c]),
-      .rdata_o     (buffer_rdata[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .live_i      (live_i),
+        .data_valid_i(wr_data_valid_i[c]),
+        .data_ready_o(wr_data_ready_o[c]),
+        .data_i      (wr_data_i[c]),
+        .unclaimed_o (unclaimed[c]),
+        .claim_i     (grant[c]),
+        .claim_len_i (burst_len[c]),
+        .fetch_i     (buffer_fetch[c]),
+        .read_i      (buffer_read[c]),
+        .rdata_o     (buffer_rdata[c])
     );
 
     // Bursts awaiting their B response, marking the last of each request
     cl_fifo #(
-      .T    (logic),
-      .DEPTH(CAP)
+        .T    (logic),
+        .DEPTH(CAP)
     ) u_records (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(grant[c]),
-      .push_ready_o(record_space[c]),
-      .push_data_i (burst_last[c]),
-      .pop_valid_o (record_valid[c]),
-      .pop_ready_i (b_client[c]),
-      .pop_data_o  (record_last[c]),
-      .count_o     (unused_record_count[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(grant[c]),
+        .push_ready_o(record_space[c]),
+        .push_data_i (burst_last[c]),
+        .pop_valid_o (record_valid[c]),
+        .pop_ready_i (b_client[c]),
+        .pop_data_o  (record_last[c]),
+        .count_o     (unused_record_count[c])
     );
 
     cl_fifo #(
-      .T    (logic),
-      .DEPTH(RESP_DEPTH)
+        .T    (logic),
+        .DEPTH(RESP_DEPTH)
     ) u_responses (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(resp_push[c]),
-      .push_ready_o(resp_push_ready[c]),
-      .push_data_i (error_seen_q[c] || b_error),
-      .pop_valid_o (wr_resp_valid_o[c]),
-      .pop_ready_i (wr_resp_ready_i[c]),
-      .pop_data_o  (wr_resp_error_o[c]),
-      .count_o     (unused_resp_count[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(resp_push[c]),
+        .push_ready_o(resp_push_ready[c]),
+        .push_data_i (error_seen_q[c] || b_error),
+        .pop_valid_o (wr_resp_valid_o[c]),
+        .pop_ready_i (wr_resp_ready_i[c]),
+        .pop_data_o  (wr_resp_error_o[c]),
+        .count_o     (unused_resp_count[c])
     );
 
     assign resp_push[c] = b_client[c] && record_last[c];
@@ -201,18 +201,18 @@ module cl_axi_wr
   assign order_push = '{client: client_t'(m_axi_awid_o), len: m_axi_awlen_o[3:0]};
 
   cl_fifo #(
-    .T    (w_burst_t),
-    .DEPTH(OUTSTANDING)
+      .T    (w_burst_t),
+      .DEPTH(OUTSTANDING)
   ) u_order (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(aw_take),
-    .push_ready_o(order_push_ready),
-    .push_data_i (order_push),
-    .pop_valid_o (order_valid),
-    .pop_ready_i (w_read && w_burst_end),
-    .pop_data_o  (order_head),
-    .count_o     (unused_order_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(aw_take),
+      .push_ready_o(order_push_ready),
+      .push_data_i (order_push),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (w_read && w_burst_end),
+      .pop_data_o  (order_head),
+      .count_o     (unused_order_count)
   );
 
   // One beat per cycle leaves the buffers through a two-entry queue, because
@@ -247,18 +247,18 @@ module cl_axi_wr
   assign w_push = '{last: w_last_q, data: buffer_rdata[w_client_q]};
 
   cl_fifo #(
-    .T    (w_beat_t),
-    .DEPTH(WOutDepth)
+      .T    (w_beat_t),
+      .DEPTH(WOutDepth)
   ) u_w_out (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(w_in_flight_q),
-    .push_ready_o(w_push_ready),
-    .push_data_i (w_push),
-    .pop_valid_o (m_axi_wvalid_o),
-    .pop_ready_i (m_axi_wready_i),
-    .pop_data_o  (w_head),
-    .count_o     (w_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(w_in_flight_q),
+      .push_ready_o(w_push_ready),
+      .push_data_i (w_push),
+      .pop_valid_o (m_axi_wvalid_o),
+      .pop_ready_i (m_axi_wready_i),
+      .pop_data_o  (w_head),
+      .count_o     (w_count)
   );
 
   assign m_axi_wdata_o = w_head.data;
@@ -312,18 +312,18 @@ module cl_axi_wr
   assign unused_check = unused_check_ready ^ (^unused_check_count);
 
   cl_fifo #(
-    .T    (logic [3:0]),
-    .DEPTH(OUTSTANDING)
+      .T    (logic [3:0]),
+      .DEPTH(OUTSTANDING)
   ) u_wlast_check (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(aw_take),
-    .push_ready_o(unused_check_ready),
-    .push_data_i (m_axi_awlen_o[3:0]),
-    .pop_valid_o (check_valid),
-    .pop_ready_i (w_pop && m_axi_wlast_o),
-    .pop_data_o  (check_len),
-    .count_o     (unused_check_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(aw_take),
+      .push_ready_o(unused_check_ready),
+      .push_data_i (m_axi_awlen_o[3:0]),
+      .pop_valid_o (check_valid),
+      .pop_ready_i (w_pop && m_axi_wlast_o),
+      .pop_data_o  (check_len),
+      .count_o     (unused_check_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

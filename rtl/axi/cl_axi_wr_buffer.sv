@@ -12,24 +12,24 @@
 module cl_axi_wr_buffer
   import cl_pkg::*;
 #(
-  parameter int unsigned BEATS = 32,
-  localparam int unsigned CountBits = $clog2(BEATS + 1)
+    parameter int unsigned BEATS = 32,
+    localparam int unsigned CountBits = $clog2(BEATS + 1)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
 
-  input  logic     data_valid_i,
-  output logic     data_ready_o,
-  input  cl_beat_t data_i,
+    input  logic     data_valid_i,
+    output logic     data_ready_o,
+    input  cl_beat_t data_i,
 
-  output logic [CountBits-1:0] unclaimed_o,
-  input  logic                 claim_i,
-  input  logic [          3:0] claim_len_i,
+    output logic [CountBits-1:0] unclaimed_o,
+    input  logic                 claim_i,
+    input  logic [          3:0] claim_len_i,
 
-  input  logic     fetch_i,
-  input  logic     read_i,
-  output cl_beat_t rdata_o
+    input  logic     fetch_i,
+    input  logic     read_i,
+    output cl_beat_t rdata_o
 );
 
   localparam int unsigned PtrBits = $clog2(BEATS);
@@ -53,16 +53,16 @@ module cl_axi_wr_buffer
   assign unclaimed_o = unclaimed_q;
 
   cl_ram_1r1w #(
-    .DEPTH(BEATS),
-    .WIDTH(CL_AXI_DATA_BITS)
+      .DEPTH(BEATS),
+      .WIDTH(CL_AXI_DATA_BITS)
   ) u_ram (
-    .clk_i  (clk_i),
-    .re_i   (fetch_i),
-    .raddr_i(read_ptr_q),
-    .rdata_o(rdata_o),
-    .we_i   (stage_valid_q),
-    .waddr_i(write_ptr_q),
-    .wdata_i(stage_data_q)
+      .clk_i  (clk_i),
+      .re_i   (fetch_i),
+      .raddr_i(read_ptr_q),
+      .rdata_o(rdata_o),
+      .we_i   (stage_valid_q),
+      .waddr_i(write_ptr_q),
+      .wdata_i(stage_data_q)
   );
 
   // A beat is written the cycle after it is taken, so that no RAM pin is

@@ -7,15 +7,15 @@
 `include "cl_assert.svh"
 
 module cl_arb_rr #(
-  parameter int unsigned N = 2,
-  localparam int unsigned IndexBits = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 2,
+    localparam int unsigned IndexBits = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic [        N-1:0] req_i,
-  input  logic                 accept_i,
-  output logic [        N-1:0] grant_o,
-  output logic [IndexBits-1:0] grant_index_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic [        N-1:0] req_i,
+    input  logic                 accept_i,
+    output logic [        N-1:0] grant_o,
+    output logic [IndexBits-1:0] grant_index_o
 );
 
   logic [N-1:0] above_q;

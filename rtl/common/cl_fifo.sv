@@ -2,26 +2,26 @@
 `include "cl_assert.svh"
 
 module cl_fifo #(
-  parameter type T = logic,
-  parameter int unsigned DEPTH = 2,
-  localparam int unsigned CountBits = $clog2(DEPTH + 1)
+    parameter type T = logic,
+    parameter int unsigned DEPTH = 2,
+    localparam int unsigned CountBits = $clog2(DEPTH + 1)
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 push_valid_i,
-  output logic                 push_ready_o,
-  input  T                     push_data_i,
-  output logic                 pop_valid_o,
-  input  logic                 pop_ready_i,
-  output T                     pop_data_o,
-  output logic [CountBits-1:0] count_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 push_valid_i,
+    output logic                 push_ready_o,
+    input  T                     push_data_i,
+    output logic                 pop_valid_o,
+    input  logic                 pop_ready_i,
+    output T                     pop_data_o,
+    output logic [CountBits-1:0] count_o
 );
 
   localparam int unsigned PtrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                     entries_q[DEPTH];
-  logic [PtrBits-1:0]   read_ptr_q;
-  logic [PtrBits-1:0]   write_ptr_q;
+  T                     entries_q   [DEPTH];
+  logic [  PtrBits-1:0] read_ptr_q;
+  logic [  PtrBits-1:0] write_ptr_q;
   logic [CountBits-1:0] count_q;
   logic                 push;
   logic                 pop;

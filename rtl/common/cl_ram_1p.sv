@@ -5,21 +5,21 @@
 // macro with the smallest tiled footprint is chosen at elaboration. With
 // macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1p #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                clk_i,
-  input  logic                req_i,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] addr_i,
-  input  logic [   WIDTH-1:0] wdata_i,
-  output logic [   WIDTH-1:0] rdata_o
+    input  logic                clk_i,
+    input  logic                req_i,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] addr_i,
+    input  logic [   WIDTH-1:0] wdata_i,
+    output logic [   WIDTH-1:0] rdata_o
 );
 
 `ifdef CL_ASAP7_MACROS
   localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
-    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
   );
 `else
   localparam bit UseMacros = 1'b0;
@@ -45,7 +45,7 @@ module cl_ram_1p #(
   if (UseMacros) begin : g_macro
 
     localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
-      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
+        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_ONE_PORT
     );
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
@@ -81,84 +81,84 @@ module cl_ram_1p #(
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X21) begin : g_tile
           fakeram7_64x21 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X25) begin : g_tile
           fakeram7_64x25 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X28) begin : g_tile
           fakeram7_64x28 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_64X256) begin : g_tile
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_128X64) begin : g_tile
           fakeram7_128x64 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X32) begin : g_tile
           fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X34) begin : g_tile
           fakeram7_256x34 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKERAM7_256X256) begin : g_tile
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end else begin : g_tile
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_ce[r]),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
-            .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_ce[r]),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[c*TileWidth+:TileWidth]),
+              .rd_out (row_rdata[r][c*TileWidth+:TileWidth])
           );
         end
       end

@@ -6,22 +6,22 @@
 // with the write mask covering only the used bits of the last column of
 // macros. With macros, rdata_o is defined only in the cycle after a read.
 module cl_ram_1r1w #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 32,
-  localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 32,
+    localparam int unsigned AddrBits = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic                clk_i,
-  input  logic                re_i,
-  input  logic [AddrBits-1:0] raddr_i,
-  output logic [   WIDTH-1:0] rdata_o,
-  input  logic                we_i,
-  input  logic [AddrBits-1:0] waddr_i,
-  input  logic [   WIDTH-1:0] wdata_i
+    input  logic                clk_i,
+    input  logic                re_i,
+    input  logic [AddrBits-1:0] raddr_i,
+    output logic [   WIDTH-1:0] rdata_o,
+    input  logic                we_i,
+    input  logic [AddrBits-1:0] waddr_i,
+    input  logic [   WIDTH-1:0] wdata_i
 );
 
 `ifdef CL_ASAP7_MACROS
   localparam bit UseMacros = cl_ram_tiling_pkg::cl_ram_use_macros(
-    DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
   );
 `else
   localparam bit UseMacros = 1'b0;
@@ -45,7 +45,7 @@ module cl_ram_1r1w #(
   if (UseMacros) begin : g_macro
 
     localparam cl_ram_tiling_pkg::cl_ram_tiling_t Tiling = cl_ram_tiling_pkg::cl_ram_tiling(
-      DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
+        DEPTH, WIDTH, cl_ram_tiling_pkg::CL_RAM_READ_WRITE
     );
     localparam int unsigned TileWidth = Tiling.tile_width;
     localparam int unsigned TileAddrBits = Tiling.tile_addr_bits;
@@ -89,39 +89,39 @@ module cl_ram_1r1w #(
       for (genvar c = 0; c < Cols; c++) begin : g_col
         if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_32X46) begin : g_tile
           fakeregfile_32x46 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
-            .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
-            .wclk     (clk_i),
-            .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
-            .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
-            .wmask_in (UsedBits[c*TileWidth+:TileWidth])
+              .rclk     (clk_i),
+              .ren_in   (row_re[r]),
+              .raddr_in (raddr_full[TileAddrBits-1:0]),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wclk     (clk_i),
+              .wen_in   (row_we[r]),
+              .waddr_in (waddr_full[TileAddrBits-1:0]),
+              .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
+              .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
         end else if (Tiling.kind == cl_ram_tiling_pkg::CL_FAKEREGFILE_64X64) begin : g_tile
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
-            .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
-            .wclk     (clk_i),
-            .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
-            .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
-            .wmask_in (UsedBits[c*TileWidth+:TileWidth])
+              .rclk     (clk_i),
+              .ren_in   (row_re[r]),
+              .raddr_in (raddr_full[TileAddrBits-1:0]),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wclk     (clk_i),
+              .wen_in   (row_we[r]),
+              .waddr_in (waddr_full[TileAddrBits-1:0]),
+              .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
+              .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
         end else begin : g_tile
           fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (row_re[r]),
-            .raddr_in (raddr_full[TileAddrBits-1:0]),
-            .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
-            .wclk     (clk_i),
-            .wen_in   (row_we[r]),
-            .waddr_in (waddr_full[TileAddrBits-1:0]),
-            .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
-            .wmask_in (UsedBits[c*TileWidth+:TileWidth])
+              .rclk     (clk_i),
+              .ren_in   (row_re[r]),
+              .raddr_in (raddr_full[TileAddrBits-1:0]),
+              .rdata_out(row_rdata[r][c*TileWidth+:TileWidth]),
+              .wclk     (clk_i),
+              .wen_in   (row_we[r]),
+              .waddr_in (waddr_full[TileAddrBits-1:0]),
+              .wdata_in (wdata_padded[c*TileWidth+:TileWidth]),
+              .wmask_in (UsedBits[c*TileWidth+:TileWidth])
           );
         end
       end

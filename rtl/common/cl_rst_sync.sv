@@ -1,10 +1,10 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
 module cl_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [STAGES-1:0] sync_q;

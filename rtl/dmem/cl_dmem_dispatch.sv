@@ -17,37 +17,37 @@ module cl_dmem_dispatch
   import cl_code_pkg::*;
   import cl_pkg::*;
 (
-  input  logic                                               clk_i,
-  input  logic                                               rst_ni,
-  input  cl_cfg_t                                            cfg_i,
-  input  logic                                               dec_req_valid_i,
-  output logic                                               dec_req_ready_o,
-  input  cl_dec_req_t                                        dec_req_i,
-  output logic                                               dmem_evt_valid_o,
-  input  logic                                               dmem_evt_ready_i,
-  output cl_dmem_evt_t                                       dmem_evt_o,
-  output logic                                               load_valid_o,
-  input  logic                                               load_ready_i,
-  output cl_load_cmd_t                                       load_o,
-  input  logic                                               load_done_valid_i,
-  output logic                                               load_done_ready_o,
-  input  cl_load_done_t                                      load_done_i,
-  output logic          [                    CL_ENGINES-1:0] eng_start_valid_o,
-  input  logic          [                    CL_ENGINES-1:0] eng_start_ready_i,
-  output cl_eng_start_t [                    CL_ENGINES-1:0] eng_start_o,
-  input  logic                                               bank_release_valid_i,
-  input  cl_bank_t                                           bank_release_i,
-  output logic                                               log_valid_o,
-  input  logic                                               log_ready_i,
-  output cl_log_t                                            log_o,
-  output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_loading_o,
-  output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_decoding_o,
-  input  cl_inject_t                                         inject_i,
-  input  cl_abort_t                                          abort_i,
-  output logic                                               abort_ack_o,
-  output logic          [                    CL_ENGINES-1:0] eng_abort_valid_o,
-  output cl_jobref_t                                         eng_abort_owner_o,
-  input  logic          [                    CL_ENGINES-1:0] eng_abort_ack_i
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  cl_cfg_t                                            cfg_i,
+    input  logic                                               dec_req_valid_i,
+    output logic                                               dec_req_ready_o,
+    input  cl_dec_req_t                                        dec_req_i,
+    output logic                                               dmem_evt_valid_o,
+    input  logic                                               dmem_evt_ready_i,
+    output cl_dmem_evt_t                                       dmem_evt_o,
+    output logic                                               load_valid_o,
+    input  logic                                               load_ready_i,
+    output cl_load_cmd_t                                       load_o,
+    input  logic                                               load_done_valid_i,
+    output logic                                               load_done_ready_o,
+    input  cl_load_done_t                                      load_done_i,
+    output logic          [                    CL_ENGINES-1:0] eng_start_valid_o,
+    input  logic          [                    CL_ENGINES-1:0] eng_start_ready_i,
+    output cl_eng_start_t [                    CL_ENGINES-1:0] eng_start_o,
+    input  logic                                               bank_release_valid_i,
+    input  cl_bank_t                                           bank_release_i,
+    output logic                                               log_valid_o,
+    input  logic                                               log_ready_i,
+    output cl_log_t                                            log_o,
+    output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_loading_o,
+    output logic          [CL_ENGINES*CL_BANKS_PER_ENGINE-1:0] bank_decoding_o,
+    input  cl_inject_t                                         inject_i,
+    input  cl_abort_t                                          abort_i,
+    output logic                                               abort_ack_o,
+    output logic          [                    CL_ENGINES-1:0] eng_abort_valid_o,
+    output cl_jobref_t                                         eng_abort_owner_o,
+    input  logic          [                    CL_ENGINES-1:0] eng_abort_ack_i
 );
 
   localparam int unsigned Engines = CL_ENGINES;
@@ -93,43 +93,43 @@ module cl_dmem_dispatch
 
   // Four soft requests, as two in the RAM and two at the head
   cl_dmem_queue #(
-    .T    (cl_dec_req_t),
-    .K    (cl_jobref_t),
-    .DEPTH(SoftDepth - 2)
+      .T    (cl_dec_req_t),
+      .K    (cl_jobref_t),
+      .DEPTH(SoftDepth - 2)
   ) u_soft_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(dec_req_valid_i && request_soft),
-    .push_ready_o(soft_push_ready),
-    .push_data_i (dec_req_i),
-    .push_key_i  (dec_req_i.ctx.owner),
-    .pop_valid_o (soft_valid),
-    .pop_ready_i (soft_valid && (!soft_alive || allocate)),
-    .pop_data_o  (soft_head),
-    .pop_alive_o (soft_alive),
-    .kill_valid_i(aborting),
-    .kill_key_i  (abort_owner)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(dec_req_valid_i && request_soft),
+      .push_ready_o(soft_push_ready),
+      .push_data_i (dec_req_i),
+      .push_key_i  (dec_req_i.ctx.owner),
+      .pop_valid_o (soft_valid),
+      .pop_ready_i (soft_valid && (!soft_alive || allocate)),
+      .pop_data_o  (soft_head),
+      .pop_alive_o (soft_alive),
+      .kill_valid_i(aborting),
+      .kill_key_i  (abort_owner)
   );
 
   // Every job can have its one decode waiting here, so a soft request never
   // queues behind hard ones outside the block.
   cl_dmem_queue #(
-    .T    (cl_dec_req_t),
-    .K    (cl_jobref_t),
-    .DEPTH(HardDepth)
+      .T    (cl_dec_req_t),
+      .K    (cl_jobref_t),
+      .DEPTH(HardDepth)
   ) u_hard_queue (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(dec_req_valid_i && !request_soft),
-    .push_ready_o(hard_push_ready),
-    .push_data_i (dec_req_i),
-    .push_key_i  (dec_req_i.ctx.owner),
-    .pop_valid_o (hard_valid),
-    .pop_ready_i (hard_valid && (!hard_alive || (allocate && !soft_live))),
-    .pop_data_o  (hard_head),
-    .pop_alive_o (hard_alive),
-    .kill_valid_i(aborting),
-    .kill_key_i  (abort_owner)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(dec_req_valid_i && !request_soft),
+      .push_ready_o(hard_push_ready),
+      .push_data_i (dec_req_i),
+      .push_key_i  (dec_req_i.ctx.owner),
+      .pop_valid_o (hard_valid),
+      .pop_ready_i (hard_valid && (!hard_alive || (allocate && !soft_live))),
+      .pop_data_o  (hard_head),
+      .pop_alive_o (hard_alive),
+      .kill_valid_i(aborting),
+      .kill_key_i  (abort_owner)
   );
 
   // Withdrawn requests leave the heads without a bank
@@ -294,34 +294,34 @@ module cl_dmem_dispatch
   end
 
   cl_fifo #(
-    .T    (cl_dmem_evt_t),
-    .DEPTH(2)
+      .T    (cl_dmem_evt_t),
+      .DEPTH(2)
   ) u_evt_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(done_accept && done_failed && !done_dropped),
-    .push_ready_o(evt_push_ready),
-    .push_data_i (evt_push_data),
-    .pop_valid_o (dmem_evt_valid_o),
-    .pop_ready_i (dmem_evt_ready_i),
-    .pop_data_o  (dmem_evt_o),
-    .count_o     (evt_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(done_accept && done_failed && !done_dropped),
+      .push_ready_o(evt_push_ready),
+      .push_data_i (evt_push_data),
+      .pop_valid_o (dmem_evt_valid_o),
+      .pop_ready_i (dmem_evt_ready_i),
+      .pop_data_o  (dmem_evt_o),
+      .count_o     (evt_count)
   );
 
   cl_fifo #(
-    .T    (cl_log_t),
-    .DEPTH(2)
+      .T    (cl_log_t),
+      .DEPTH(2)
   ) u_log_fifo (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .push_valid_i(done_accept && done_failed && !load_done_i.mem_error
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(done_accept && done_failed && !load_done_i.mem_error
                   && (!done_dropped || load_done_i.error)),
-    .push_ready_o(log_push_ready),
-    .push_data_i(log_push_data),
-    .pop_valid_o(log_valid_o),
-    .pop_ready_i(log_ready_i),
-    .pop_data_o(log_o),
-    .count_o(unused_log_count)
+      .push_ready_o(log_push_ready),
+      .push_data_i(log_push_data),
+      .pop_valid_o(log_valid_o),
+      .pop_ready_i(log_ready_i),
+      .pop_data_o(log_o),
+      .count_o(unused_log_count)
   );
 
   // Hand-over to the engines, oldest load first

@@ -9,22 +9,22 @@
 `include "cl_assert.svh"
 
 module cl_dmem_queue #(
-  parameter type T = logic,
-  parameter type K = logic,
-  parameter int unsigned DEPTH = 64
+    parameter type T = logic,
+    parameter type K = logic,
+    parameter int unsigned DEPTH = 64
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic push_valid_i,
-  output logic push_ready_o,
-  input  T     push_data_i,
-  input  K     push_key_i,
-  output logic pop_valid_o,
-  input  logic pop_ready_i,
-  output T     pop_data_o,
-  output logic pop_alive_o,
-  input  logic kill_valid_i,
-  input  K     kill_key_i
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic push_valid_i,
+    output logic push_ready_o,
+    input  T     push_data_i,
+    input  K     push_key_i,
+    output logic pop_valid_o,
+    input  logic pop_ready_i,
+    output T     pop_data_o,
+    output logic pop_alive_o,
+    input  logic kill_valid_i,
+    input  K     kill_key_i
 );
 
   localparam int unsigned Width = $bits(T);
@@ -103,7 +103,7 @@ module cl_dmem_queue #(
       if (ram_write) alive_q[write_ptr_q] <= !killed(push_key_i, kill_valid_i, kill_key_i);
       if (ram_read) begin
         pending_alive_q <= alive_q[read_ptr_q] &&
-          !killed(key_q[read_ptr_q], kill_valid_i, kill_key_i);
+            !killed(key_q[read_ptr_q], kill_valid_i, kill_key_i);
       end
     end
   end
@@ -114,16 +114,16 @@ module cl_dmem_queue #(
   end
 
   cl_ram_1r1w #(
-    .DEPTH(DEPTH),
-    .WIDTH(Width)
+      .DEPTH(DEPTH),
+      .WIDTH(Width)
   ) u_ram (
-    .clk_i  (clk_i),
-    .re_i   (ram_read),
-    .raddr_i(read_ptr_q),
-    .rdata_o(ram_rdata),
-    .we_i   (ram_write),
-    .waddr_i(write_ptr_q),
-    .wdata_i(push_data_i)
+      .clk_i  (clk_i),
+      .re_i   (ram_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(ram_rdata),
+      .we_i   (ram_write),
+      .waddr_i(write_ptr_q),
+      .wdata_i(push_data_i)
   );
 
   // Head
@@ -131,7 +131,7 @@ module cl_dmem_queue #(
   assign head_push_data = read_pending_q ? T'(ram_rdata) : push_data_i;
   assign head_push_key = read_pending_q ? pending_key_q : push_key_i;
   assign head_push_alive = (read_pending_q ? pending_alive_q : 1'b1) && !killed(
-    head_push_key, kill_valid_i, kill_key_i
+      head_push_key, kill_valid_i, kill_key_i
   );
   assign head_pop = pop_valid_o && pop_ready_i;
 
@@ -162,7 +162,7 @@ module cl_dmem_queue #(
   assign pop_valid_o = (head_count_q != '0);
   assign pop_data_o = head_data_q[head_read_q];
   assign pop_alive_o = head_alive_q[head_read_q] && !killed(
-    head_key_q[head_read_q], kill_valid_i, kill_key_i
+      head_key_q[head_read_q], kill_valid_i, kill_key_i
   );
 
   `CL_ASSERT_INIT(cl_dmem_queue_depth, DEPTH >= 2)

@@ -194,34 +194,34 @@ package cl_pkg;
 
   // Completion record, eight 32-bit words
   typedef struct packed {
-    logic [31:0] reserved7;
-    logic [15:0] reserved6;
-    logic [7:0]  restarts;
-    logic [7:0]  retry_entry;
-    logic [7:0]  reserved5;
-    cl_offset_t  offset6;
-    cl_offset_t  offset5;
-    cl_offset_t  offset4;
-    cl_offset_t  offset3;
-    cl_offset_t  offset2;
-    cl_offset_t  offset1;
-    cl_offset_t  offset0;
+    logic [31:0]        reserved7;
+    logic [15:0]        reserved6;
+    logic [7:0]         restarts;
+    logic [7:0]         retry_entry;
+    logic [7:0]         reserved5;
+    cl_offset_t         offset6;
+    cl_offset_t         offset5;
+    cl_offset_t         offset4;
+    cl_offset_t         offset3;
+    cl_offset_t         offset2;
+    cl_offset_t         offset1;
+    cl_offset_t         offset0;
     logic signed [31:0] ones_disparity;
-    logic [15:0] retry_reads;
-    logic [15:0] corrected_bits;
-    logic [7:0]  miscorrections;
-    logic [7:0]  iterations_total;
-    logic [2:0]  reserved1;
-    cl_iter_t    iterations;
-    logic [3:0]  reserved0b;
-    cl_reason_e  reason;
-    logic        reserved0a;
-    cl_step_e    last_step;
-    logic        reserved0;
-    cl_status_e  status;
-    logic [1:0]  reserved0c;
-    cl_job_t     job;
-    logic [15:0] desc_tag;
+    logic [15:0]        retry_reads;
+    logic [15:0]        corrected_bits;
+    logic [7:0]         miscorrections;
+    logic [7:0]         iterations_total;
+    logic [2:0]         reserved1;
+    cl_iter_t           iterations;
+    logic [3:0]         reserved0b;
+    cl_reason_e         reason;
+    logic               reserved0a;
+    cl_step_e           last_step;
+    logic               reserved0;
+    cl_status_e         status;
+    logic [1:0]         reserved0c;
+    cl_job_t            job;
+    logic [15:0]        desc_tag;
   } cl_cpl_t;
 
   // Sense interface
@@ -249,16 +249,16 @@ package cl_pkg;
 
   // Configuration from the registers
   typedef struct packed {
-    logic                                   enable;
-    logic [31:0]                            staging_base;
-    logic [15:0]                            erased_threshold;
-    logic [5:0]                             retry_limit;
-    logic [CL_PAGE_TYPES-1:0][5:0]          retry_length;
-    cl_iter_t                               iter_limit;
-    logic [7:0]                             soft_step;
-    logic [7:0]                             sweep_step;
-    logic [1:0]                             restart_limit;
-    logic [23:0]                            watchdog;
+    logic                          enable;
+    logic [31:0]                   staging_base;
+    logic [15:0]                   erased_threshold;
+    logic [5:0]                    retry_limit;
+    logic [CL_PAGE_TYPES-1:0][5:0] retry_length;
+    cl_iter_t                      iter_limit;
+    logic [7:0]                    soft_step;
+    logic [7:0]                    sweep_step;
+    logic [1:0]                    restart_limit;
+    logic [23:0]                   watchdog;
   } cl_cfg_t;
 
   // AXI manager client side
@@ -302,14 +302,14 @@ package cl_pkg;
   } cl_sense_cmd_t;
 
   typedef struct packed {
-    cl_jobref_t                    owner;
-    cl_role_t                      role;
-    cl_slot_t                      slot;
-    logic                          ok;
-    cl_reason_e                    reason;
+    cl_jobref_t                     owner;
+    cl_role_t                       role;
+    cl_slot_t                       slot;
+    logic                           ok;
+    cl_reason_e                     reason;
     logic [CL_RETRY_INDEX_BITS-1:0] entry;
-    cl_offsets_t                   offsets;
-    cl_disparity_t                 disparity;
+    cl_offsets_t                    offsets;
+    cl_disparity_t                  disparity;
   } cl_sense_done_t;
 
   // Claimed sense data as cl_sense takes it in, for cl_vref and cl_soft. A
@@ -318,14 +318,14 @@ package cl_pkg;
   localparam int unsigned CL_SENSE_BEAT_BITS = $clog2(CL_SENSE_BEATS);
 
   typedef struct packed {
-    cl_jobref_t                      owner;
-    cl_role_t                        role;
-    cl_soft_slot_t                   soft_slot;
-    logic [CL_SENSE_BEAT_BITS-1:0]   beat;
-    logic                            data_valid;
-    logic                            last;
-    logic                            ok;
-    logic [CL_SENSE_DATA_BITS-1:0]   data;
+    cl_jobref_t                    owner;
+    cl_role_t                      role;
+    cl_soft_slot_t                 soft_slot;
+    logic [CL_SENSE_BEAT_BITS-1:0] beat;
+    logic                          data_valid;
+    logic                          last;
+    logic                          ok;
+    logic [CL_SENSE_DATA_BITS-1:0] data;
   } cl_sense_tap_t;
 
   // Ones count of one sense from cl_vref, a fixed number of cycles after the
@@ -364,9 +364,9 @@ package cl_pkg;
   } cl_slot_free_t;
 
   typedef struct packed {
-    logic [CL_GROUP_BITS-1:0]        group;
-    cl_page_type_e                   page_type;
-    logic [CL_RETRY_INDEX_BITS-1:0]  entry;
+    logic [CL_GROUP_BITS-1:0]       group;
+    cl_page_type_e                  page_type;
+    logic [CL_RETRY_INDEX_BITS-1:0] entry;
   } cl_hist_update_t;
 
   // Decode path
@@ -378,11 +378,11 @@ package cl_pkg;
   // A decode with xor_member set is a stripe member: cl_post sends a member
   // with a zero syndrome to the job's XOR accumulator instead of data out
   typedef struct packed {
-    cl_jobref_t owner;
-    cl_step_e   step;
+    cl_jobref_t  owner;
+    cl_step_e    step;
     logic [31:0] out_addr;
-    logic       deliver;
-    logic       xor_member;
+    logic        deliver;
+    logic        xor_member;
   } cl_dec_ctx_t;
 
   typedef struct packed {
@@ -418,7 +418,7 @@ package cl_pkg;
     int unsigned slices;
     int unsigned last;
     slices = (width + CL_ECC_DATA_BITS - 1) / CL_ECC_DATA_BITS;
-    last = width - (slices - 1) * CL_ECC_DATA_BITS;
+    last   = width - (slices - 1) * CL_ECC_DATA_BITS;
     return (slices - 1) * CL_ECC_CODE_BITS + last + cl_ecc_check_bits(last);
   endfunction
 
@@ -482,9 +482,9 @@ package cl_pkg;
   } cl_load_cmd_t;
 
   typedef struct packed {
-    cl_bank_t                      bank;
-    cl_column_t                    column;
-    logic [CL_Z*CL_LLR_BITS-1:0]   llr;
+    cl_bank_t                    bank;
+    cl_column_t                  column;
+    logic [CL_Z*CL_LLR_BITS-1:0] llr;
   } cl_bank_write_t;
 
   // Bank handed from cl_dmem to an engine
@@ -532,10 +532,10 @@ package cl_pkg;
   } cl_dec_head_t;
 
   typedef struct packed {
-    cl_column_t       column;
-    logic             last;
-    logic [CL_Z-1:0]  hard;
-    logic [CL_Z-1:0]  channel;
+    cl_column_t      column;
+    logic            last;
+    logic [CL_Z-1:0] hard;
+    logic [CL_Z-1:0] channel;
   } cl_dec_beat_t;
 
   // ACCUMULATED: a stripe member with a zero syndrome went into its XOR

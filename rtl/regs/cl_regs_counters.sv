@@ -10,28 +10,28 @@ module cl_regs_counters
   import cl_pkg::*;
   import cl_reg_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic           access_valid_i,
-  input  cl_reg_access_t access_i,
-  output logic           access_done_o,
-  output cl_reg_data_t   access_rdata_o,
+    input  logic           access_valid_i,
+    input  cl_reg_access_t access_i,
+    output logic           access_done_o,
+    output cl_reg_data_t   access_rdata_o,
 
-  input logic    cpl_written_i,
-  input cl_cpl_t cpl_i,
+    input logic    cpl_written_i,
+    input cl_cpl_t cpl_i,
 
-  input logic                  miscorrection_i,
-  input logic                  sense_error_i,
-  input logic                  axi_error_i,
-  input logic [CL_ENGINES-1:0] decode_done_i,
-  input logic [CL_ENGINES-1:0] stall_i,
+    input logic                  miscorrection_i,
+    input logic                  sense_error_i,
+    input logic                  axi_error_i,
+    input logic [CL_ENGINES-1:0] decode_done_i,
+    input logic [CL_ENGINES-1:0] stall_i,
 
-  input cl_mem_events_t mem_corrected_i,
-  input cl_mem_events_t mem_uncorrected_i,
+    input cl_mem_events_t mem_corrected_i,
+    input cl_mem_events_t mem_uncorrected_i,
 
-  output logic timeout_o,
-  output logic mem_uncorrected_o
+    output logic timeout_o,
+    output logic mem_uncorrected_o
 );
 
   localparam int unsigned IndexBits = $clog2(CL_COUNTERS);

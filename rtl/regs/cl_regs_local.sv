@@ -13,38 +13,38 @@ module cl_regs_local
   import cl_pkg::*;
   import cl_reg_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
 
-  input  logic         write_i,
-  input  cl_reg_addr_t addr_i,
-  input  cl_reg_data_t wdata_i,
-  output cl_reg_data_t rdata_o,
+    input  logic         write_i,
+    input  cl_reg_addr_t addr_i,
+    input  cl_reg_data_t wdata_i,
+    output cl_reg_data_t rdata_o,
 
-  output logic                         config_refused_o,
-  output logic                         abort_refused_o,
-  input  logic [CL_REG_ERROR_BITS-1:0] reg_error_set_i,
+    output logic                         config_refused_o,
+    output logic                         abort_refused_o,
+    input  logic [CL_REG_ERROR_BITS-1:0] reg_error_set_i,
 
-  input logic       cpl_pending_i,
-  input logic       log_pending_i,
-  input logic       timeout_i,
-  input logic       mem_uncorrected_i,
-  input logic [6:0] active_jobs_i,
-  input logic [6:0] quarantined_i,
-  input logic       idle_i,
+    input logic       cpl_pending_i,
+    input logic       log_pending_i,
+    input logic       timeout_i,
+    input logic       mem_uncorrected_i,
+    input logic [6:0] active_jobs_i,
+    input logic [6:0] quarantined_i,
+    input logic       idle_i,
 
-  output cl_cfg_t cfg_o,
+    output cl_cfg_t cfg_o,
 
-  output logic                         abort_req_valid_o,
-  input  logic                         abort_req_ready_i,
-  output logic [CL_ABORT_TAG_BITS-1:0] abort_req_tag_o,
+    output logic                         abort_req_valid_o,
+    input  logic                         abort_req_ready_i,
+    output logic [CL_ABORT_TAG_BITS-1:0] abort_req_tag_o,
 
-  output cl_inject_t inject_o,
-  input  logic       inject_done_i,
-  input  logic       inject_missed_i,
+    output cl_inject_t inject_o,
+    input  logic       inject_done_i,
+    input  logic       inject_missed_i,
 
-  output logic irq_o
+    output logic irq_o
 );
 
   localparam cl_reg_data_t LengthReset = CL_REG_RETRY_LENGTH_RESET;

@@ -10,22 +10,22 @@ module cl_regs_log
   import cl_pkg::*;
   import cl_reg_pkg::*;
 #(
-  parameter int unsigned SOURCES = CL_LOG_SOURCES + 1
+    parameter int unsigned SOURCES = CL_LOG_SOURCES + 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
 
-  input  logic           access_valid_i,
-  input  cl_reg_access_t access_i,
-  output logic           access_done_o,
-  output cl_reg_data_t   access_rdata_o,
+    input  logic           access_valid_i,
+    input  cl_reg_access_t access_i,
+    output logic           access_done_o,
+    output cl_reg_data_t   access_rdata_o,
 
-  input logic [SOURCES-1:0] log_valid_i,
-  output logic [SOURCES-1:0] log_ready_o,
-  input cl_log_t [SOURCES-1:0] log_i,
+    input logic [SOURCES-1:0] log_valid_i,
+    output logic [SOURCES-1:0] log_ready_o,
+    input cl_log_t [SOURCES-1:0] log_i,
 
-  output logic log_pending_o
+    output logic log_pending_o
 );
 
   localparam int unsigned PtrBits = $clog2(CL_ERRLOG_ENTRIES);
@@ -63,14 +63,14 @@ module cl_regs_log
 
   // Source arbitration
   cl_arb_rr #(
-    .N(SOURCES)
+      .N(SOURCES)
   ) u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .req_i        (live_i ? log_valid_i : '0),
-    .accept_i     (arrival),
-    .grant_o      (grant),
-    .grant_index_o(grant_index)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (live_i ? log_valid_i : '0),
+      .accept_i     (arrival),
+      .grant_o      (grant),
+      .grant_index_o(grant_index)
   );
 
   assign log_ready_o = grant;
@@ -83,16 +83,16 @@ module cl_regs_log
   assign drop = arrival && !push;
 
   cl_ram_1r1w #(
-    .DEPTH(CL_ERRLOG_ENTRIES),
-    .WIDTH(EntryBits)
+      .DEPTH(CL_ERRLOG_ENTRIES),
+      .WIDTH(EntryBits)
   ) u_ram (
-    .clk_i  (clk_i),
-    .re_i   (pop),
-    .raddr_i(read_ptr_q),
-    .rdata_o(ram_rdata),
-    .we_i   (push),
-    .waddr_i(write_ptr_q),
-    .wdata_i(arrival_entry)
+      .clk_i  (clk_i),
+      .re_i   (pop),
+      .raddr_i(read_ptr_q),
+      .rdata_o(ram_rdata),
+      .we_i   (push),
+      .waddr_i(write_ptr_q),
+      .wdata_i(arrival_entry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -11,29 +11,29 @@ module cl_regs_rings
   import cl_pkg::*;
   import cl_reg_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic live_i,
-  input logic enable_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic live_i,
+    input logic enable_i,
 
-  input  logic           access_valid_i,
-  input  cl_reg_access_t access_i,
-  output logic           access_done_o,
-  output cl_reg_data_t   access_rdata_o,
-  output logic           desc_entry_refused_o,
-  output logic           desc_tail_refused_o,
-  output logic           cpl_head_refused_o,
+    input  logic           access_valid_i,
+    input  cl_reg_access_t access_i,
+    output logic           access_done_o,
+    output cl_reg_data_t   access_rdata_o,
+    output logic           desc_entry_refused_o,
+    output logic           desc_tail_refused_o,
+    output logic           cpl_head_refused_o,
 
-  output logic     desc_valid_o,
-  input  logic     desc_ready_i,
-  output cl_desc_t desc_o,
+    output logic     desc_valid_o,
+    input  logic     desc_ready_i,
+    output cl_desc_t desc_o,
 
-  input  logic    cpl_valid_i,
-  output logic    cpl_ready_o,
-  input  cl_cpl_t cpl_i,
+    input  logic    cpl_valid_i,
+    output logic    cpl_ready_o,
+    input  cl_cpl_t cpl_i,
 
-  output logic cpl_written_o,
-  output logic cpl_pending_o
+    output logic cpl_written_o,
+    output logic cpl_pending_o
 );
 
   typedef logic [CL_RING_ENTRY_BITS-1:0] entry_t;
@@ -155,16 +155,16 @@ module cl_regs_rings
 
   for (genvar w = 0; w < CL_RING_WORDS; w++) begin : g_desc_ram
     cl_ram_1r1w #(
-      .DEPTH(CL_RING_ENTRIES),
-      .WIDTH(CL_REG_DATA_BITS)
+        .DEPTH(CL_RING_ENTRIES),
+        .WIDTH(CL_REG_DATA_BITS)
     ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (desc_re[w]),
-      .raddr_i(desc_raddr),
-      .rdata_o(desc_rdata[w]),
-      .we_i   (desc_we[w]),
-      .waddr_i(access_entry),
-      .wdata_i(access_i.wdata)
+        .clk_i  (clk_i),
+        .re_i   (desc_re[w]),
+        .raddr_i(desc_raddr),
+        .rdata_o(desc_rdata[w]),
+        .we_i   (desc_we[w]),
+        .waddr_i(access_entry),
+        .wdata_i(access_i.wdata)
     );
   end
 
@@ -183,16 +183,16 @@ module cl_regs_rings
 
   for (genvar w = 0; w < CL_RING_WORDS; w++) begin : g_cpl_ram
     cl_ram_1r1w #(
-      .DEPTH(CL_RING_ENTRIES),
-      .WIDTH(CL_REG_DATA_BITS)
+        .DEPTH(CL_RING_ENTRIES),
+        .WIDTH(CL_REG_DATA_BITS)
     ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (cpl_sw_read && (access_word == word_t'(w))),
-      .raddr_i(access_entry),
-      .rdata_o(cpl_rdata[w]),
-      .we_i   (cpl_take),
-      .waddr_i(cpl_tail_q[CL_RING_ENTRY_BITS-1:0]),
-      .wdata_i(cpl_i[w*CL_REG_DATA_BITS+:CL_REG_DATA_BITS])
+        .clk_i  (clk_i),
+        .re_i   (cpl_sw_read && (access_word == word_t'(w))),
+        .raddr_i(access_entry),
+        .rdata_o(cpl_rdata[w]),
+        .we_i   (cpl_take),
+        .waddr_i(cpl_tail_q[CL_RING_ENTRY_BITS-1:0]),
+        .wdata_i(cpl_i[w*CL_REG_DATA_BITS+:CL_REG_DATA_BITS])
     );
   end
 

@@ -11,34 +11,34 @@ module cl_regs_tables
   import cl_pkg::*;
   import cl_reg_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic           access_valid_i,
-  input  cl_reg_access_t access_i,
-  output logic           access_done_o,
-  output cl_reg_data_t   access_rdata_o,
-  output logic           llr_refused_o,
+    input  logic           access_valid_i,
+    input  cl_reg_access_t access_i,
+    output logic           access_done_o,
+    output cl_reg_data_t   access_rdata_o,
+    output logic           llr_refused_o,
 
-  input  logic                                    retry_rd_en_i,
-  input  cl_page_type_e                           retry_rd_page_type_i,
-  input  logic          [CL_RETRY_INDEX_BITS-1:0] retry_rd_entry_i,
-  output cl_offsets_t                             retry_rd_offsets_o,
+    input  logic                                    retry_rd_en_i,
+    input  cl_page_type_e                           retry_rd_page_type_i,
+    input  logic          [CL_RETRY_INDEX_BITS-1:0] retry_rd_entry_i,
+    output cl_offsets_t                             retry_rd_offsets_o,
 
-  input  logic                llr_rd_en_i,
-  input  cl_die_t             llr_rd_die_i,
-  input  cl_page_type_e       llr_rd_page_type_i,
-  input  cl_llr_mode_e        llr_rd_mode_i,
-  output cl_llr_t       [7:0] llr_rd_table_o,
+    input  logic                llr_rd_en_i,
+    input  cl_die_t             llr_rd_die_i,
+    input  cl_page_type_e       llr_rd_page_type_i,
+    input  cl_llr_mode_e        llr_rd_mode_i,
+    output cl_llr_t       [7:0] llr_rd_table_o,
 
-  output logic                                    hist_req_valid_o,
-  input  logic                                    hist_req_ready_i,
-  output logic                                    hist_req_write_o,
-  output logic          [      CL_GROUP_BITS-1:0] hist_req_group_o,
-  output cl_page_type_e                           hist_req_page_type_o,
-  output logic          [CL_RETRY_INDEX_BITS-1:0] hist_req_entry_o,
-  input  logic                                    hist_rsp_valid_i,
-  input  logic          [CL_RETRY_INDEX_BITS-1:0] hist_rsp_entry_i
+    output logic                                    hist_req_valid_o,
+    input  logic                                    hist_req_ready_i,
+    output logic                                    hist_req_write_o,
+    output logic          [      CL_GROUP_BITS-1:0] hist_req_group_o,
+    output cl_page_type_e                           hist_req_page_type_o,
+    output logic          [CL_RETRY_INDEX_BITS-1:0] hist_req_entry_o,
+    input  logic                                    hist_rsp_valid_i,
+    input  logic          [CL_RETRY_INDEX_BITS-1:0] hist_rsp_entry_i
 );
 
   localparam int unsigned RetrySlots = CL_PAGE_TYPES * CL_RETRY_ENTRIES;
@@ -146,29 +146,29 @@ module cl_regs_tables
   assign retry_word0_we = retry_commit;
 
   cl_ram_1r1w #(
-    .DEPTH(RetrySlots),
-    .WIDTH(CL_RETRY_WORD0_BITS)
+      .DEPTH(RetrySlots),
+      .WIDTH(CL_RETRY_WORD0_BITS)
   ) u_retry_word0 (
-    .clk_i  (clk_i),
-    .re_i   (retry_re),
-    .raddr_i(retry_raddr),
-    .rdata_o(retry_word0_rdata),
-    .we_i   (retry_word0_we),
-    .waddr_i(retry_sw_slot),
-    .wdata_i(retry_staged_data_q)
+      .clk_i  (clk_i),
+      .re_i   (retry_re),
+      .raddr_i(retry_raddr),
+      .rdata_o(retry_word0_rdata),
+      .we_i   (retry_word0_we),
+      .waddr_i(retry_sw_slot),
+      .wdata_i(retry_staged_data_q)
   );
 
   cl_ram_1r1w #(
-    .DEPTH(RetrySlots),
-    .WIDTH(CL_RETRY_WORD1_BITS)
+      .DEPTH(RetrySlots),
+      .WIDTH(CL_RETRY_WORD1_BITS)
   ) u_retry_word1 (
-    .clk_i  (clk_i),
-    .re_i   (retry_re),
-    .raddr_i(retry_raddr),
-    .rdata_o(retry_word1_rdata),
-    .we_i   (retry_word1_we),
-    .waddr_i(retry_sw_slot),
-    .wdata_i(access_i.wdata[CL_RETRY_WORD1_BITS-1:0])
+      .clk_i  (clk_i),
+      .re_i   (retry_re),
+      .raddr_i(retry_raddr),
+      .rdata_o(retry_word1_rdata),
+      .we_i   (retry_word1_we),
+      .waddr_i(retry_sw_slot),
+      .wdata_i(access_i.wdata[CL_RETRY_WORD1_BITS-1:0])
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -242,16 +242,16 @@ module cl_regs_tables
   assign llr_refused_o = access_write && sel_llr && !llr_word_ok;
 
   cl_ram_1r1w #(
-    .DEPTH(CL_LLR_WORDS),
-    .WIDTH(CL_REG_DATA_BITS)
+      .DEPTH(CL_LLR_WORDS),
+      .WIDTH(CL_REG_DATA_BITS)
   ) u_llr (
-    .clk_i  (clk_i),
-    .re_i   (llr_rd_en_i || llr_sw_read),
-    .raddr_i(llr_raddr),
-    .rdata_o(llr_rdata),
-    .we_i   (llr_we),
-    .waddr_i(llr_sw_index),
-    .wdata_i(access_i.wdata)
+      .clk_i  (clk_i),
+      .re_i   (llr_rd_en_i || llr_sw_read),
+      .raddr_i(llr_raddr),
+      .rdata_o(llr_rdata),
+      .we_i   (llr_we),
+      .waddr_i(llr_sw_index),
+      .wdata_i(access_i.wdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
