@@ -4,6 +4,8 @@
 // tiled in depth and width wherever that takes less area than flops. The
 // macro with the smallest tiled footprint is chosen at elaboration. With
 // macros, rdata_o is defined only in the cycle after a read.
+`include "cl_assert.svh"
+
 module cl_ram_1p #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
@@ -180,6 +182,11 @@ module cl_ram_1p #(
     end
 
     assign rdata_o = rdata_padded[WIDTH-1:0];
+
+    // Tiling checks
+    `CL_ASSERT_INIT(cl_ram_1p_tile_depth, (1 << TileAddrBits) == Tiling.tile_depth)
+    `CL_ASSERT_INIT(cl_ram_1p_tiles_cover,
+                    (Rows * Tiling.tile_depth >= DEPTH) && (PaddedWidth >= WIDTH))
 
   end
 `endif

@@ -5,6 +5,8 @@
 // macros tiled in depth and width wherever that takes less area than flops,
 // with the write mask covering only the used bits of the last column of
 // macros. With macros, rdata_o is defined only in the cycle after a read.
+`include "cl_assert.svh"
+
 module cl_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
@@ -143,6 +145,11 @@ module cl_ram_1r1w #(
     end
 
     assign rdata_o = rdata_padded[WIDTH-1:0];
+
+    // Tiling checks
+    `CL_ASSERT_INIT(cl_ram_1r1w_tile_depth, (1 << TileAddrBits) == Tiling.tile_depth)
+    `CL_ASSERT_INIT(cl_ram_1r1w_tiles_cover,
+                    (Rows * Tiling.tile_depth >= DEPTH) && (PaddedWidth >= WIDTH))
 
   end
 `endif

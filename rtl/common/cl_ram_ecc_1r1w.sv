@@ -111,5 +111,7 @@ module cl_ram_ecc_1r1w #(
 
   `CL_ASSERT_KNOWN(cl_ram_ecc_1r1w_enables_known, {re_i, we_i, inject_i})
   `CL_ASSERT(cl_ram_ecc_1r1w_inject_write, (|inject_i) |-> we_i)
+  `CL_ASSERT(cl_ram_ecc_1r1w_read_range, re_i |-> (32'(raddr_i) < DEPTH))
+  `CL_ASSERT(cl_ram_ecc_1r1w_write_range, we_i |-> (32'(waddr_i) < DEPTH))
 
 endmodule

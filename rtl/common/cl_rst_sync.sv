@@ -1,4 +1,6 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
+`include "cl_assert.svh"
+
 module cl_rst_sync #(
     parameter int unsigned STAGES = 2
 ) (
@@ -18,5 +20,7 @@ module cl_rst_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  `CL_ASSERT_INIT(cl_rst_sync_stages, STAGES >= 2)
 
 endmodule

@@ -175,4 +175,11 @@ module cl_sched_result
     end
   end
 
+  // verilog_format: off
+  `CL_ASSERT_INIT(cl_sched_result_iter_sum_width,
+                  $bits(post_result_i.iterations) <= CL_ITER_TOTAL_BITS)
+  `CL_ASSERT_INIT(cl_sched_result_miscorrections_width,
+                  $bits(MiscorrectionsMax) == $bits(ctx_i.miscorrections))
+  // verilog_format: on
+
 endmodule
