@@ -76,7 +76,7 @@ module cl_sched_step
     return count;
   endfunction
 
-  // Lowest step of the mask at or above the given one
+  // Lowest step set in the mask
   function automatic cl_step_e first_step(cl_step_mask_t mask);
     cl_step_e step;
     step = CL_STEP_NONE;

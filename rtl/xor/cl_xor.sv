@@ -198,8 +198,8 @@ module cl_xor
     end
   end
 
-  // Rebuild passes: a due stream goes first, then the oldest-index check
-  // whose member writes have all landed
+  // Rebuild passes: a due stream goes first, then a check whose member
+  // writes have all landed, accumulator 0 ahead of accumulator 1
   for (genvar a = 0; a < Accs; a++) begin : g_due
     assign stream_due[a] = (state_q[a] == ACC_STREAM) && !streaming_q[a];
     assign check_due[a] = (state_q[a] == ACC_WAIT) && (in_count_q[a] == '0) && !rmw_busy[a]
