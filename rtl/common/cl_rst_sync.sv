@@ -1,10 +1,12 @@
 // Reset synchronizer: asynchronous assertion, synchronous release
+`include "cl_assert.svh"
+
 module cl_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [STAGES-1:0] sync_q;
@@ -18,5 +20,7 @@ module cl_rst_sync #(
   end
 
   assign rst_no = sync_q[STAGES-1];
+
+  `CL_ASSERT_INIT(cl_rst_sync_stages, STAGES >= 2)
 
 endmodule
