@@ -10,7 +10,8 @@
 module cl_soft
   import cl_pkg::*, cl_code_pkg::*;
 #(
-    parameter int unsigned SLOTS = CL_SOFT_SLOTS
+    parameter int unsigned SLOTS = CL_SOFT_SLOTS,
+    parameter int unsigned LANES = CL_AXI_DATA_BITS
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -67,9 +68,26 @@ module cl_soft
   localparam int unsigned SlotWordBits = $clog2(CL_CW_BEATS + 1);
   localparam int unsigned SlotAddrBits = $clog2(CL_CW_BEATS);
   localparam int unsigned Choices = 1 << (CL_SOFT_INDEX_BITS + 1);
+  localparam int unsigned HalfLanes = LANES / 2;
+  localparam int unsigned HalfBeat = CL_AXI_DATA_BITS / 2;
 
-  // Three planes of one 256-bit word: h, w1, w2
-  typedef cl_beat_t [CL_SOFT_PLANES-1:0] planes_t;
+  // Three planes of one word: h, w1, w2. A layout build with fewer than
+  // CL_AXI_DATA_BITS lanes keeps the low lanes of each half beat.
+  typedef logic [LANES-1:0] lanes_t;
+  typedef lanes_t [CL_SOFT_PLANES-1:0] planes_t;
+
+  // Lanes of a beat, and a beat from lanes with zero in the lanes dropped
+  function automatic lanes_t lanes_of_beat(cl_beat_t beat);
+    return {beat[HalfBeat+:HalfLanes], beat[0+:HalfLanes]};
+  endfunction
+
+  function automatic cl_beat_t beat_of_lanes(lanes_t lanes);
+    cl_beat_t beat;
+    beat = '0;
+    beat[0+:HalfLanes] = lanes[0+:HalfLanes];
+    beat[HalfBeat+:HalfLanes] = lanes[HalfLanes+:HalfLanes];
+    return beat;
+  endfunction
 
   // Planes a soft load needs, bit r - 1 for soft role r
   function automatic cl_soft_valid_t needed_senses(cl_llr_mode_e mode);
@@ -105,7 +123,8 @@ module cl_soft
   assign command_taken = load_valid_i && load_ready_o;
 
   cl_soft_load #(
-      .SLOT_DEPTH(SlotDepth)
+      .SLOT_DEPTH(SlotDepth),
+      .LANES     (LANES)
   ) u_load (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -149,7 +168,8 @@ module cl_soft
   cl_jobref_t [CL_SOFT_SLOTS-1:0] slot_owner;
 
   cl_soft_slots #(
-      .SLOTS(SLOTS)
+      .SLOTS(SLOTS),
+      .LANES(LANES)
   ) u_slots (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -243,7 +263,7 @@ module cl_soft
       beat_raw[2] = head_use_w2 ? slot_fifo_planes[2] : '0;
     end else begin
       beat_raw = '0;
-      beat_raw[0] = rd_data_i;
+      beat_raw[0] = lanes_of_beat(rd_data_i);
     end
   end
 
@@ -280,7 +300,7 @@ module cl_soft
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
       .beat_start_i   (head_start),
-      .beat_raw_i     (beat_raw[0]),
+      .beat_raw_i     (beat_of_lanes(beat_raw[0])),
       .keystream_o    (keystream),
       .count_valid_o  (count_valid),
       .zero_count_o   (zero_count)
@@ -294,7 +314,9 @@ module cl_soft
   logic     map_mem_error_q;
   cl_bank_t map_bank_q;
 
-  cl_soft_map u_map (
+  cl_soft_map #(
+      .LANES(LANES)
+  ) u_map (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .beat_valid_i    (beat_take),

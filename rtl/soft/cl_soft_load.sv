@@ -10,46 +10,47 @@ module cl_soft_load
   import cl_pkg::*;
 #(
     parameter int unsigned SLOT_DEPTH = 3,
+    parameter int unsigned LANES = CL_AXI_DATA_BITS,
     localparam int unsigned LfsrBits = 32,
     localparam int unsigned Choices = 1 << (CL_SOFT_INDEX_BITS + 1),
     localparam int unsigned SlotCountBits = $clog2(SLOT_DEPTH + 1)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Load commands
-    input  logic                                load_valid_i,
-    output logic                                load_ready_o,
-    input  cl_load_cmd_t                        load_i,
-    input  logic          [       LfsrBits-1:0] jump_state_i,
+    input  logic                                           load_valid_i,
+    output logic                                           load_ready_o,
+    input  cl_load_cmd_t                                   load_i,
+    input  logic          [       LfsrBits-1:0]            jump_state_i,
     // LLR table lookup
-    output logic                                llr_rd_en_o,
-    output cl_die_t                             llr_rd_die_o,
-    output cl_page_type_e                       llr_rd_page_type_o,
-    output cl_llr_mode_e                        llr_rd_mode_o,
-    input  cl_llr_t       [CL_SOFT_INDICES-1:0] llr_rd_table_i,
+    output logic                                           llr_rd_en_o,
+    output cl_die_t                                        llr_rd_die_o,
+    output cl_page_type_e                                  llr_rd_page_type_o,
+    output cl_llr_mode_e                                   llr_rd_mode_o,
+    input  cl_llr_t       [CL_SOFT_INDICES-1:0]            llr_rd_table_i,
     // Buffer read request
-    output logic                                rd_req_valid_o,
-    input  logic                                rd_req_ready_i,
-    output cl_axi_req_t                         rd_req_o,
+    output logic                                           rd_req_valid_o,
+    input  logic                                           rd_req_ready_i,
+    output cl_axi_req_t                                    rd_req_o,
     // Oldest load waiting for its data
-    output logic                                head_valid_o,
-    input  logic                                head_pop_i,
-    output cl_bank_t                            head_bank_o,
-    output cl_src_e                             head_src_o,
-    output cl_soft_slot_t                       head_slot_o,
-    output logic                                head_use_w1_o,
-    output logic                                head_use_w2_o,
-    output cl_llr_t       [        Choices-1:0] head_llr_o,
-    output logic          [       LfsrBits-1:0] head_start_o,
+    output logic                                           head_valid_o,
+    input  logic                                           head_pop_i,
+    output cl_bank_t                                       head_bank_o,
+    output cl_src_e                                        head_src_o,
+    output cl_soft_slot_t                                  head_slot_o,
+    output logic                                           head_use_w1_o,
+    output logic                                           head_use_w2_o,
+    output cl_llr_t       [        Choices-1:0]            head_llr_o,
+    output logic          [       LfsrBits-1:0]            head_start_o,
     // Slot words as read
-    input  logic                                slot_push_valid_i,
-    input  cl_beat_t      [ CL_SOFT_PLANES-1:0] slot_push_planes_i,
-    input  logic                                slot_push_error_i,
-    output logic                                slot_valid_o,
-    input  logic                                slot_pop_i,
-    output cl_beat_t      [ CL_SOFT_PLANES-1:0] slot_planes_o,
-    output logic                                slot_error_o,
-    output logic          [  SlotCountBits-1:0] slot_count_o
+    input  logic                                           slot_push_valid_i,
+    input  logic          [ CL_SOFT_PLANES-1:0][LANES-1:0] slot_push_planes_i,
+    input  logic                                           slot_push_error_i,
+    output logic                                           slot_valid_o,
+    input  logic                                           slot_pop_i,
+    output logic          [ CL_SOFT_PLANES-1:0][LANES-1:0] slot_planes_o,
+    output logic                                           slot_error_o,
+    output logic          [  SlotCountBits-1:0]            slot_count_o
 );
 
   localparam int unsigned LoadsInFlight = 2;
@@ -58,8 +59,8 @@ module cl_soft_load
   // LLR of a raw bit, indexed by {h, w1, w2, keystream}
   typedef cl_llr_t [Choices-1:0] llr_choice_t;
 
-  // Three planes of one 256-bit word: h, w1, w2
-  typedef cl_beat_t [CL_SOFT_PLANES-1:0] planes_t;
+  // Three planes of one slot word: h, w1, w2
+  typedef logic [CL_SOFT_PLANES-1:0][LANES-1:0] planes_t;
 
   // Slot word as read, error for a double-bit error or a poisoned slot
   typedef struct packed {

@@ -10,30 +10,31 @@
 module cl_soft_map
   import cl_pkg::*, cl_code_pkg::*;
 #(
+    parameter int unsigned LANES = CL_AXI_DATA_BITS,
     localparam int unsigned Choices = 1 << (CL_SOFT_INDEX_BITS + 1),
     localparam int unsigned BeatIndexBits = $clog2(CL_CW_BEATS)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Taken beats
-    input  logic                                beat_valid_i,
-    input  logic                                beat_last_i,
-    input  logic                                beat_error_i,
-    input  logic                                beat_mem_error_i,
-    input  logic           [ BeatIndexBits-1:0] beat_index_i,
-    input  cl_bank_t                            beat_bank_i,
-    input  cl_llr_t        [       Choices-1:0] beat_llr_i,
-    input  cl_beat_t       [CL_SOFT_PLANES-1:0] beat_raw_i,
-    input  cl_beat_t                            keystream_i,
+    input  logic                                           beat_valid_i,
+    input  logic                                           beat_last_i,
+    input  logic                                           beat_error_i,
+    input  logic                                           beat_mem_error_i,
+    input  logic           [ BeatIndexBits-1:0]            beat_index_i,
+    input  cl_bank_t                                       beat_bank_i,
+    input  cl_llr_t        [       Choices-1:0]            beat_llr_i,
+    input  logic           [CL_SOFT_PLANES-1:0][LANES-1:0] beat_raw_i,
+    input  cl_beat_t                                       keystream_i,
     // Stage 1 state for the load-done path
-    output logic                                map_valid_o,
-    output logic                                map_last_o,
-    output logic                                map_error_o,
-    output logic                                map_mem_error_o,
-    output cl_bank_t                            map_bank_o,
+    output logic                                           map_valid_o,
+    output logic                                           map_last_o,
+    output logic                                           map_error_o,
+    output logic                                           map_mem_error_o,
+    output cl_bank_t                                       map_bank_o,
     // Bank writes, one column each
-    output logic                                bank_wr_valid_o,
-    output cl_bank_write_t                      bank_wr_o
+    output logic                                           bank_wr_valid_o,
+    output cl_bank_write_t                                 bank_wr_o
 );
 
   localparam int unsigned BeatsPerColumn = CL_Z / CL_AXI_DATA_BITS;
@@ -41,6 +42,14 @@ module cl_soft_map
   localparam int unsigned PartBits = (BeatsPerColumn > 1) ? PartShift : 1;
   localparam int unsigned BeatLlrBits = CL_AXI_DATA_BITS * CL_LLR_BITS;
   localparam cl_llr_t LlrPinned = cl_llr_t'(CL_LLR_MAX);
+  localparam int unsigned HalfLanes = LANES / 2;
+  localparam int unsigned HalfBeat = CL_AXI_DATA_BITS / 2;
+
+  // Beat bit of each lane. A layout build with fewer than CL_AXI_DATA_BITS
+  // lanes maps the low lanes of each half beat and writes zero LLRs elsewhere.
+  function automatic int unsigned lane_bit(int unsigned lane);
+    return (lane < HalfLanes) ? lane : HalfBeat + lane - HalfLanes;
+  endfunction
 
   // Shortened bits of one beat of the CRC column
   function automatic cl_beat_t shortened_mask(int unsigned part);
@@ -52,16 +61,16 @@ module cl_soft_map
   endfunction
 
   // Stage 1: raw planes beside the keystream
-  logic                            map_valid_q;
-  logic                            map_last_q;
-  logic                            map_error_q;
-  logic                            map_mem_error_q;
-  cl_bank_t                        map_bank_q;
-  cl_llr_t    [       Choices-1:0] map_llr_q;
-  logic       [ BeatIndexBits-1:0] map_beat_q;
-  cl_beat_t   [CL_SOFT_PLANES-1:0] map_raw_q;
-  cl_column_t                      map_column;
-  logic       [      PartBits-1:0] map_part;
+  logic                                       map_valid_q;
+  logic                                       map_last_q;
+  logic                                       map_error_q;
+  logic                                       map_mem_error_q;
+  cl_bank_t                                   map_bank_q;
+  cl_llr_t    [       Choices-1:0]            map_llr_q;
+  logic       [ BeatIndexBits-1:0]            map_beat_q;
+  logic       [CL_SOFT_PLANES-1:0][LANES-1:0] map_raw_q;
+  cl_column_t                                 map_column;
+  logic       [      PartBits-1:0]            map_part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,9 +119,10 @@ module cl_soft_map
         pinned = shortened_mask(p);
       end
     end
-    for (int unsigned j = 0; j < CL_AXI_DATA_BITS; j++) begin
-      beat_llr[j*CL_LLR_BITS+:CL_LLR_BITS] = pinned[j] ? LlrPinned
-          : map_llr_q[{map_raw_q[0][j], map_raw_q[1][j], map_raw_q[2][j], keystream_i[j]}];
+    beat_llr = '0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      beat_llr[lane_bit(k)*CL_LLR_BITS+:CL_LLR_BITS] = pinned[lane_bit(k)] ? LlrPinned :
+          map_llr_q[{map_raw_q[0][k], map_raw_q[1][k], map_raw_q[2][k], keystream_i[lane_bit(k)]}];
     end
   end
 
@@ -142,6 +152,8 @@ module cl_soft_map
   `CL_ASSERT(cl_soft_map_last_ends_column,
              (map_valid_q && map_last_q) |-> (map_part == PartBits'(BeatsPerColumn - 1)))
   `CL_ASSERT_INIT(cl_soft_column_beats, BeatsPerColumn * CL_AXI_DATA_BITS == CL_Z)
+  `CL_ASSERT_INIT(cl_soft_map_lanes,
+                  (LANES >= 2) && (LANES <= CL_AXI_DATA_BITS) && (2 * HalfLanes == LANES))
   `CL_ASSERT_INIT(cl_soft_map_choices, Choices == (1 << (CL_SOFT_PLANES + 1)))
 
 endmodule

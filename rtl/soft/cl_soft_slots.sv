@@ -13,36 +13,37 @@ module cl_soft_slots
   import cl_pkg::*;
 #(
     parameter int unsigned SLOTS = CL_SOFT_SLOTS,
+    parameter int unsigned LANES = CL_AXI_DATA_BITS,
     localparam int unsigned Words = CL_N / CL_AXI_DATA_BITS,
     localparam int unsigned WordBits = $clog2(Words)
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Sense tap
-    input  logic                                tap_valid_i,
-    output logic                                tap_ready_o,
-    input  cl_sense_tap_t                       tap_i,
+    input  logic                                           tap_valid_i,
+    output logic                                           tap_ready_o,
+    input  cl_sense_tap_t                                  tap_i,
     // Ownership from cl_sched
-    input  logic                                claim_valid_i,
-    input  cl_soft_claim_t                      claim_i,
-    input  logic                                release_valid_i,
-    input  cl_soft_slot_t                       release_i,
-    output cl_soft_valid_t [ CL_SOFT_SLOTS-1:0] valid_o,
-    output cl_jobref_t     [ CL_SOFT_SLOTS-1:0] owner_o,
+    input  logic                                           claim_valid_i,
+    input  cl_soft_claim_t                                 claim_i,
+    input  logic                                           release_valid_i,
+    input  cl_soft_slot_t                                  release_i,
+    output cl_soft_valid_t [ CL_SOFT_SLOTS-1:0]            valid_o,
+    output cl_jobref_t     [ CL_SOFT_SLOTS-1:0]            owner_o,
     // Loader reads, data one cycle after the grant
-    input  logic                                rd_req_i,
-    output logic                                rd_gnt_o,
-    input  cl_soft_slot_t                       rd_slot_i,
-    input  logic           [      WordBits-1:0] rd_word_i,
-    input  logic           [CL_SOFT_PLANES-1:0] rd_planes_i,
-    output logic                                rd_valid_o,
-    output cl_beat_t       [CL_SOFT_PLANES-1:0] rd_planes_o,
-    output logic                                rd_error_o,
+    input  logic                                           rd_req_i,
+    output logic                                           rd_gnt_o,
+    input  cl_soft_slot_t                                  rd_slot_i,
+    input  logic           [      WordBits-1:0]            rd_word_i,
+    input  logic           [CL_SOFT_PLANES-1:0]            rd_planes_i,
+    output logic                                           rd_valid_o,
+    output logic           [CL_SOFT_PLANES-1:0][LANES-1:0] rd_planes_o,
+    output logic                                           rd_error_o,
     // Error injection and memory events
-    input  cl_inject_t                          inject_i,
-    output logic                                inject_done_o,
-    output cl_mem_events_t                      mem_corrected_o,
-    output cl_mem_events_t                      mem_uncorrected_o
+    input  cl_inject_t                                     inject_i,
+    output logic                                           inject_done_o,
+    output cl_mem_events_t                                 mem_corrected_o,
+    output cl_mem_events_t                                 mem_uncorrected_o
 );
 
   localparam int unsigned Slots = SLOTS;
@@ -50,6 +51,7 @@ module cl_soft_slots
   localparam int unsigned Planes = CL_SOFT_PLANES;
   localparam int unsigned Senses = CL_SOFT_SENSES;
   localparam int unsigned HalfBits = CL_SENSE_DATA_BITS;
+  localparam int unsigned HalfLanes = LANES / 2;
   localparam int unsigned PlaneBits = $clog2(Planes);
   localparam int unsigned SenseBits = $clog2(Senses);
   localparam int unsigned Latency = 2;
@@ -57,6 +59,10 @@ module cl_soft_slots
   typedef logic [PlaneBits-1:0] plane_t;
   typedef logic [SenseBits-1:0] sense_t;
   typedef logic [WordBits-1:0] word_t;
+
+  // Bits of a word that the RAMs keep. A layout build with fewer than
+  // CL_AXI_DATA_BITS lanes keeps the low lanes of each tap beat.
+  typedef logic [LANES-1:0] lanes_t;
 
   // Slot of the planes. A layout build with fewer than CL_SOFT_SLOTS slots
   // keeps the low slot numbers only.
@@ -69,31 +75,31 @@ module cl_soft_slots
     word_t       word;
     cl_jobref_t  owner;
     logic        merge;
-    cl_beat_t    data;
+    lanes_t      data;
   } word_entry_t;
 
   // Ownership and per-sense state
-  logic           [   Slots-1:0] claimed_q;
-  cl_jobref_t     [   Slots-1:0] owner_q;
-  cl_soft_valid_t [   Slots-1:0] valid_q;
-  cl_soft_valid_t [   Slots-1:0] begun_q;
+  logic           [    Slots-1:0] claimed_q;
+  cl_jobref_t     [    Slots-1:0] owner_q;
+  cl_soft_valid_t [    Slots-1:0] valid_q;
+  cl_soft_valid_t [    Slots-1:0] begun_q;
 
   // Tap decode
-  slot_index_t                   tap_slot;
-  sense_t                        tap_sense;
-  sense_t                        tap_partner;
-  plane_t                        tap_plane;
-  word_t                         tap_word;
-  logic                          tap_odd;
-  logic                          tap_soft;
-  logic                          tap_owned;
-  logic                          tap_fire;
-  logic                          tap_data;
-  logic                          tap_end_good;
-  logic                          tap_pair;
-  logic                          tap_read;
-  logic                          expect_odd_q;
-  logic           [HalfBits-1:0] low_q;
+  slot_index_t                    tap_slot;
+  sense_t                         tap_sense;
+  sense_t                         tap_partner;
+  plane_t                         tap_plane;
+  word_t                          tap_word;
+  logic                           tap_odd;
+  logic                           tap_soft;
+  logic                           tap_owned;
+  logic                           tap_fire;
+  logic                           tap_data;
+  logic                           tap_end_good;
+  logic                           tap_pair;
+  logic                           tap_read;
+  logic                           expect_odd_q;
+  logic           [HalfLanes-1:0] low_q;
 
   assign tap_slot = slot_index_t'(tap_i.soft_slot);
   assign tap_soft = (tap_i.role >= CL_ROLE_SOFT_BASE)
@@ -193,14 +199,14 @@ module cl_soft_slots
   end
 
   always_ff @(posedge clk_i) begin
-    if (tap_data && !tap_odd) low_q <= tap_i.data;
+    if (tap_data && !tap_odd) low_q <= tap_i.data[HalfLanes-1:0];
     if (tap_pair) begin
       s1_q.slot  <= tap_slot;
       s1_q.plane <= tap_plane;
       s1_q.word  <= tap_word;
       s1_q.owner <= tap_i.owner;
       s1_q.merge <= tap_merge;
-      s1_q.data  <= {tap_i.data, low_q};
+      s1_q.data  <= {tap_i.data[HalfLanes-1:0], low_q};
     end
     if (s1_valid_q) s2_q <= s1_q;
   end
@@ -244,10 +250,10 @@ module cl_soft_slots
   assign unused_inject = ^{inject_i.engine, inject_i.at_iter, inject_i.iter};
 
   // Plane RAMs
-  cl_beat_t [Slots-1:0][Planes-1:0] ram_rdata;
-  logic     [Slots-1:0][Planes-1:0] ram_corrected;
-  logic     [Slots-1:0][Planes-1:0] ram_uncorrected;
-  cl_beat_t                         s2_old;
+  lanes_t [Slots-1:0][Planes-1:0] ram_rdata;
+  logic   [Slots-1:0][Planes-1:0] ram_corrected;
+  logic   [Slots-1:0][Planes-1:0] ram_uncorrected;
+  lanes_t                         s2_old;
 
   assign s2_old = s2_q.merge ? ram_rdata[s2_q.slot][s2_q.plane] : '0;
 
@@ -263,7 +269,7 @@ module cl_soft_slots
 
       cl_ram_ecc_1r1w #(
           .DEPTH(Words),
-          .WIDTH(CL_AXI_DATA_BITS)
+          .WIDTH(LANES)
       ) u_ram (
           .clk_i        (clk_i),
           .rst_ni       (rst_ni),
@@ -411,6 +417,8 @@ module cl_soft_slots
   `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
   `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
   `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
+  `CL_ASSERT_INIT(cl_soft_slots_lanes,
+                  (LANES >= 2) && (LANES <= CL_AXI_DATA_BITS) && (2 * HalfLanes == LANES))
   `CL_ASSERT_INIT(cl_soft_slots_count,
                   (Slots >= 2) && (Slots <= CL_SOFT_SLOTS) && ((1 << SlotBits) == Slots))
 
