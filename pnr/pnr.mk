@@ -54,10 +54,13 @@ GATE_BLACKBOXES_cl_ldpc := cl_ldpc_lanes
 # The top's own cells, for the reset check of the whole netlist
 GATE_BLACKBOXES_cl_top := $(filter-out cl_ldpc_lanes,$(GATE_TOP_UNITS))
 GATE_PARAMS_cl_ldpc_lanes := LANES=64
+# Other units are synthesized at their defaults (-), because an empty
+# PNR_TOP_PARAMS takes the reduced parameters of the layout build of the same
+# name in pnr/units.txt, as for cl_soft.
 
 gate-netlist:
 	PNR_WORK=$(PNR_WORK) PNR_Z=$(GATE_Z) PNR_VARIANT=$(GATE_VARIANT) \
-	  PNR_TARGET=$(call gate_netlist,$(UNIT)) PNR_TOP_PARAMS=$(GATE_PARAMS_$(UNIT)) \
+	  PNR_TARGET=$(call gate_netlist,$(UNIT)) PNR_TOP_PARAMS=$(or $(GATE_PARAMS_$(UNIT)),-) \
 	  SYNTH_BLACKBOXES="$(GATE_BLACKBOXES_$(UNIT))" \
 	  pnr/pnr.sh $(UNIT)
 	$(if $(GATE_BLACKBOXES_$(UNIT)),python3 syn/strip_black_box_params.py \
