@@ -20,8 +20,10 @@ TB_SCHED_RTL := \
 TB_SCHED_SV := $(TB_SCHED_DIR)/cl_tb_sched.vlt $(TB_SCHED_DIR)/cl_tb_sched.sv
 TB_SCHED_DEPS := $(TB_SCHED_SV) $(TB_SCHED_RTL) $(wildcard dv/tb/common/*.svh)
 
+# The runs take seconds, so the C++ is compiled without optimization
 TB_SCHED_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_sched --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common -CFLAGS -O1
+  --top-module cl_tb_sched --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 .PHONY: tb-sched tb-sched-build
 

@@ -25,8 +25,9 @@ TB_XOR_RTL := \
 TB_XOR_SV := $(TB_XOR_DIR)/cl_tb_xor.vlt $(TB_XOR_DIR)/cl_tb_xor.sv
 TB_XOR_DEPS := $(TB_XOR_SV) $(TB_XOR_RTL) $(wildcard dv/tb/common/*.svh)
 
+# The runs take seconds, so the C++ is compiled without optimization
 TB_XOR_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
-  --top-module cl_tb_xor --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+  --top-module cl_tb_xor --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 TB_XOR_K_CHECK := $(TB_XOR_OUT)/cl_xor_k_check
 
