@@ -23,10 +23,12 @@ TB_VREF_SV := $(TB_VREF_DIR)/cl_tb_vref.vlt $(TB_VREF_DIR)/cl_tb_vref.sv
 TB_VREF_C := $(abspath dv/model/cl_model.c $(TB_VREF_DIR)/cl_tb_vref.c)
 TB_VREF_DEPS := $(TB_VREF_SV) $(TB_VREF_RTL) $(TB_VREF_C) $(wildcard dv/model/*.h) $(wildcard dv/tb/common/*.svh)
 
+# -O1, because for these short runs -O2 costs more build time than it saves,
+# and at -O0 the runs cost more than the build saves
 TB_VREF_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
   --top-module cl_tb_vref --build-jobs 2 +incdir+rtl/common +incdir+dv/tb/common \
   $(if $(filter 1,$(TB_VREF_MACROS)),+define+CL_ASAP7_MACROS --x-assign unique --x-initial unique) \
-  -CFLAGS "-DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0"
+  -CFLAGS "-DCL_Z=$(TB_VREF_Z) -I$(abspath dv/model)" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 # The stale and missing runs must fail both the request check against the
 # shadow of the table and the search's check of every word it reads
