@@ -180,6 +180,7 @@ class cl_tb_env;
       $display("FAIL test=%s seed=%0d job #%0d (%s)\n  stimulus: %s\n  expected: %s\n  seen:     %s\n  problems:%s",
                test_name, seed, job.number, job.owner_text(), job.label, expected_text(job), seen,
                problems);
+      if ($test$plusargs("fail_fast")) $fatal(1, "stopped at the first failure (+fail_fast)");
     end
     job_busy[job.req.ctx.owner.job] = 1'b0;
     live.delete(job.key);
