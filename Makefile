@@ -124,9 +124,10 @@ $(call tb_top_ci_stamps,$(TB_TOP_CI_OUT),$(TB_TOP_CI_SHARED)): $(TB_TOP_CI_OUT)/
 	echo passed > $@
 
 # The builds without XOR and without the history table run their short list
-# at Z = 256 in make test. Their testbench C++ is compiled at a lower level,
-# because for four short runs the build takes far longer than the runs.
-TB_TOP_REDUCED_OPT := -O1
+# at Z = 256 in make test. Their testbench C++ is compiled at -Og, which builds
+# in about two thirds of the time of -O1 and runs these tests about a sixth
+# slower. At -O0 the build is no faster and the runs take six times as long.
+TB_TOP_REDUCED_OPT := -Og
 
 tb-top-reduced:
 	$(MAKE) --no-print-directory tb-top-options TB_TOP_OPT_FAST=$(TB_TOP_REDUCED_OPT)
