@@ -39,7 +39,7 @@ field() {
 copy_tree() {
   local excludes=(--exclude=/.git --exclude=/build)
   case $build/ in
-    "$root"/*) excludes+=(--exclude="/${build#"$root"/}") ;;
+    "$root"/*) excludes+=(--exclude="/$(dirname "${build#"$root"/}")") ;;
   esac
   mkdir -p "$1"
   rsync -a --delete "${excludes[@]}" "$root/" "$1/"
