@@ -9,9 +9,11 @@ MUTANT_TABLE := $(MUTANT_DIR)/mutants.tsv
 MUTANT_UNITS ?=
 MUTANT_JOBS ?= 1
 MUTANT_TIMEOUT ?= 1800
-# C++ levels of the planted top-level and engine testbench builds
-MUTANT_TOP_OPT ?= -O1
-MUTANT_ENGINE_OPT ?= -O2
+# C++ levels of the planted top-level and engine testbench builds. The catching
+# runs are short, so -Og, which builds in about half the time of -O2, costs
+# less overall.
+MUTANT_TOP_OPT ?= -Og
+MUTANT_ENGINE_OPT ?= -Og
 
 .PHONY: mutants-draw mutants
 

@@ -48,7 +48,7 @@ copy_tree() {
 
 # C++ levels of the planted builds, given to the build and to every run so
 # that both name the same build folder
-levels=(TB_TOP_OPT_FAST="${MUTANT_TOP_OPT:--O1}" TB_ENGINE_OPT_FAST="${MUTANT_ENGINE_OPT:--O2}")
+levels=(TB_TOP_OPT_FAST="${MUTANT_TOP_OPT:--Og}" TB_ENGINE_OPT_FAST="${MUTANT_ENGINE_OPT:--Og}")
 
 # Build target of a test, with the arguments that select the build
 run_only='^(TEST|SEED|INIT_SEED|TB_ENGINE_TEST|TB_ENGINE_SEED|TB_TOP_ARGS|TB_ENGINE_ARGS)='
