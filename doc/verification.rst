@@ -440,13 +440,10 @@ whole list at one size (``TB_TOP_Z``).
 
 ``make tb-top-options`` builds the testbench without XOR and without the
 history table at Z = 256, each in its own folder (``TB_TOP_BUILD=no_xor``
-or ``no_history``), and runs ``smoke``, ``hard_retry`` and
-``retry_exhausted`` on each. The three runs of the build without XOR took
-37 s and those of the build without history 36 s, and both lists passed.
-Most of the time goes into the builds, which took 17 and 25 minutes on the
-shared machine while another full CI run was compiling. Because two more
-testbench builds would push ``make ci`` well past its time budget on two
-cores, ``make tb-top-options`` runs outside ``make ci`` for now.
+or ``no_history``), and runs ``smoke``, ``hard_retry``, ``retry_exhausted``
+and ``errors`` on each. ``make test`` runs it as ``make tb-top-reduced``,
+with the testbench C++ compiled at ``-Og``, because for four short runs the
+two builds cost far more than the runs.
 
 Measured figures
 ----------------

@@ -116,7 +116,7 @@ at a reduced size or as sub-modules, as listed in `pnr/units.txt`.
 | `make tb-engine`, `make tb-vref`, `make tb-xor`, `make tb-sched` | unit testbenches of the engine with cl_dmem, cl_vref, cl_xor and cl_sched |
 | `make tb-top-ci` | the top-level CI list, 7 runs at Z = 512 and the rest at Z = 256 on the coverage build (CI) |
 | `make tb-top` | the whole top-level CI list at `TB_TOP_Z` (512 unless given; `TB_TOP_MACROS=1` puts the RAM wrappers on the ASAP7 macro models) |
-| `make tb-top-reduced`, `make tb-top-options` | short top-level runs of the builds without XOR and without history at Z = 256, at `-O1` or at `TB_TOP_OPT_FAST` |
+| `make tb-top-reduced`, `make tb-top-options` | short top-level runs of the builds without XOR and without history at Z = 256, at `-Og` or at `TB_TOP_OPT_FAST` |
 | `make tb-top-extra` | top-level runs kept out of CI for time |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords |
 | `make formal`, `make fv-vref` | SymbiYosys proofs and the same properties as assertions in two Verilator runs (CI), and the valley search proofs alone |
