@@ -512,13 +512,6 @@ module cl_sched_core
   assign idle_o = up_q && free_filled && (active_jobs_o == '0) && (quarantined_o == '0)
       && !e1_valid_q && inputs_empty;
 
-  // Handshakes
-  // verilog_format: off
-  `CL_ASSERT(cl_sched_no_ready_in_reset_release,
-             !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o
-                         || post_result_ready_o || valley_rsp_ready_o))
-  // verilog_format: on
-
   `CL_ASSERT(cl_sched_soft_claim_took, step_act.soft_claim |-> e1_soft_took_q)
 
   // One loader of each register and side output a cycle

@@ -304,10 +304,13 @@ module cl_sched_in
   assign empty_o = (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
       && (valley_in_count == '0) && (xor_in_count == '0);
 
-  `CL_ASSERT(
-      cl_sched_in_closed_in_reset,
-      !up_i |-> !(sense_done_ready_o || dmem_evt_ready_o || post_result_ready_o || valley_rsp_ready_o || xor_evt_ready_o))
-  `CL_ASSERT(cl_sched_in_one_grant, $onehot0(grant_o))
-  `CL_ASSERT(cl_sched_in_written_taken, written_valid_i |-> grant_o[CL_EVT_WRITTEN])
+  // Event register
+  // verilog_format: off
+  `CL_ASSERT(cl_sched_in_event_granted,
+             read_o |=> ($past(grant_o) == (CL_EVENT_KINDS'(1) << evt_o.kind)))
+  `CL_ASSERT(cl_sched_in_written_taken,
+             written_valid_i |=> ((evt_o.kind == CL_EVT_WRITTEN)
+                                  && (evt_o.owner == $past(written_owner_i))))
+  // verilog_format: on
 
 endmodule

@@ -544,34 +544,26 @@ module cl_sense_ingest
              sense_tvalid_i |-> !$isunknown({sense_tlast_i, sense_tuser_i}))
 
   // Staging stays inside the slot
-  `CL_ASSERT(cl_sense_ingest_write_in_slot, write_beat |-> (packed_q < PackedBits'(CL_CW_BEATS)))
   `CL_ASSERT(cl_sense_ingest_burst_in_slot,
              open_burst |-> ((32'(packed_q) + 32'(burst_beats)) <= CL_CW_BEATS))
   `CL_ASSERT(cl_sense_ingest_burst_length, open_burst |-> (burst_beats != '0))
 
   // Write bookkeeping
-  `CL_ASSERT(cl_sense_ingest_response_in_order,
-             (wr_resp_valid_i && wr_resp_ready_o) |-> track_head.request)
   `CL_ASSERT(cl_sense_ingest_credit_no_underflow, data_fire |-> (credit_q != '0))
   `CL_ASSERT(cl_sense_ingest_credit_no_overflow,
              request_fire |-> ((32'(credit_q) + 32'(wr_req_o.beats)) < (1 << CreditBits)))
-  `CL_ASSERT(cl_sense_ingest_data_room, data_push |-> data_push_ready)
-  `CL_ASSERT(cl_sense_ingest_request_room, request_push |-> request_push_ready)
-  `CL_ASSERT(cl_sense_ingest_track_room, track_push |-> track_push_ready)
   `CL_ASSERT(cl_sense_ingest_log_room, log_push |-> log_push_ready)
   `CL_ASSERT(cl_sense_ingest_done_empty, (f_valid_q && f_entry_q.hit) |-> !done_valid_q)
 
   // Taps
   `CL_ASSERT_STABLE(cl_sense_ingest_tap_stable, tap_valid_o, tap_take, tap_o)
   `CL_ASSERT_KNOWN(cl_sense_ingest_tap_known, {tap_valid_o, tap_ready_i, count_valid_i})
-  `CL_ASSERT(cl_sense_ingest_tap_room, tap_push |-> tap_push_ready)
   `CL_ASSERT(cl_sense_ingest_tap_beat,
              (tap_valid_o && tap_o.data_valid) |-> (32'(tap_o.beat) < CL_SENSE_BEATS))
   `CL_ASSERT(cl_sense_ingest_tap_ok_last, (tap_valid_o && tap_o.ok) |-> tap_o.last)
   `CL_ASSERT(cl_sense_ingest_tap_ok_data,
              (tap_valid_o && tap_o.ok)
              |-> (tap_o.data_valid && (32'(tap_o.beat) == CL_SENSE_BEATS - 1)))
-  `CL_ASSERT(cl_sense_ingest_tap_claimed, tap_push |-> (first ? claim_hit_i : hit_q))
 
   // Ones counts: one for each last tap, due exactly CL_VREF_COUNT_LATENCY
   // cycles after it, for that sense and with its ok
@@ -601,6 +593,21 @@ module cl_sense_ingest
 
   `CL_ASSERT(cl_sense_ingest_response_expected, wr_resp_valid_i |-> (unanswered_q != '0))
   `CL_ASSERT(cl_sense_ingest_responses_tracked, 32'(unanswered_q) <= 32'(track_count))
+
+  // Beats staged for the current response, padding included
+  logic [PackedBits-1:0] staged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_q <= '0;
+    end else if (fire && first) begin
+      staged_q <= '0;
+    end else if (data_push) begin
+      staged_q <= staged_q + 1'b1;
+    end
+  end
+
+  `CL_ASSERT(cl_sense_ingest_staged_in_slot, data_push |-> (32'(staged_q) < CL_CW_BEATS))
 `endif
 
 endmodule

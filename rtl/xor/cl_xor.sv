@@ -599,7 +599,11 @@ module cl_xor
              (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))
   `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
-  `CL_ASSERT(cl_xor_abort_ack_requested, abort_ack_o |-> abort_pending_q)
+  // verilog_format: off
+  `CL_ASSERT(cl_xor_abort_ack_freed,
+             abort_ack_o |-> !((held[0] && (owner_q[0] == abort_owner_q))
+                               || (held[1] && (owner_q[1] == abort_owner_q))))
+  // verilog_format: on
   `CL_ASSERT(cl_xor_in_count_range, (in_count_q[0] <= 2'd2) && (in_count_q[1] <= 2'd2))
 
 endmodule
