@@ -11,7 +11,8 @@ FORMAL_SIM_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_f
 
 # The block harnesses run with the RTL's own assertions compiled out,
 # because the random drivers keep only to what the harnesses require
-FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_ldpc_pkg.sv \
+FORMAL_BLOCK_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/pkg/cl_reg_pkg.sv \
+  rtl/pkg/cl_ldpc_pkg.sv \
   rtl/vref/cl_valley_pkg.sv rtl/common/cl_fifo.sv rtl/common/cl_ram_1r1w.sv \
   rtl/common/cl_secded_enc.sv rtl/common/cl_secded_dec.sv rtl/common/cl_ram_ecc_1r1w.sv \
   rtl/soft/cl_soft_slots.sv rtl/dmem/cl_dmem_queue.sv rtl/dmem/cl_dmem_dispatch.sv \

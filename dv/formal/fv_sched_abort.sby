@@ -7,7 +7,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_sched_abort.sv fv_reset.sv fv_sched_abort.sv --top fv_sched_abort
+read_slang -DFORMAL -DCL_NO_ASSERT -I. cl_code_pkg_z256.sv cl_pkg.sv cl_reg_pkg.sv cl_sched_abort.sv fv_reset.sv fv_sched_abort.sv --top fv_sched_abort
 prep -top fv_sched_abort
 
 [files]
@@ -15,6 +15,7 @@ prep -top fv_sched_abort
 fv_assert.svh
 ../../rtl/pkg/cl_code_pkg_z256.sv
 ../../rtl/pkg/cl_pkg.sv
+../../rtl/pkg/cl_reg_pkg.sv
 ../../rtl/sched/cl_sched_abort.sv
 fv_reset.sv
 fv_sched_abort.sv

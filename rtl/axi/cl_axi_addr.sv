@@ -10,10 +10,10 @@ module cl_axi_addr
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic [CLIENTS-1:0]                       eligible_i,
-    input  logic [CLIENTS-1:0][CL_AXI_ADDR_BITS-1:0] addr_i,
-    input  logic [CLIENTS-1:0][                 3:0] len_i,
-    output logic [CLIENTS-1:0]                       grant_o,
+    input  logic [CLIENTS-1:0]                            eligible_i,
+    input  logic [CLIENTS-1:0][     CL_AXI_ADDR_BITS-1:0] addr_i,
+    input  logic [CLIENTS-1:0][CL_AXI_BURST_LEN_BITS-1:0] len_i,
+    output logic [CLIENTS-1:0]                            grant_o,
 
     output logic                        valid_o,
     input  logic                        ready_i,
@@ -22,13 +22,13 @@ module cl_axi_addr
     output logic [                 7:0] len_o
 );
 
-  logic                        valid_q;
-  logic [  CL_AXI_ID_BITS-1:0] id_q;
-  logic [CL_AXI_ADDR_BITS-1:0] addr_q;
-  logic [                 3:0] len_q;
-  logic                        open;
-  logic [      ClientBits-1:0] grant_index;
-  logic                        load;
+  logic                             valid_q;
+  logic [       CL_AXI_ID_BITS-1:0] id_q;
+  logic [     CL_AXI_ADDR_BITS-1:0] addr_q;
+  logic [CL_AXI_BURST_LEN_BITS-1:0] len_q;
+  logic                             open;
+  logic [           ClientBits-1:0] grant_index;
+  logic                             load;
 
   // One burst per cycle
   assign open = !valid_q || ready_i;

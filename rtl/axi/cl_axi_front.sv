@@ -14,11 +14,11 @@ module cl_axi_front
     output logic        req_ready_o,
     input  cl_axi_req_t req_i,
 
-    output logic                        burst_valid_o,
-    input  logic                        burst_ready_i,
-    output logic [CL_AXI_ADDR_BITS-1:0] burst_addr_o,
-    output logic [                 3:0] burst_len_o,
-    output logic                        burst_last_o
+    output logic                             burst_valid_o,
+    input  logic                             burst_ready_i,
+    output logic [     CL_AXI_ADDR_BITS-1:0] burst_addr_o,
+    output logic [CL_AXI_BURST_LEN_BITS-1:0] burst_len_o,
+    output logic                             burst_last_o
 );
 
   logic                                  queue_valid;

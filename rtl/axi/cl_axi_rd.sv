@@ -49,24 +49,24 @@ module cl_axi_rd
   typedef logic [FreeBits-1:0] free_t;
 
   // Request side
-  logic     [ CL_RD_CLIENTS-1:0]      grant;
-  logic     [ CL_RD_CLIENTS-1:0][3:0] burst_len;
-  logic     [ CL_RD_CLIENTS-1:0]      burst_last;
-  free_t    [ CL_RD_CLIENTS-1:0]      free;
-  logic     [ CL_RD_CLIENTS-1:0]      record_space;
+  logic     [ CL_RD_CLIENTS-1:0]                            grant;
+  logic     [ CL_RD_CLIENTS-1:0][CL_AXI_BURST_LEN_BITS-1:0] burst_len;
+  logic     [ CL_RD_CLIENTS-1:0]                            burst_last;
+  free_t    [ CL_RD_CLIENTS-1:0]                            free;
+  logic     [ CL_RD_CLIENTS-1:0]                            record_space;
 
   // R input stage and routing
-  logic                               r_take;
-  logic                               r_valid_q;
-  logic     [CL_AXI_ID_BITS-1:0]      r_id_q;
-  cl_beat_t                           r_data_q;
-  logic                               r_error_q;
-  logic                               r_last_q;
-  logic     [ CL_RD_CLIENTS-1:0]      beat_valid;
-  logic     [ CL_RD_CLIENTS-1:0]      burst_error;
+  logic                                                     r_take;
+  logic                                                     r_valid_q;
+  logic     [CL_AXI_ID_BITS-1:0]                            r_id_q;
+  cl_beat_t                                                 r_data_q;
+  logic                                                     r_error_q;
+  logic                                                     r_last_q;
+  logic     [ CL_RD_CLIENTS-1:0]                            beat_valid;
+  logic     [ CL_RD_CLIENTS-1:0]                            burst_error;
 
   // The EXOKAY bit is not used
-  wire                                unused_resp;
+  wire                                                      unused_resp;
   assign unused_resp = m_axi_rresp_i[0];
 
   // Request fronts and AR channel

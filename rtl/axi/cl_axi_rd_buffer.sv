@@ -18,11 +18,11 @@ module cl_axi_rd_buffer
     input logic clk_i,
     input logic rst_ni,
 
-    output logic [FreeBits-1:0] free_o,
-    output logic                record_space_o,
-    input  logic                reserve_i,
-    input  logic [         3:0] reserve_len_i,
-    input  logic                reserve_last_i,
+    output logic [             FreeBits-1:0] free_o,
+    output logic                             record_space_o,
+    input  logic                             reserve_i,
+    input  logic [CL_AXI_BURST_LEN_BITS-1:0] reserve_len_i,
+    input  logic                             reserve_last_i,
 
     input  logic     beat_valid_i,
     input  cl_beat_t beat_data_i,
@@ -54,36 +54,36 @@ module cl_axi_rd_buffer
   } out_beat_t;
 
   // Beat storage
-  beat_ptr_t                         write_ptr_q;
-  beat_ptr_t                         read_ptr_q;
-  free_t                             free_q;
-  cl_beat_t                          ram_rdata;
+  beat_ptr_t                                                          write_ptr_q;
+  beat_ptr_t                                                          read_ptr_q;
+  free_t                                                              free_q;
+  cl_beat_t                                                           ram_rdata;
 
   // Burst records: written at issue, completed at the last beat, drained
-  logic        [   RECORDS-1:0][3:0] record_len_q;
-  logic        [   RECORDS-1:0]      record_last_q;
-  logic        [   RECORDS-1:0]      record_error_q;
-  record_ptr_t                       issue_ptr_q;
-  record_ptr_t                       response_ptr_q;
-  record_ptr_t                       drain_ptr_q;
-  logic                              error_seen_q;
-  logic        [           3:0]      response_beat_q;
-  logic        [           3:0]      drain_beat_q;
-  logic        [RecordBits-1:0]      drain_index;
-  logic                              drain_end;
-  logic                              record_ready;
+  logic        [              RECORDS-1:0][CL_AXI_BURST_LEN_BITS-1:0] record_len_q;
+  logic        [              RECORDS-1:0]                            record_last_q;
+  logic        [              RECORDS-1:0]                            record_error_q;
+  record_ptr_t                                                        issue_ptr_q;
+  record_ptr_t                                                        response_ptr_q;
+  record_ptr_t                                                        drain_ptr_q;
+  logic                                                               error_seen_q;
+  logic        [CL_AXI_BURST_LEN_BITS-1:0]                            response_beat_q;
+  logic        [CL_AXI_BURST_LEN_BITS-1:0]                            drain_beat_q;
+  logic        [           RecordBits-1:0]                            drain_index;
+  logic                                                               drain_end;
+  logic                                                               record_ready;
 
   // Output queue
-  logic                              fetch;
-  logic                              read_beat;
-  logic                              in_flight_q;
-  logic                              in_flight_last_q;
-  logic                              in_flight_error_q;
-  out_count_t                        out_count;
-  logic                              out_push_ready;
-  logic                              out_pop;
-  out_beat_t                         out_push;
-  out_beat_t                         out_head;
+  logic                                                               fetch;
+  logic                                                               read_beat;
+  logic                                                               in_flight_q;
+  logic                                                               in_flight_last_q;
+  logic                                                               in_flight_error_q;
+  out_count_t                                                         out_count;
+  logic                                                               out_push_ready;
+  logic                                                               out_pop;
+  out_beat_t                                                          out_push;
+  out_beat_t                                                          out_head;
 
   assign free_o = free_q;
   assign record_space_o = ((issue_ptr_q - drain_ptr_q) != record_ptr_t'(RECORDS));
@@ -194,8 +194,8 @@ module cl_axi_rd_buffer
 
 `ifndef CL_NO_ASSERT
   // Beats written and not yet read, and the length of the burst being filled
-  free_t       held;
-  logic  [3:0] response_len;
+  free_t                             held;
+  logic  [CL_AXI_BURST_LEN_BITS-1:0] response_len;
   assign held = free_t'(write_ptr_q - read_ptr_q);
   assign response_len = record_len_q[response_ptr_q[RecordBits-1:0]];
 

@@ -21,12 +21,12 @@ module cl_axi_request
     output logic        [CLIENTS-1:0] req_ready_o,
     input  cl_axi_req_t [CLIENTS-1:0] req_i,
 
-    input  logic [CLIENTS-1:0]                allow_i,
-    input  logic [CLIENTS-1:0]                record_space_i,
-    input  logic [CLIENTS-1:0][ROOM_BITS-1:0] room_i,
-    output logic [CLIENTS-1:0]                grant_o,
-    output logic [CLIENTS-1:0][          3:0] burst_len_o,
-    output logic [CLIENTS-1:0]                burst_last_o,
+    input  logic [CLIENTS-1:0]                            allow_i,
+    input  logic [CLIENTS-1:0]                            record_space_i,
+    input  logic [CLIENTS-1:0][            ROOM_BITS-1:0] room_i,
+    output logic [CLIENTS-1:0]                            grant_o,
+    output logic [CLIENTS-1:0][CL_AXI_BURST_LEN_BITS-1:0] burst_len_o,
+    output logic [CLIENTS-1:0]                            burst_last_o,
 
     output logic                        valid_o,
     input  logic                        ready_i,

@@ -12,17 +12,17 @@ module cl_axi_split
     output logic        req_ready_o,
     input  cl_axi_req_t req_i,
 
-    output logic                        burst_valid_o,
-    input  logic                        burst_ready_i,
-    output logic [CL_AXI_ADDR_BITS-1:0] burst_addr_o,
-    output logic [                 3:0] burst_len_o,
-    output logic                        burst_last_o
+    output logic                             burst_valid_o,
+    input  logic                             burst_ready_i,
+    output logic [     CL_AXI_ADDR_BITS-1:0] burst_addr_o,
+    output logic [CL_AXI_BURST_LEN_BITS-1:0] burst_len_o,
+    output logic                             burst_last_o
 );
 
   localparam int unsigned BeatBytesBits = $clog2(CL_AXI_STRB_BITS);
   localparam int unsigned PageBits = 12;
   localparam int unsigned PageBeats = (1 << PageBits) / CL_AXI_STRB_BITS;
-  localparam int unsigned MaxBurstBeats = 16;
+  localparam int unsigned MaxBurstBeats = CL_AXI_BURST_BEATS;
 
   typedef logic [CL_AXI_REQ_BEATS_BITS-1:0] beats_t;
 

@@ -61,8 +61,8 @@ module cl_axi_wr
 
   // Burst whose address is issued and whose data is still to be sent
   typedef struct packed {
-    client_t    client;
-    logic [3:0] len;
+    client_t                          client;
+    logic [CL_AXI_BURST_LEN_BITS-1:0] len;
   } w_burst_t;
 
   // Beat on its way to the W channel
@@ -72,49 +72,49 @@ module cl_axi_wr
   } w_beat_t;
 
   // Request side and AW channel
-  logic     [        CL_WR_CLIENTS-1:0]                           grant;
-  logic     [        CL_WR_CLIENTS-1:0][                     3:0] burst_len;
-  logic     [        CL_WR_CLIENTS-1:0]                           burst_last;
-  count_t   [        CL_WR_CLIENTS-1:0]                           unclaimed;
-  logic     [        CL_WR_CLIENTS-1:0]                           record_space;
-  logic                                                           aw_take;
+  logic     [        CL_WR_CLIENTS-1:0]                            grant;
+  logic     [        CL_WR_CLIENTS-1:0][CL_AXI_BURST_LEN_BITS-1:0] burst_len;
+  logic     [        CL_WR_CLIENTS-1:0]                            burst_last;
+  count_t   [        CL_WR_CLIENTS-1:0]                            unclaimed;
+  logic     [        CL_WR_CLIENTS-1:0]                            record_space;
+  logic                                                            aw_take;
 
   // W engine
-  logic                                                           order_push_ready;
-  logic                                                           order_valid;
-  w_burst_t                                                       order_push;
-  w_burst_t                                                       order_head;
-  logic                                                           w_in_flight_q;
-  logic                                                           w_last_q;
-  client_t                                                        w_client_q;
-  logic     [                      3:0]                           w_beat_q;
-  logic                                                           w_read;
-  logic                                                           w_burst_end;
-  logic     [        CL_WR_CLIENTS-1:0]                           buffer_fetch;
-  logic     [        CL_WR_CLIENTS-1:0]                           buffer_read;
-  logic                                                           w_pop;
-  logic                                                           w_push_ready;
-  w_beat_t                                                        w_push;
-  w_beat_t                                                        w_head;
-  logic     [  $clog2(WOutDepth+1)-1:0]                           w_count;
-  cl_beat_t [        CL_WR_CLIENTS-1:0]                           buffer_rdata;
+  logic                                                            order_push_ready;
+  logic                                                            order_valid;
+  w_burst_t                                                        order_push;
+  w_burst_t                                                        order_head;
+  logic                                                            w_in_flight_q;
+  logic                                                            w_last_q;
+  client_t                                                         w_client_q;
+  logic     [CL_AXI_BURST_LEN_BITS-1:0]                            w_beat_q;
+  logic                                                            w_read;
+  logic                                                            w_burst_end;
+  logic     [        CL_WR_CLIENTS-1:0]                            buffer_fetch;
+  logic     [        CL_WR_CLIENTS-1:0]                            buffer_read;
+  logic                                                            w_pop;
+  logic                                                            w_push_ready;
+  w_beat_t                                                         w_push;
+  w_beat_t                                                         w_head;
+  logic     [  $clog2(WOutDepth+1)-1:0]                            w_count;
+  cl_beat_t [        CL_WR_CLIENTS-1:0]                            buffer_rdata;
 
   // B handling
-  logic                                                           b_take;
-  logic                                                           b_error;
-  logic     [        CL_WR_CLIENTS-1:0]                           b_client;
-  logic     [        CL_WR_CLIENTS-1:0]                           record_valid;
-  logic     [        CL_WR_CLIENTS-1:0]                           record_last;
-  logic     [        CL_WR_CLIENTS-1:0]                           resp_push_ready;
-  logic     [        CL_WR_CLIENTS-1:0]                           resp_push;
-  logic     [        CL_WR_CLIENTS-1:0]                           error_seen_q;
+  logic                                                            b_take;
+  logic                                                            b_error;
+  logic     [        CL_WR_CLIENTS-1:0]                            b_client;
+  logic     [        CL_WR_CLIENTS-1:0]                            record_valid;
+  logic     [        CL_WR_CLIENTS-1:0]                            record_last;
+  logic     [        CL_WR_CLIENTS-1:0]                            resp_push_ready;
+  logic     [        CL_WR_CLIENTS-1:0]                            resp_push;
+  logic     [        CL_WR_CLIENTS-1:0]                            error_seen_q;
 
   // FIFO counts and the EXOKAY bit are not used
-  logic     [        CL_WR_CLIENTS-1:0][       $clog2(CAP+1)-1:0] unused_record_count;
-  logic     [        CL_WR_CLIENTS-1:0][$clog2(RESP_DEPTH+1)-1:0] unused_resp_count;
-  logic     [$clog2(OUTSTANDING+1)-1:0]                           unused_order_count;
-  wire                                                            unused_resp;
-  wire                                                            unused_ready;
+  logic     [        CL_WR_CLIENTS-1:0][        $clog2(CAP+1)-1:0] unused_record_count;
+  logic     [        CL_WR_CLIENTS-1:0][ $clog2(RESP_DEPTH+1)-1:0] unused_resp_count;
+  logic     [$clog2(OUTSTANDING+1)-1:0]                            unused_order_count;
+  wire                                                             unused_resp;
+  wire                                                             unused_ready;
   assign unused_resp = m_axi_bresp_i[0] ^ (^unused_record_count)
                        ^ (^unused_resp_count) ^ (^unused_order_count) ^ unused_ready;
 
@@ -198,7 +198,10 @@ module cl_axi_wr
   // W data follows AW order and starts only after the AW handshake, which
   // some subordinates need
   assign aw_take = m_axi_awvalid_o && m_axi_awready_i;
-  assign order_push = '{client: client_t'(m_axi_awid_o), len: m_axi_awlen_o[3:0]};
+  assign order_push = '{
+          client: client_t'(m_axi_awid_o),
+          len: m_axi_awlen_o[CL_AXI_BURST_LEN_BITS-1:0]
+      };
 
   cl_fifo #(
       .T    (w_burst_t),
@@ -304,22 +307,22 @@ module cl_axi_wr
   // Shadow queue of AW lengths: every burst gets exactly len + 1 W beats with
   // wlast on the last one
   logic                             check_valid;
-  logic [                      3:0] check_len;
-  logic [                      3:0] check_sent_q;
+  logic [CL_AXI_BURST_LEN_BITS-1:0] check_len;
+  logic [CL_AXI_BURST_LEN_BITS-1:0] check_sent_q;
   logic                             unused_check_ready;
   logic [$clog2(OUTSTANDING+1)-1:0] unused_check_count;
   wire                              unused_check;
   assign unused_check = unused_check_ready ^ (^unused_check_count);
 
   cl_fifo #(
-      .T    (logic [3:0]),
+      .T    (logic [CL_AXI_BURST_LEN_BITS-1:0]),
       .DEPTH(OUTSTANDING)
   ) u_wlast_check (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(aw_take),
       .push_ready_o(unused_check_ready),
-      .push_data_i (m_axi_awlen_o[3:0]),
+      .push_data_i (m_axi_awlen_o[CL_AXI_BURST_LEN_BITS-1:0]),
       .pop_valid_o (check_valid),
       .pop_ready_i (w_pop && m_axi_wlast_o),
       .pop_data_o  (check_len),

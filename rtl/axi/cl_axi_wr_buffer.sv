@@ -23,9 +23,9 @@ module cl_axi_wr_buffer
     output logic     data_ready_o,
     input  cl_beat_t data_i,
 
-    output logic [CountBits-1:0] unclaimed_o,
-    input  logic                 claim_i,
-    input  logic [          3:0] claim_len_i,
+    output logic [            CountBits-1:0] unclaimed_o,
+    input  logic                             claim_i,
+    input  logic [CL_AXI_BURST_LEN_BITS-1:0] claim_len_i,
 
     input  logic     fetch_i,
     input  logic     read_i,

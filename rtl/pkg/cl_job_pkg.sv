@@ -202,22 +202,22 @@ package cl_job_pkg;
 
   // What a load event or decode result does to its job
   typedef struct packed {
-    logic         stale;
-    logic         fail;
-    cl_reason_e   fail_reason;
-    logic         decode_failed;
-    cl_reason_e   decode_reason;
-    logic         finish;
-    cl_status_e   finish_status;
-    cl_reason_e   finish_reason;
-    logic         slot_free;
-    logic         dec_push;
-    logic         soft_wait_push;
-    logic         soft_release;
-    logic         hist_upd;
-    logic         log;
-    cl_log_code_e log_code;
-    logic [16:0]  log_info;
+    logic                        stale;
+    logic                        fail;
+    cl_reason_e                  fail_reason;
+    logic                        decode_failed;
+    cl_reason_e                  decode_reason;
+    logic                        finish;
+    cl_status_e                  finish_status;
+    cl_reason_e                  finish_reason;
+    logic                        slot_free;
+    logic                        dec_push;
+    logic                        soft_wait_push;
+    logic                        soft_release;
+    logic                        hist_upd;
+    logic                        log;
+    cl_log_code_e                log_code;
+    logic [CL_LOG_INFO_BITS-1:0] log_info;
   } cl_result_t;
 
   // Descriptor check results, one bit per rule, also the log info

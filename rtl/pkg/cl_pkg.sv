@@ -265,6 +265,8 @@ package cl_pkg;
   localparam int unsigned CL_AXI_ADDR_BITS = 32;
   localparam int unsigned CL_AXI_ID_BITS = 4;
   localparam int unsigned CL_AXI_REQ_BEATS_BITS = 8;
+  localparam int unsigned CL_AXI_BURST_BEATS = 16;
+  localparam int unsigned CL_AXI_BURST_LEN_BITS = $clog2(CL_AXI_BURST_BEATS);
 
   typedef logic [CL_AXI_DATA_BITS-1:0] cl_beat_t;
 
@@ -634,11 +636,13 @@ package cl_pkg;
   localparam int unsigned CL_LOG_POST = 3;
 
   // ERRLOG_DATA layout: {valid, info, gen, job, code}
+  localparam int unsigned CL_LOG_INFO_BITS = 17;
+
   typedef struct packed {
-    logic [16:0]  info;
-    cl_gen_t      gen;
-    cl_job_t      job;
-    cl_log_code_e code;
+    logic [CL_LOG_INFO_BITS-1:0] info;
+    cl_gen_t                     gen;
+    cl_job_t                     job;
+    cl_log_code_e                code;
   } cl_log_t;
 
   // Seed from the page address

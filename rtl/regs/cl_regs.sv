@@ -70,9 +70,9 @@ module cl_regs
     output logic    [CL_LOG_SOURCES-1:0] log_ready_o,
     input  cl_log_t [CL_LOG_SOURCES-1:0] log_i,
 
-    input logic [6:0] active_jobs_i,
-    input logic [6:0] quarantined_i,
-    input logic       idle_i,
+    input logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] active_jobs_i,
+    input logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] quarantined_i,
+    input logic                                     idle_i,
 
     input logic                  miscorrection_i,
     input logic                  sense_error_i,

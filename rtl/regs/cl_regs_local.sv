@@ -26,13 +26,13 @@ module cl_regs_local
     output logic                         abort_refused_o,
     input  logic [CL_REG_ERROR_BITS-1:0] reg_error_set_i,
 
-    input logic       cpl_pending_i,
-    input logic       log_pending_i,
-    input logic       timeout_i,
-    input logic       mem_uncorrected_i,
-    input logic [6:0] active_jobs_i,
-    input logic [6:0] quarantined_i,
-    input logic       idle_i,
+    input logic                                     cpl_pending_i,
+    input logic                                     log_pending_i,
+    input logic                                     timeout_i,
+    input logic                                     mem_uncorrected_i,
+    input logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] active_jobs_i,
+    input logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] quarantined_i,
+    input logic                                     idle_i,
 
     output cl_cfg_t cfg_o,
 

@@ -13,6 +13,7 @@
 module cl_sched
   import cl_pkg::*;
   import cl_job_pkg::*;
+  import cl_reg_pkg::*;
 (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -52,7 +53,7 @@ module cl_sched
     input  cl_valley_rsp_t                          valley_rsp_i,
     input  logic                                    abort_req_valid_i,
     output logic                                    abort_req_ready_o,
-    input  logic            [                 15:0] abort_req_tag_i,
+    input  logic            [CL_ABORT_TAG_BITS-1:0] abort_req_tag_i,
     output cl_abort_t                               abort_o,
     input  cl_abort_ack_t                           abort_ack_i,
     output logic                                    xor_cmd_valid_o,
@@ -94,21 +95,21 @@ module cl_sched
   );
 
   // Aborts and the watchdog
-  logic                     abort_request;
-  cl_job_t                  abort_job;
-  logic                     abort_grant;
-  logic                     abort_timeout;
-  logic                     abort_take;
-  logic       [CL_JOBS-1:0] jobs_open;
-  logic                     open_valid;
-  logic       [       15:0] open_tag;
-  logic                     close_valid;
-  logic                     abort_drop;
-  logic                     abort_hold;
-  logic                     abort_sent;
-  cl_jobref_t               abort_owner;
-  logic                     abort_done_request;
-  logic                     abort_done_grant;
+  logic                               abort_request;
+  cl_job_t                            abort_job;
+  logic                               abort_grant;
+  logic                               abort_timeout;
+  logic                               abort_take;
+  logic       [          CL_JOBS-1:0] jobs_open;
+  logic                               open_valid;
+  logic       [CL_ABORT_TAG_BITS-1:0] open_tag;
+  logic                               close_valid;
+  logic                               abort_drop;
+  logic                               abort_hold;
+  logic                               abort_sent;
+  cl_jobref_t                         abort_owner;
+  logic                               abort_done_request;
+  logic                               abort_done_grant;
 
   cl_sched_abort u_abort (
       .clk_i            (clk_i),

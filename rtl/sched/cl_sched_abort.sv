@@ -11,33 +11,34 @@
 
 module cl_sched_abort
   import cl_pkg::*;
+  import cl_reg_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic          [       23:0] watchdog_i,
-    input  logic                        abort_req_valid_i,
-    output logic                        abort_req_ready_o,
-    input  logic          [       15:0] abort_req_tag_i,
-    input  logic                        open_valid_i,
-    input  cl_job_t                     open_job_i,
-    input  logic          [       15:0] open_tag_i,
-    input  logic                        close_valid_i,
-    input  cl_job_t                     close_job_i,
-    output logic                        request_o,
-    output cl_job_t                     request_job_o,
-    input  logic                        grant_i,
-    output logic                        timeout_o,
-    input  logic                        take_i,
-    input  cl_jobref_t                  take_owner_i,
-    output logic          [CL_JOBS-1:0] open_o,
-    input  logic                        drop_i,
-    input  logic                        hold_i,
-    output logic                        sent_o,
-    output cl_jobref_t                  owner_o,
-    output cl_abort_t                   abort_o,
-    input  cl_abort_ack_t               abort_ack_i,
-    output logic                        done_request_o,
-    input  logic                        done_grant_i
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic          [ CL_WATCHDOG_BITS-1:0] watchdog_i,
+    input  logic                                  abort_req_valid_i,
+    output logic                                  abort_req_ready_o,
+    input  logic          [CL_ABORT_TAG_BITS-1:0] abort_req_tag_i,
+    input  logic                                  open_valid_i,
+    input  cl_job_t                               open_job_i,
+    input  logic          [CL_ABORT_TAG_BITS-1:0] open_tag_i,
+    input  logic                                  close_valid_i,
+    input  cl_job_t                               close_job_i,
+    output logic                                  request_o,
+    output cl_job_t                               request_job_o,
+    input  logic                                  grant_i,
+    output logic                                  timeout_o,
+    input  logic                                  take_i,
+    input  cl_jobref_t                            take_owner_i,
+    output logic          [          CL_JOBS-1:0] open_o,
+    input  logic                                  drop_i,
+    input  logic                                  hold_i,
+    output logic                                  sent_o,
+    output cl_jobref_t                            owner_o,
+    output cl_abort_t                             abort_o,
+    input  cl_abort_ack_t                         abort_ack_i,
+    output logic                                  done_request_o,
+    input  logic                                  done_grant_i
 );
 
   localparam int unsigned PrescaleBits = 10;
@@ -54,30 +55,30 @@ module cl_sched_abort
   typedef logic [UnitBits-1:0] unit_t;
 
   // Open jobs
-  logic          [     CL_JOBS-1:0]       open_q;
-  logic          [     CL_JOBS-1:0][15:0] tag_q;
-  unit_t         [     CL_JOBS-1:0]       start_q;
-  logic          [     CL_JOBS-1:0]       pending_q;
-  logic          [     CL_JOBS-1:0]       timeout_q;
-  logic          [     CL_JOBS-1:0]       tag_match;
-  logic          [     CL_JOBS-1:0]       pending_set;
-  logic          [     CL_JOBS-1:0]       timeout_set;
+  logic          [     CL_JOBS-1:0]                        open_q;
+  logic          [     CL_JOBS-1:0][CL_ABORT_TAG_BITS-1:0] tag_q;
+  unit_t         [     CL_JOBS-1:0]                        start_q;
+  logic          [     CL_JOBS-1:0]                        pending_q;
+  logic          [     CL_JOBS-1:0]                        timeout_q;
+  logic          [     CL_JOBS-1:0]                        tag_match;
+  logic          [     CL_JOBS-1:0]                        pending_set;
+  logic          [     CL_JOBS-1:0]                        timeout_set;
 
   // Watchdog time base
-  logic          [PrescaleBits-1:0]       prescale_q;
-  unit_t                                  now_q;
-  cl_job_t                                scan_q;
-  logic                                   check_valid_q;
-  cl_job_t                                check_job_q;
-  unit_t                                  check_start_q;
-  logic                                   expired;
+  logic          [PrescaleBits-1:0]                        prescale_q;
+  unit_t                                                   now_q;
+  cl_job_t                                                 scan_q;
+  logic                                                    check_valid_q;
+  cl_job_t                                                 check_job_q;
+  unit_t                                                   check_start_q;
+  logic                                                    expired;
 
   // Abort in progress
-  abort_state_e                           state_q;
-  logic                                   kind_timeout_q;
-  cl_jobref_t                             owner_q;
-  cl_abort_ack_t                          acks_q;
-  logic                                   up_q;
+  abort_state_e                                            state_q;
+  logic                                                    kind_timeout_q;
+  cl_jobref_t                                              owner_q;
+  cl_abort_ack_t                                           acks_q;
+  logic                                                    up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,6 +8,7 @@
 module cl_sched_core
   import cl_pkg::*;
   import cl_job_pkg::*;
+  import cl_reg_pkg::*;
 (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -76,7 +77,7 @@ module cl_sched_core
     output logic                                    abort_take_o,
     input  logic            [          CL_JOBS-1:0] jobs_open_i,
     output logic                                    open_valid_o,
-    output logic            [                 15:0] open_tag_o,
+    output logic            [CL_ABORT_TAG_BITS-1:0] open_tag_o,
     output logic                                    close_valid_o,
     output logic                                    abort_drop_o,
     output logic                                    abort_hold_o,

@@ -97,7 +97,7 @@ module cl_sched_result
             // so a restart senses the step again into a fresh slot
             result_o.log = 1'b1;
             result_o.log_code = CL_LOG_MEM_UNCORRECTED;
-            result_o.log_info = 17'(dmem_evt_i.mem);
+            result_o.log_info = CL_LOG_INFO_BITS'(dmem_evt_i.mem);
             result_o.slot_free = 1'b0;
             if (soft_decode) begin
               ctx_o.planes_valid = 1'b0;
@@ -149,7 +149,7 @@ module cl_sched_result
             // A decode runs again from its source, which is still held
             result_o.log = 1'b1;
             result_o.log_code = CL_LOG_MEM_UNCORRECTED;
-            result_o.log_info = 17'(post_result_i.mem);
+            result_o.log_info = CL_LOG_INFO_BITS'(post_result_i.mem);
             if (restart_i && decoding) begin
               ctx_o.restarts = ctx_i.restarts + 1'b1;
               result_o.slot_free = 1'b0;

@@ -216,7 +216,7 @@ module cl_sched_step
           finish_status = CL_STATUS_BAD_DESCRIPTOR;
           log_valid_o = 1'b1;
           log_o.code = CL_LOG_BAD_DESCRIPTOR;
-          log_o.info = 17'(check);
+          log_o.info = CL_LOG_INFO_BITS'(check);
         end else if (runnable != '0) begin
           start = 1'b1;
           start_step = first_step(runnable);
@@ -265,7 +265,7 @@ module cl_sched_step
         if (live_i && rebuild_wait && (xor_evt_i.kind == CL_XOR_EVT_MEMORY)) begin
           log_valid_o = 1'b1;
           log_o.code = CL_LOG_MEM_UNCORRECTED;
-          log_o.info = 17'(CL_MEM_XOR);
+          log_o.info = CL_LOG_INFO_BITS'(CL_MEM_XOR);
           fail = 1'b1;
           fail_reason = CL_REASON_MEMORY;
         end else if (!live_i || !member_decode || xor_verdict_i.stale) begin
@@ -335,7 +335,7 @@ module cl_sched_step
           if (abort_timeout_i) begin
             log_valid_o = 1'b1;
             log_o.code  = CL_LOG_TIMEOUT;
-            log_o.info  = 17'(ctx_i.step);
+            log_o.info  = CL_LOG_INFO_BITS'(ctx_i.step);
           end
         end else begin
           abort_drop_o = 1'b1;
@@ -518,7 +518,7 @@ module cl_sched_step
       drop = 1'b1;
       log_valid_o = 1'b1;
       log_o.code = CL_LOG_INTERNAL;
-      log_o.info = 17'(evt_i.kind);
+      log_o.info = CL_LOG_INFO_BITS'(evt_i.kind);
       log_o.info[CL_LOG_STALE_FLAG] = 1'b1;
     end
 

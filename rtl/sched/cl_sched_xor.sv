@@ -14,46 +14,46 @@ module cl_sched_xor
   import cl_pkg::*;
   import cl_job_pkg::*;
 (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic            [31:0] staging_base_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic            [CL_AXI_ADDR_BITS-1:0] staging_base_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cl_xor_evt_t            evt_head_i,
+    input  cl_xor_evt_t                            evt_head_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   evt_take_o,
-    input  logic                   sense_room_i,
-    input  logic                   dec_room_i,
-    input  logic                   cmd_room_i,
-    input  logic                   side_room_i,
-    input  logic                   sense_free_i,
-    input  logic                   dec_free_i,
-    input  logic                   cmd_free_i,
-    output logic                   lane_request_o,
-    output cl_jobref_t             lane_owner_o,
-    input  logic                   lane_grant_i,
-    output logic                   lane_free_o,
-    input  logic                   evt_valid_i,
-    input  cl_job_evt_t            evt_i,
-    input  logic                   live_i,
+    output logic                                   evt_take_o,
+    input  logic                                   sense_room_i,
+    input  logic                                   dec_room_i,
+    input  logic                                   cmd_room_i,
+    input  logic                                   side_room_i,
+    input  logic                                   sense_free_i,
+    input  logic                                   dec_free_i,
+    input  logic                                   cmd_free_i,
+    output logic                                   lane_request_o,
+    output cl_jobref_t                             lane_owner_o,
+    input  logic                                   lane_grant_i,
+    output logic                                   lane_free_o,
+    input  logic                                   evt_valid_i,
+    input  cl_job_evt_t                            evt_i,
+    input  logic                                   live_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cl_job_ctx_t            ctx_i,
-    input  cl_sense_done_t         sense_done_i,
-    input  cl_dmem_evt_t           dmem_evt_i,
-    input  cl_post_result_t        post_result_i,
-    input  cl_xor_evt_t            xor_evt_i,
+    input  cl_job_ctx_t                            ctx_i,
+    input  cl_sense_done_t                         sense_done_i,
+    input  cl_dmem_evt_t                           dmem_evt_i,
+    input  cl_post_result_t                        post_result_i,
+    input  cl_xor_evt_t                            xor_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   has_lane_o,
-    output cl_xor_verdict_t        verdict_o,
-    output logic                   sense_load_o,
-    output cl_sense_cmd_t          sense_cmd_o,
-    output logic                   dec_load_o,
-    output cl_dec_req_t            dec_req_o,
-    output logic                   cmd_load_o,
-    output cl_xor_cmd_t            cmd_o,
-    output logic                   slot_free_valid_o,
-    output cl_slot_free_t          slot_free_o,
-    output logic                   log_valid_o,
-    output cl_log_t                log_o
+    output logic                                   has_lane_o,
+    output cl_xor_verdict_t                        verdict_o,
+    output logic                                   sense_load_o,
+    output cl_sense_cmd_t                          sense_cmd_o,
+    output logic                                   dec_load_o,
+    output cl_dec_req_t                            dec_req_o,
+    output logic                                   cmd_load_o,
+    output cl_xor_cmd_t                            cmd_o,
+    output logic                                   slot_free_valid_o,
+    output cl_slot_free_t                          slot_free_o,
+    output logic                                   log_valid_o,
+    output cl_log_t                                log_o
 );
 
   localparam int unsigned Lanes = CL_XOR_LANES;
@@ -423,7 +423,7 @@ module cl_sched_xor
               CL_XOR_EVT_LIST_ERROR: begin
                 log_valid_o = 1'b1;
                 log_o.code = CL_LOG_AXI_READ;
-                log_o.info = 17'(xor_evt_i.member);
+                log_o.info = CL_LOG_INFO_BITS'(xor_evt_i.member);
                 lane_d.listed = 1'b1;
                 lane_fail = 1'b1;
                 lane_reason = CL_REASON_STRIPE;
@@ -432,7 +432,7 @@ module cl_sched_xor
                 // cl_xor sends nothing more for the stripe after an
                 // accumulator error
                 log_valid_o = 1'b1;
-                log_o.info = 17'(CL_MEM_XOR);
+                log_o.info = CL_LOG_INFO_BITS'(CL_MEM_XOR);
                 lane_d.listed = 1'b1;
                 lane_fail = 1'b1;
                 lane_reason = CL_REASON_MEMORY;
@@ -476,7 +476,7 @@ module cl_sched_xor
                 lane_reason = CL_REASON_AXI;
               end else begin
                 log_valid_o = (dmem_evt_i.kind == CL_DMEM_EVT_MEMORY);
-                log_o.info  = 17'(dmem_evt_i.mem);
+                log_o.info  = CL_LOG_INFO_BITS'(dmem_evt_i.mem);
                 lane_reason = CL_REASON_MEMORY;
               end
             end else begin
@@ -490,7 +490,7 @@ module cl_sched_xor
                 end
                 CL_POST_MEMORY: begin
                   log_valid_o = 1'b1;
-                  log_o.info  = 17'(post_result_i.mem);
+                  log_o.info  = CL_LOG_INFO_BITS'(post_result_i.mem);
                   lane_fail   = 1'b1;
                   lane_reason = CL_REASON_MEMORY;
                 end

@@ -6,15 +6,15 @@ module cl_sched_xor_cmd
   import cl_pkg::*;
   import cl_job_pkg::*;
 (
-    input  logic             [31:0] staging_base_i,
-    input  cl_jobref_t              owner_i,
+    input  logic             [CL_AXI_ADDR_BITS-1:0] staging_base_i,
+    input  cl_jobref_t                              owner_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cl_job_ctx_t             ctx_i,
-    input  cl_xor_position_t        entry_i,
+    input  cl_job_ctx_t                             ctx_i,
+    input  cl_xor_position_t                        entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output cl_sense_cmd_t           sense_cmd_o,
-    output cl_dec_req_t             dec_req_o,
-    output cl_xor_cmd_t             cmd_o
+    output cl_sense_cmd_t                           sense_cmd_o,
+    output cl_dec_req_t                             dec_req_o,
+    output cl_xor_cmd_t                             cmd_o
 );
 
   localparam logic [CL_AXI_ADDR_BITS-1:0] JobStride = CL_SLOTS_PER_JOB * CL_CW_BYTES;

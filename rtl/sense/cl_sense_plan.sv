@@ -126,18 +126,18 @@ module cl_sense_plan
     return '{(single << 3) - single, (single << 2) + single, (single << 1) + single};
   endfunction
 
-  function automatic logic walk_start(cl_step_e step, logic [5:0] walk);
+  function automatic logic walk_start(cl_step_e step, logic [cl_job_pkg::CL_WALK_BITS-1:0] walk);
     return (step == CL_STEP_RETRY) && (walk == '0);
   endfunction
 
   // A valley or soft command with a non-zero walk takes its center from the
   // retry entry of walk position 0, for a job whose walk gave no vector
-  function automatic logic center_lookup(cl_step_e step, logic [5:0] walk);
+  function automatic logic center_lookup(cl_step_e step, logic [cl_job_pkg::CL_WALK_BITS-1:0] walk);
     return ((step == CL_STEP_VALLEY) || (step == CL_STEP_SOFT2) || (step == CL_STEP_SOFT3))
         && (walk != '0);
   endfunction
 
-  function automatic logic table_center(cl_step_e step, logic [5:0] walk);
+  function automatic logic table_center(cl_step_e step, logic [cl_job_pkg::CL_WALK_BITS-1:0] walk);
     return (step == CL_STEP_RETRY) || center_lookup(step, walk);
   endfunction
 

@@ -157,8 +157,8 @@ module cl_top
   logic cpl_valid;
   logic cpl_ready;
   cl_cpl_t cpl;
-  logic [6:0] active_jobs;
-  logic [6:0] quarantined;
+  logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] active_jobs;
+  logic [cl_job_pkg::CL_JOB_COUNT_BITS-1:0] quarantined;
   logic idle;
 
   // Senses

@@ -58,6 +58,8 @@ module cl_xor
 
   localparam int unsigned Accs = 2;
   localparam int unsigned AccBits = 1;
+  localparam int unsigned InDepth = 2;
+  localparam int unsigned InCountBits = $clog2(InDepth + 1);
   localparam cl_column_t LastColumn = cl_column_t'(CL_COLUMNS - 1);
 
   typedef logic [AccBits-1:0] acc_t;
@@ -84,87 +86,87 @@ module cl_xor
   } acc_state_e;
 
   // Accumulator table
-  acc_state_e  [Accs-1:0]       state_q;
-  acc_state_e  [Accs-1:0]       state_d;
-  cl_jobref_t  [Accs-1:0]       owner_q;
-  logic        [Accs-1:0][31:0] out_addr_q;
-  logic        [Accs-1:0]       even_q;
-  logic        [Accs-1:0]       failed_q;
-  logic        [Accs-1:0]       failed_d;
-  logic        [Accs-1:0]       memory_q;
-  logic        [Accs-1:0]       memory_d;
-  logic        [Accs-1:0]       streaming_q;
-  logic        [Accs-1:0]       held;
-  logic        [Accs-1:0]       quiet;
+  acc_state_e  [       Accs-1:0]                       state_q;
+  acc_state_e  [       Accs-1:0]                       state_d;
+  cl_jobref_t  [       Accs-1:0]                       owner_q;
+  logic        [       Accs-1:0][CL_AXI_ADDR_BITS-1:0] out_addr_q;
+  logic        [       Accs-1:0]                       even_q;
+  logic        [       Accs-1:0]                       failed_q;
+  logic        [       Accs-1:0]                       failed_d;
+  logic        [       Accs-1:0]                       memory_q;
+  logic        [       Accs-1:0]                       memory_d;
+  logic        [       Accs-1:0]                       streaming_q;
+  logic        [       Accs-1:0]                       held;
+  logic        [       Accs-1:0]                       quiet;
 
   // Commands
-  logic                         cmd_take;
-  logic        [Accs-1:0]       cmd_match;
-  logic                         start_stale;
-  logic                         start_room;
-  acc_t                         start_acc;
-  logic                         start;
-  logic                         aborted_valid_q;
-  cl_jobref_t                   aborted_owner_q;
+  logic                                                cmd_take;
+  logic        [       Accs-1:0]                       cmd_match;
+  logic                                                start_stale;
+  logic                                                start_room;
+  acc_t                                                start_acc;
+  logic                                                start;
+  logic                                                aborted_valid_q;
+  cl_jobref_t                                          aborted_owner_q;
 
   // Abort
-  logic        [Accs-1:0]       abort_match;
-  logic                         abort_pending_q;
-  cl_jobref_t                   abort_owner_q;
-  logic                         abort_held_q;
-  acc_t                         abort_acc_q;
+  logic        [       Accs-1:0]                       abort_match;
+  logic                                                abort_pending_q;
+  cl_jobref_t                                          abort_owner_q;
+  logic                                                abort_held_q;
+  acc_t                                                abort_acc_q;
 
   // Members
-  logic        [Accs-1:0]       push_match;
-  in_beat_t                     in_push;
-  in_beat_t                     in_head;
-  logic                         in_valid;
-  logic                         in_pop;
-  logic                         in_ready;
-  logic        [Accs-1:0][ 1:0] in_count_q;
-  logic        [     1:0]       unused_in_count;
-  acc_t                         beat_acc;
-  logic                         beat_live;
-  logic                         acc_beat_ready;
-  logic        [Accs-1:0]       rmw_busy;
-  logic                         rmw_error;
-  acc_t                         rmw_error_acc;
+  logic        [       Accs-1:0]                       push_match;
+  in_beat_t                                            in_push;
+  in_beat_t                                            in_head;
+  logic                                                in_valid;
+  logic                                                in_pop;
+  logic                                                in_ready;
+  logic        [       Accs-1:0][     InCountBits-1:0] in_count_q;
+  logic        [InCountBits-1:0]                       unused_in_count;
+  acc_t                                                beat_acc;
+  logic                                                beat_live;
+  logic                                                acc_beat_ready;
+  logic        [       Accs-1:0]                       rmw_busy;
+  logic                                                rmw_error;
+  acc_t                                                rmw_error_acc;
 
   // Passes
-  logic                         pass_start;
-  acc_t                         pass_start_acc;
-  logic                         pass_start_stream;
-  logic                         pass_cancel;
-  logic                         pass_busy;
-  logic                         pass_done;
-  logic                         pass_error;
-  acc_t                         pass_acc_q;
-  logic                         pass_stream_q;
-  logic        [Accs-1:0]       stream_due;
-  logic        [Accs-1:0]       check_due;
-  logic                         out_valid;
-  cl_column_t                   out_column;
-  logic                         out_last;
-  logic                         out_error;
-  logic        [CL_Z-1:0]       out_data;
+  logic                                                pass_start;
+  acc_t                                                pass_start_acc;
+  logic                                                pass_start_stream;
+  logic                                                pass_cancel;
+  logic                                                pass_busy;
+  logic                                                pass_done;
+  logic                                                pass_error;
+  acc_t                                                pass_acc_q;
+  logic                                                pass_stream_q;
+  logic        [       Accs-1:0]                       stream_due;
+  logic        [       Accs-1:0]                       check_due;
+  logic                                                out_valid;
+  cl_column_t                                          out_column;
+  logic                                                out_last;
+  logic                                                out_error;
+  logic        [       CL_Z-1:0]                       out_data;
 
   // List reader and events
-  logic        [Accs-1:0]       list_stop;
-  logic        [Accs-1:0]       list_idle;
-  logic                         list_evt_valid;
-  logic                         list_evt_ready;
-  acc_t                         list_evt_acc;
-  cl_xor_evt_t                  list_evt;
-  logic                         list_evt_keep;
-  logic                         evt_valid_q;
-  cl_xor_evt_t                  evt_q;
-  logic                         evt_load;
-  logic                         memory_send;
-  acc_t                         memory_acc;
-  logic                         corrected;
-  logic                         uncorrected;
-  logic                         inject_armed;
-  logic        [Accs-1:0]       clear;
+  logic        [       Accs-1:0]                       list_stop;
+  logic        [       Accs-1:0]                       list_idle;
+  logic                                                list_evt_valid;
+  logic                                                list_evt_ready;
+  acc_t                                                list_evt_acc;
+  cl_xor_evt_t                                         list_evt;
+  logic                                                list_evt_keep;
+  logic                                                evt_valid_q;
+  cl_xor_evt_t                                         evt_q;
+  logic                                                evt_load;
+  logic                                                memory_send;
+  acc_t                                                memory_acc;
+  logic                                                corrected;
+  logic                                                uncorrected;
+  logic                                                inject_armed;
+  logic        [       Accs-1:0]                       clear;
 
   for (genvar a = 0; a < Accs; a++) begin : g_match
     assign held[a] = (state_q[a] != ACC_FREE);
@@ -373,7 +375,7 @@ module cl_xor
 
   cl_fifo #(
       .T    (in_beat_t),
-      .DEPTH(2)
+      .DEPTH(InDepth)
   ) u_in (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -394,8 +396,8 @@ module cl_xor
     end else begin
       for (int unsigned a = 0; a < Accs; a++) begin
         in_count_q[a] <= in_count_q[a]
-            + 2'(xor_beat_valid_i && in_ready && in_push.counted && (in_push.acc == acc_t'(a)))
-            - 2'(in_pop && in_head.counted && (in_head.acc == acc_t'(a)));
+            + InCountBits'(xor_beat_valid_i && in_ready && in_push.counted && (in_push.acc == acc_t'(a)))
+            - InCountBits'(in_pop && in_head.counted && (in_head.acc == acc_t'(a)));
       end
     end
   end
@@ -604,6 +606,7 @@ module cl_xor
              abort_ack_o |-> !((held[0] && (owner_q[0] == abort_owner_q))
                                || (held[1] && (owner_q[1] == abort_owner_q))))
   // verilog_format: on
-  `CL_ASSERT(cl_xor_in_count_range, (in_count_q[0] <= 2'd2) && (in_count_q[1] <= 2'd2))
+  `CL_ASSERT(cl_xor_in_count_range,
+             (in_count_q[0] <= InCountBits'(InDepth)) && (in_count_q[1] <= InCountBits'(InDepth)))
 
 endmodule

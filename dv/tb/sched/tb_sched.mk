@@ -12,6 +12,7 @@ TB_SCHED_TESTS ?= soft_wrap xor_wrap sense_wrap decode_wrap valley_wrap cpl_wrap
 TB_SCHED_RTL := \
   rtl/pkg/cl_code_pkg_z256.sv \
   rtl/pkg/cl_pkg.sv \
+  rtl/pkg/cl_reg_pkg.sv \
   rtl/pkg/cl_ram_tiling_pkg.sv \
   rtl/pkg/cl_job_pkg.sv \
   $(sort $(wildcard rtl/common/*.sv)) \
