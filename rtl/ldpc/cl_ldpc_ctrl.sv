@@ -74,7 +74,6 @@ module cl_ldpc_ctrl
 
   localparam cl_ldpc_edge_rom_t EdgeRom = cl_ldpc_edge_rom();
   localparam int unsigned CreditBits = $clog2(CL_Q_DEPTH + 1);
-  localparam cl_edge_index_t LastEdge = cl_edge_index_t'(CL_EDGES - 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -100,10 +99,6 @@ module cl_ldpc_ctrl
     cl_mem_e  mem;
     cl_iter_t iter;
   } mem_error_t;
-
-  function automatic cl_edge_index_t next_edge(cl_edge_index_t index);
-    return (index == LastEdge) ? '0 : index + 1'b1;
-  endfunction
 
   state_e                state_q;
   state_e                state_d;
@@ -356,8 +351,8 @@ module cl_ldpc_ctrl
         if (pop) begin
           q_head_q    <= q_head_q + 1'b1;
           p2_active_q <= !p2_info_q.last;
-          p2_edge_q   <= next_edge(p2_edge_q);
-          p2_info_q   <= EdgeRom[next_edge(p2_edge_q)];
+          p2_edge_q   <= cl_ldpc_next_edge(p2_edge_q);
+          p2_info_q   <= EdgeRom[cl_ldpc_next_edge(p2_edge_q)];
           if (p2_info_q.iter_end) p2_iter_q <= p2_iter_q + 1'b1;
         end
         if (abort_i || fire) p2_active_q <= 1'b0;

@@ -77,7 +77,6 @@ module cl_ldpc_issue
 
   localparam cl_ldpc_edge_rom_t EdgeRom = cl_ldpc_edge_rom();
   localparam int unsigned CreditBits = $clog2(CL_Q_DEPTH + 1);
-  localparam cl_edge_index_t LastEdge = cl_edge_index_t'(CL_EDGES - 1);
 
   // Pipeline entry
   typedef struct packed {
@@ -117,10 +116,6 @@ module cl_ldpc_issue
     logic last;
     logic iter_odd;
   } p1_tail_t;
-
-  function automatic cl_edge_index_t next_edge(cl_edge_index_t index);
-    return (index == LastEdge) ? '0 : index + 1'b1;
-  endfunction
 
   cl_edge_index_t                  rd_edge_q;
   cl_ldpc_edge_t                   rd_info_q;
@@ -181,8 +176,8 @@ module cl_ldpc_issue
         q_tail_q  <= '0;
       end else begin
         if (issue) begin
-          rd_edge_q <= next_edge(rd_edge_q);
-          rd_info_q <= EdgeRom[next_edge(rd_edge_q)];
+          rd_edge_q <= cl_ldpc_next_edge(rd_edge_q);
+          rd_info_q <= EdgeRom[cl_ldpc_next_edge(rd_edge_q)];
           if (rd_info_q.iter_end) rd_iter_q <= rd_iter_q + 1'b1;
         end
 

@@ -159,6 +159,11 @@ package cl_ldpc_pkg;
   typedef logic [CL_SIGN_ADDR_BITS-1:0] cl_edge_index_t;
   typedef logic [2:0] cl_layer_t;
 
+  // Next edge of the schedule, the first again after the last
+  function automatic cl_edge_index_t cl_ldpc_next_edge(cl_edge_index_t index);
+    return (index == cl_edge_index_t'(CL_EDGES - 1)) ? '0 : index + 1'b1;
+  endfunction
+
   // Edge table entry
   typedef struct packed {
     cl_column_t   column;
