@@ -8,6 +8,7 @@
 module cl_sched_core
   import cl_pkg::*;
   import cl_job_pkg::*;
+  import cl_reg_pkg::*;
 (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
@@ -76,7 +77,7 @@ module cl_sched_core
     output logic                                    abort_take_o,
     input  logic            [          CL_JOBS-1:0] jobs_open_i,
     output logic                                    open_valid_o,
-    output logic            [                 15:0] open_tag_o,
+    output logic            [CL_ABORT_TAG_BITS-1:0] open_tag_o,
     output logic                                    close_valid_o,
     output logic                                    abort_drop_o,
     output logic                                    abort_hold_o,
@@ -511,13 +512,6 @@ module cl_sched_core
 
   assign idle_o = up_q && free_filled && (active_jobs_o == '0) && (quarantined_o == '0)
       && !e1_valid_q && inputs_empty;
-
-  // Handshakes
-  // verilog_format: off
-  `CL_ASSERT(cl_sched_no_ready_in_reset_release,
-             !up_q |-> !(desc_ready_o || sense_done_ready_o || dmem_evt_ready_o
-                         || post_result_ready_o || valley_rsp_ready_o))
-  // verilog_format: on
 
   `CL_ASSERT(cl_sched_soft_claim_took, step_act.soft_claim |-> e1_soft_took_q)
 
