@@ -151,9 +151,14 @@ prints the result of each build from the flow's own metrics, and
 A unit is laid out whole where it has at most about 30,000 cells, because a
 layout takes about an hour per 30,000 cells on our machines. A larger unit is
 laid out at Z = 256, at a reduced size or as sub-modules that are their own
-tops with the unit's port budgets. Three size parameters exist for this:
-``JOBS`` of cl_sense (64 rows of the job table in the unit), ``SLOTS`` of
-cl_soft_slots (4) and ``QUEUE_COLUMNS`` of cl_post_out (24 at Z = 256).
+tops with the unit's port budgets. Four size parameters exist for this, and
+their defaults are the shipped sizes: ``JOBS`` of cl_sense (64 rows of the
+job table in the unit), ``SLOTS`` of cl_soft (4), ``LANES`` of cl_soft (256,
+the bits of a word that the slot RAMs keep and the loader maps) and
+``QUEUE_COLUMNS`` of cl_post_out (24 at Z = 256). With fewer lanes, cl_soft
+keeps the low lanes of each half beat, so both beats of a column still reach
+the slot word register and every register group of the full unit is still
+there. The dropped lanes load zero LLRs, so such a build is for layout only.
 
 ``pnr/cl_pnr.sdc`` clocks the unit at 2,604 ps with 100 ps of setup
 uncertainty. The ports are timed against virtual clocks of the same period,
@@ -636,7 +641,7 @@ is the flow's synthesis of the top's own cells with every unit netlist.
    * - top-level ``smoke``, Z = 256
      - every unit from the flow's synthesis at Z = 256 (cl_dmem 194,499
        cells, cl_ldpc 133,426 with 16 instances of the 54,529-cell lane
-       group, cl_post 95,176, cl_soft 75,480, cl_sched 64,745, cl_sense
+       group, cl_post 95,176, cl_soft 101,624, cl_sched 64,745, cl_sense
        61,706, cl_xor 31,197, cl_axi 16,564, cl_regs 16,339, cl_vref 5,601),
        the top's own cells in RTL
      - passed, with 194 checks and 1 completion equal to the model in every
@@ -680,7 +685,13 @@ is the flow's synthesis of the top's own cells with every unit netlist.
 
 The netlists of the release rows took 49 minutes in the flow's synthesis and
 32 minutes to verilate and compile, one after another, on a machine shared
-with layouts. No routed netlist of the release tree has run a top-level test.
+with layouts. An earlier form of ``make gate-netlist`` gave
+cl_soft the two-slot parameters of its layout build (75,480 cells), because an
+empty parameter list took those of the build of the same name in
+``pnr/units.txt``. Units are now synthesized at their defaults, and the
+``smoke`` and ``errors`` rows above are from runs with cl_soft at its shipped
+size, synthesized again on the release tree (10 minutes), beside the other
+unit netlists, whose RTL is the same logic. No routed netlist of the release tree has run a top-level test.
 
 After reset only outputs outside the check stay X. At cl_top these are data,
 address and payload bits (``m_axi_wdata_o``, ``m_axi_wlast_o`` and
