@@ -340,23 +340,17 @@ took at sign-off (hold, then setup). The run times are wall-clock minutes on
      - 6
      - pass
 
-cl_dmem_emem_app was stopped in detailed routing before it finished, so it
-has no result.
-
-cl_regs was routed with an earlier form of ``pnr/port_clock.tcl``, which
-measured the tree once, after its synthesis. The routed tree then reached
-its sinks about 90 ps earlier at the fast corner (123 to 226 ps against 209
-to 342 ps), so the outputs, whose hold had been repaired against the clock at
-209 ps, missed by up to 35.3 ps at sign-off (``s_axil_rdata_o``). Timed again
-with the latencies of the routed tree, the same layout misses hold by 18.4 ps
-at the slow corner and 24.0 ps at the fast one, on input and macro write
-paths that hold repair had fixed for the later clock. ``pnr/port_clock.tcl``
-now measures the tree again before the repair in global routing and at
-sign-off, and hold is repaired with 20 ps to spare. cl_regs has had one
-attempt with these constraints. Its insertion delays and port clock in the
-table are those measured after clock tree synthesis, and its run time is that
-of the restart from global routing after the machine ran out of memory in
-detailed routing (29 minutes before it).
+cl_regs missed setup by 0.4 ps at the slow corner in its second attempt, on
+the combinational path from ``log_valid_i[3]`` through the log arbiter to
+``log_ready_o[1]``. A path from an input straight to an output has 420 ps
+between the two port budgets, and four hold buffers (137 ps) sit on this one,
+put there for the input's paths into registers and for the output's paths
+from them. Hold is met at both corners. Between global and detailed routing
+the tree came about 76 ps earlier at both corners (233.5 to 405.7 ps at the
+slow corner in global routing), which the sign-off measurement follows. The
+first attempt measured the port clock only after clock tree synthesis and
+missed hold by 35.3 ps at the fast corner on ``s_axil_rdata_o``, because the
+routed tree reached its sinks about 90 ps earlier than that measurement.
 
 cl_axi failed twice with these constraints, and three times before them, in
 the detailed placement that follows hold repair in clock tree synthesis.
@@ -387,9 +381,24 @@ The worst endpoints are the input registers of the R beats and of the write
 clients' beats, which the register tree reaches up to 183 ps after the
 earliest macro clock pin at the slow corner. An input launched at the fast
 corner's earliest sink then needs about 270 ps of delay before them at the
-slow corner, and the buffers for that crowd the input pins. A tree that
-balances the macros with the registers, or a port clock taken per corner,
-would remove most of it. Neither was tried.
+slow corner, and the buffers for that crowd the input pins.
+
+Clock tree settings alone do not fix it. On the placed design of the second
+attempt, clock tree synthesis was run again with other settings of the flow
+(without the rest of the layout). The best, ``-num_static_layers 1``, cut the
+spread of the sinks at the slow corner from 180 to 85 ps and the worst hold
+before repair from -240.1 to -184.8 ps, but hold repair still added 9,483
+buffers and 359 instances were not placed. It also widened the spread of
+cl_regs (133 to 157 ps), so it is not in ``pnr/config.mk``. Balancing options
+(``-balance_levels``, sink clustering levels) changed nothing, because the
+flow balances the mean latency of the macro tree with that of the register
+tree and those already match. Every hold check at the slow corner launches
+the inputs at the fast corner's earliest sink, so each input bit carries the
+gap between the corners (130 to 150 ps) whatever the tree. Timed with a port
+clock from the corner of each check instead, the same design's worst hold
+before repair is -98.4 ps. A port clock per corner is the next thing to try.
+OpenSTA reads one SDC for both corners, so it needs the port delays referred
+to the unit's own clock at each corner rather than to one measured latency.
 
 cl_xor failed twice before timing was reached. At 40% core utilization the
 power grid could not cover a channel on M2 between its 84 macros
@@ -540,10 +549,10 @@ through the flow's synthesis on an earlier tree, with
      - nothing
      - earlier
    * - cl_dmem
-     - ``cl_dmem_bank`` (engine 0), and the RAM wrappers of one engine's APP
-       and Q lane groups, Z = 256
-     - 30,048, 6,259 and 7,176
-     - 36, 8 and 9
+     - ``cl_dmem_bank`` (engine 0), and the RAM wrapper of one engine's Q
+       lane group, Z = 256
+     - 30,048 and 7,176
+     - 36 and 9
      - the injection binding of cl_dmem_emem, whose whole build (62,353
        cells, 8,890 port bits) is too large
      - earlier
@@ -576,11 +585,11 @@ through the flow's synthesis on an earlier tree, with
      - earlier
    * - cl_soft
      - ``cl_soft_map``, ``cl_soft_load``, and the whole unit with two slots
-       (``SLOTS=2``), Z = 256
-     - 33,435, 12,282, and not synthesized by the flow
-     - 0, 0 and 30
-     - two of the four slots
-     - earlier
+       and 128 lanes (``SLOTS=2,LANES=128``), Z = 256
+     - 33,435, 12,282 and 41,129
+     - 0, 0 and 18
+     - two of the four slots and half of the lanes
+     - earlier, and release for the whole unit
    * - cl_top
      - none
      - 73 of its own
@@ -592,8 +601,9 @@ The split builds ``cl_sched_core`` and ``cl_soft_slots`` missed their port
 budgets alone before placement (by 352.7 ps from ``cfg_i`` into the job queue
 pushes and by 175.0 ps from ``tap_i`` to ``rd_gnt_o``), because their ports cut
 paths that lie inside the unit. They were replaced by the whole units: cl_sched
-at full size, which must run alone, and cl_soft with two slots, which at about
-72,000 cells needs a further reduction before it fits a layout.
+at full size, which must run alone, and cl_soft with two slots and 128 lanes
+(41,129 cells against 75,480 with two slots alone and 101,624 at the shipped
+size, from the flow's synthesis on the release tree).
 
 Gate level and reset
 --------------------
@@ -657,8 +667,15 @@ is the flow's synthesis of the top's own cells with every unit netlist.
      - the whole top at Z = 256: the flow's synthesis of the top's own 61
        cells and every unit netlist (1,130,592 cells, 426 macros)
      - 13 of 13 control outputs known. Icarus took 358 s and 12.0 GB to
-       compile and 139 s and 4.5 GB to run
+       compile and 139 s and 4.5 GB to run. cl_soft was the two-slot
+       build in this run
      - ``make gate-xreset UNIT=cl_top``
+     - release
+   * - reset from X
+     - cl_soft at its shipped size, Z = 256 (101,564 cells, 60 macros)
+     - 9 of 9 control outputs known. Icarus took 57 s and 1.1 GB to compile
+       and 43 s to run
+     - ``make gate-xreset UNIT=cl_soft GATE_XRESET_NETLIST=<1_2_yosys.v>``
      - release
    * - the reset check's own cases
      - the small netlists of ``dv/tests/cases/xreset``
