@@ -222,7 +222,11 @@ and include the tap cells. Times are in ps. The insertion delays are the
 earliest and latest clock arrival at a register or macro clock pin of the
 routed tree, and the port clock column gives the latencies the virtual clocks
 took at sign-off (hold, then setup). The run times are wall-clock minutes on
-8 cores shared with another layout and with the tests.
+8 cores shared with another layout and with the tests. Some rows predate the
+last edits of the RTL, which changed formatting, assertions, names of widths
+and one shared function. The synthesized netlist of every changed module is
+the same as before or proven equivalent to it with Yosys (``equiv_status``),
+so the rows hold for the release RTL.
 
 .. list-table::
    :header-rows: 1
@@ -245,19 +249,19 @@ took at sign-off (hold, then setup). The run times are wall-clock minutes on
      - result
    * - cl_regs
      - cl_regs, Z = 512
-     - 28,082
+     - 28,493
      - 24
      - 146.0 x 146.0
-     - 296.5 to 430.0
-     - 209.4 to 341.8
-     - 209.4 to 430.0
-     - 14.3
-     - 68.1
-     - 233.4
-     - -35.3
-     - 28,079
+     - 197.3 to 329.4
+     - 123.7 to 230.6
+     - 123.7 to 329.4
+     - -0.4
+     - 11.0
+     - 225.3
+     - 14.6
+     - 28,490
      - 0
-     - 57
+     - 172
      - negative slack
    * - cl_dmem
      - cl_dmem_dispatch, Z = 256
@@ -306,6 +310,22 @@ took at sign-off (hold, then setup). The run times are wall-clock minutes on
      - 3,590
      - 0
      - 9
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_app, cl_ram_ecc_1r1w, Z = 256, DEPTH=72,WIDTH=448
+     - 12,323
+     - 8
+     - 92.1 x 92.1
+     - 159.8 to 220.5
+     - 99.5 to 152.7
+     - 99.5 to 220.5
+     - 721.9
+     - 25.1
+     - 990.8
+     - 9.1
+     - 12,363
+     - 0
+     - 87
      - pass
    * - cl_dmem
      - cl_dmem_emem_sign, cl_ram_ecc_1r1w, Z = 256, DEPTH=277,WIDTH=256
@@ -737,13 +757,49 @@ beside its log.
      - wall time
      - CPU time
    * - ``.ci/run`` on 4 cores (``taskset -c 0-3``) of a machine shared with
-       two layouts, cold ccache, empty ``HOME``
+       two layouts in detailed routing, cold ccache, empty ``HOME``
      - passed: lint, elab, the unit and top-level tests (7 of 7 runs at
-       Z = 512, 21 of 21 at Z = 256), 14 of 14 proofs, coverage 98.67% of
+       Z = 512, 23 of 23 at Z = 256), 14 of 14 proofs, coverage 98.67% of
        lines and 97.25% of branches with 7 of 7 cover points, 27 of 27
        planted faults killed
-     - 31 min 29 s
-     - 5,319 s (89 min)
+     - 42 min 37 s
+     - 6,465 s (108 min)
+
+The CPU time is over the 75 minutes that keep a two-core machine near 33
+minutes. It was measured beside two detailed routers of 4 threads each, which
+inflates it, and an idle machine was not available for the release run. The
+stages below were made cheaper on the release tree, measured one at a time
+with ``nice -n 10`` on the same shared machine (CPU seconds, user and
+system).
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - before
+     - after
+     - change
+   * - ``make tb-vref``
+     - 87 s
+     - 73 s
+     - testbench C++ at ``-O1``
+   * - ``make tb-xor``, ``make tb-sched``
+     - 129 s, 100 s
+     - 93 s, 60 s
+     - testbench C++ at ``-O0``, because their runs take seconds
+   * - ``make tb-top-reduced``
+     - 871 s
+     - 640 s
+     - testbench C++ at ``-Og`` instead of ``-O1``
+   * - ``make mutants`` (3 jobs)
+     - 1,009 s
+     - 722 s
+     - planted copies built at ``-Og``, the engine testbench stopping at the
+       first failed decode, and the build folder left out of the copies
+
+Moving the engine's directed runs to a Z = 256 build was measured and would
+cost 64 s more than it saves (275 s to build against 210 s saved on the
+runs), so they stay at Z = 512.
 
 The parts below come from one ``make -j4 ci`` of the same lists from a clean
 build folder, without ccache, on the same shared machine, on a tree from

@@ -81,7 +81,7 @@ checks are in `doc/implementation.rst`.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine (Z = 512) | 300 codewords | 320 random decodes and the directed ones, 12 of 12 runs | `make tb-engine` |
 | RTL bit-exact with the C model, top level (Z = 512) | 300 codewords | 300 completions equal to the model in every field in `random` seed 1, and 464 over the 7 runs of the list at Z = 512, with 350 payloads compared byte for byte | `make tb-top-ci` |
-| the rest of the CI list (Z = 256) | every run passes | 21 of 21 runs, 1,092 completions equal to the model, 915 payloads | `make tb-top-ci` |
+| the rest of the CI list (Z = 256) | every run passes | 23 of 23 runs, 1,113 completions equal to the model, 932 payloads | `make tb-top-ci` |
 | the CI list on the RAM macro models (Z = 256) | reported only | 21 runs passed on an earlier tree, with 1,426 completions and 1,145 payloads | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,542 | `make tb-top-ci` (`latency` run) |
@@ -153,12 +153,12 @@ Each miss below gives its best figure.
 | issue | reason |
 |---|---|
 | The code has girth 6, not 8. The best code found has 26 closed 6-cycle classes at Z = 512 | Three searches, the last with `dv/code/cl_girth_search.c`, stopped there. 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction |
-| Most builds of `pnr/units.txt` have no layout with the current SDC, and the whole design was never laid out | A layout takes about an hour per 30,000 cells and two run at a time. The builds that have run and their results are in `doc/implementation.rst` (Layout). On the release tree cl_post_count, cl_post_crc, cl_dmem_dispatch and the RAM wrappers of the edge signs and of the ECC seen bits pass, cl_regs misses hold, and cl_axi and cl_xor failed twice (rows below). Six more builds passed on earlier trees with an earlier SDC |
-| cl_regs misses hold at sign-off by 35.3 ps at the fast corner, on the AXI4-Lite read data outputs (`make pnr PNR_UNIT=cl_regs`, one attempt) | It was routed while the port clock was measured once, after clock tree synthesis, and the routed tree reached its sinks about 90 ps earlier. The port clock is now measured again in global routing and at sign-off |
-| cl_xor has no layout. At 40% core utilization the power grid could not cover a channel between its 84 macros, and at 30% detailed placement could not place 2 buffers (`make pnr PNR_UNIT=cl_xor`, two attempts) | The macro placement leaves narrow channels and rows. A larger macro halo or a hand floorplan was not tried |
-| cl_axi fails layout. Under the current SDC its best run repaired hold after clock tree synthesis with 9,113 hold buffers, after which detailed placement could not place 178 instances (`make pnr PNR_UNIT=cl_axi`, two attempts, at 25% and 15% core utilization) | The worst hold endpoints before repair are cl_axi's input registers (-270.4 ps at the slow corner). The flow builds one tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner, and an input launched at the earliest sink needs that much delay before a late register |
+| Most builds of `pnr/units.txt` have no layout with the current SDC, and the whole design was never laid out | A layout takes about an hour per 30,000 cells and two run at a time. The builds that have run and their results are in `doc/implementation.rst` (Layout). On the release tree cl_post_count, cl_post_crc, cl_dmem_dispatch and the RAM wrappers of the APP words, the edge signs and the ECC seen bits pass, cl_regs misses setup by 0.4 ps, and cl_axi and cl_xor failed twice (rows below). Six more builds passed on earlier trees with an earlier SDC. cl_sched_abort was stopped in detailed routing to free memory |
+| cl_regs misses setup by 0.4 ps at the slow corner, on the combinational path from `log_valid_i[3]` to `log_ready_o[1]` (`make pnr PNR_UNIT=cl_regs`, two attempts; the first missed hold by 35.3 ps) | A path from an input straight to an output has 420 ps between the port budgets, and four hold buffers (137 ps) sit on this one. Hold is met at both corners |
+| cl_xor has no routed layout. At 40% core utilization the power grid could not cover a channel between its macros, and at 30% detailed placement could not place 2 buffers (`make pnr PNR_UNIT=cl_xor`, two attempts) | The flow's macro placement left narrow channels and short rows. A third attempt with the macros placed by hand in column pairs (`pnr/macro_columns.tcl`) passed placement, clock tree synthesis (9,081 hold buffers) and global routing (setup +7.3 ps at `xor_cmd_ready_o`) and was still in detailed routing at the end of the run |
+| cl_axi fails layout. Under the current SDC its best run repaired hold after clock tree synthesis with 9,113 hold buffers, after which detailed placement could not place 178 instances (`make pnr PNR_UNIT=cl_axi`, two attempts, at 25% and 15% core utilization) | The worst hold endpoints before repair are cl_axi's input registers (-270.4 ps at the slow corner). The flow builds one tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner, and an input launched at the earliest sink needs that much delay before a late register. Clock tree settings alone were tried on its placed design and do not fix it (best: 9,483 hold buffers, 359 instances not placed). A port clock taken per corner is the next thing to try |
 | Hold at the slow corner is checked against the fast corner's earliest clock at the ports, and setup at the fast corner against the slow corner's latest | One SDC serves both corners. Inputs are pessimistic at the slow corner, by the difference of the two corners' earliest insertion delay (85 ps in cl_axi), and output hold at the slow corner is optimistic by the same amount |
-| CI took 89 CPU minutes on the release tree (`.ci/run`, 31 min 29 s of wall time on 4 cores of a machine shared with layouts, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 21 of the 28 top-level runs moved to Z = 256 on the coverage build. The Z = 512 engine build and runs (about 17 CPU minutes), the reduced builds and elab take most of the rest |
+| CI took 108 CPU minutes on the release tree (`.ci/run`, 42 min 37 s of wall time on 4 cores of a machine shared with two layouts in detailed routing, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 23 of the 30 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few builds have a routed layout, and the gate-level testbench runs in 2-state Verilator |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
