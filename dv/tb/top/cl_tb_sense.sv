@@ -198,8 +198,8 @@ module cl_tb_sense
     return rsp;
   endfunction
 
-  // Spurious response: a tag that no job waits for
-  function automatic response_t make_spurious();
+  // Full-length good response that belongs to no request
+  function automatic response_t spurious_response();
     response_t rsp;
     rsp.request = -1;
     rsp.fault = SENSE_GOOD;
@@ -207,6 +207,13 @@ module cl_tb_sense
     rsp.fail_beat = -1;
     rsp.spurious = 1'b1;
     rsp.stale = 1'b0;
+    return rsp;
+  endfunction
+
+  // Spurious response: a tag that no job waits for
+  function automatic response_t make_spurious();
+    response_t rsp;
+    rsp = spurious_response();
     rsp.tag.job = cl_job_t'(rng.range(0, CL_JOBS - 1));
     rsp.tag.role = cl_role_t'(rng.chance(50) ? 6 : 7);
     rsp.tag.gen = cl_gen_t'(rng.range(0, 15));
@@ -234,12 +241,7 @@ module cl_tb_sense
           addr_key(requests[i].address) == addr_key(address)) begin
         foreach (moves[m]) begin
           response_t rsp;
-          rsp.request = -1;
-          rsp.fault = SENSE_GOOD;
-          rsp.beats = CL_SENSE_BEATS;
-          rsp.fail_beat = -1;
-          rsp.spurious = 1'b1;
-          rsp.stale = 1'b0;
+          rsp = spurious_response();
           rsp.tag = requests[i].req.tag;
           rsp.tag.gen = cl_gen_t'(int'(rsp.tag.gen) + moves[m]);
           if (role_value >= 0) rsp.tag.role = cl_role_t'(role_value);
