@@ -247,6 +247,22 @@ so the rows hold for the release RTL.
      - DRC
      - run (min)
      - result
+   * - cl_xor
+     - cl_xor, Z = 256
+     - 48,774
+     - 56
+     - 142.4 x 142.4
+     - 180.3 to 395.0
+     - 118.8 to 313.5
+     - 118.8 to 395.0
+     - 18.1
+     - 41.1
+     - 234.7
+     - -1.0
+     - 46,292
+     - 0
+     - 141
+     - negative slack
    * - cl_regs
      - cl_regs, Z = 512
      - 28,493
@@ -263,6 +279,22 @@ so the rows hold for the release RTL.
      - 0
      - 172
      - negative slack
+   * - cl_soft
+     - cl_descr, Z = 256
+     - 8,234
+     - 0
+     - 53.3 x 53.3
+     - 106.8 to 125.3
+     - 59.0 to 71.0
+     - 59.0 to 125.3
+     - 574.6
+     - 22.6
+     - 1004.2
+     - 13.1
+     - 7,963
+     - 0
+     - 19
+     - pass
    * - cl_dmem
      - cl_dmem_dispatch, Z = 256
      - 14,167
@@ -421,11 +453,29 @@ OpenSTA reads one SDC for both corners, so it needs the port delays referred
 to the unit's own clock at each corner rather than to one measured latency.
 
 cl_xor failed twice before timing was reached. At 40% core utilization the
-power grid could not cover a channel on M2 between its 84 macros
+power grid could not cover a channel on M2 between its 56 macros
 (PDN-0179), and at 30% detailed placement after global placement could not
 place 2 of its 31,690 instances. Both come from the flow's macro placement,
-which leaves narrow channels and short rows between the macros. A larger
-macro halo for this build or a placement of the macros by hand was not tried.
+which leaves narrow channels and short rows between the macros.
+
+For a third attempt, ``pnr/macro_columns.tcl`` places cl_xor's macros by
+hand (``MACRO_PLACEMENT_TCL`` for this build only). The macros of a column
+abut, two columns stand back to back with their pins facing out, and each
+pair starts on the pitch of the M5 power straps, so that every macro has a
+VDD and a VSS strap over its power pins and the channels between pairs are
+21.4 um wide. Everything is computed from the macro and core sizes. At 40%
+(142.4 x 142.4 um) the build passed the power grid, placement and clock tree
+synthesis (sinks at 268 to 448 ps at the slow corner and 193 to 353 ps at
+the fast one, 9,081 hold buffers), and global routing with setup at +7.3 ps
+on ``xor_cmd_ready_o`` and 3,517 more hold buffers. Detailed routing
+ended with no violation, and at sign-off setup is met at both corners, but
+hold misses by 1.0 ps at the fast corner, from the register ``we_q`` of an
+accumulator bank's RAM wrapper to the chip enable of one of its macros. The
+macro gets the clock later than the register, and the routed tree moved
+further than the 20 ps of ``HOLD_SLACK_MARGIN``. The run time in the table is
+that of a restart from detailed placement after the disk of the machine ran
+full (the first 15 minutes are not in it). cl_xor is listed with this best
+figure after three attempts.
 
 Builds from earlier trees
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -497,21 +547,6 @@ minimum output delay of 0 ps. They were not laid out again.
      - 10,040
      - 0
      - 85 min on 8 cores
-     - pass
-   * - cl_soft
-     - ``cl_descr``, Z = 256 (earlier tree and SDC)
-     - 7,837
-     - 0
-     - 53.3 x 53.3
-     - not recorded
-     - not recorded
-     - 722.4
-     - 68.0
-     - 1,132.7
-     - 31.1
-     - 7,566
-     - 0
-     - 27 min on 8 cores
      - pass
    * - cl_sense
      - ``cl_sense_ingest``, Z = 512 (earlier tree and SDC)
