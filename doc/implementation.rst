@@ -720,10 +720,10 @@ is the flow's synthesis of the top's own cells with every unit netlist.
      - release
    * - reset from X
      - the whole top at Z = 256: the flow's synthesis of the top's own 61
-       cells and every unit netlist (1,130,592 cells, 426 macros)
-     - 13 of 13 control outputs known. Icarus took 358 s and 12.0 GB to
-       compile and 139 s and 4.5 GB to run. cl_soft was the two-slot
-       build in this run
+       cells and every unit netlist, cl_soft at its shipped size
+       (1,156,706 cells, 456 macros)
+     - 13 of 13 control outputs known. Icarus took 300 s and 12.3 GB to
+       compile and 140 s and 4.6 GB to run
      - ``make gate-xreset UNIT=cl_top``
      - release
    * - reset from X
@@ -761,7 +761,7 @@ with layouts. An earlier form of ``make gate-netlist`` gave
 cl_soft the two-slot parameters of its layout build (75,480 cells), because an
 empty parameter list took those of the build of the same name in
 ``pnr/units.txt``. Units are now synthesized at their defaults, and the
-``smoke`` and ``errors`` rows above are from runs with cl_soft at its shipped
+``smoke``, ``errors`` and whole-top reset rows above are from runs with cl_soft at its shipped
 size, synthesized again on the release tree (10 minutes), beside the other
 unit netlists, whose RTL is the same logic. No routed netlist of the release tree has run a top-level test.
 
