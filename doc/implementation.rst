@@ -247,6 +247,22 @@ so the rows hold for the release RTL.
      - DRC
      - run (min)
      - result
+   * - cl_vref
+     - cl_vref, Z = 512
+     - 7,150
+     - 21
+     - 73.1 x 73.1
+     - 135.8 to 294.2
+     - 82.1 to 155.8
+     - 82.1 to 294.2
+     - 401.5
+     - 6.6
+     - 840.0
+     - 16.0
+     - 7,290
+     - 0
+     - 21
+     - pass
    * - cl_xor
      - cl_xor, Z = 256
      - 48,774
@@ -502,21 +518,6 @@ minimum output delay of 0 ps. They were not laid out again.
      - DRC
      - run time
      - result
-   * - cl_vref
-     - ``cl_vref``, whole, Z = 512 (earlier tree and SDC)
-     - 6,545
-     - 21
-     - 73.1 x 73.1
-     - not recorded
-     - not recorded
-     - 652.5
-     - 64.3
-     - 1,110.3
-     - 9.1
-     - 6,684
-     - 0
-     - 73 min on 2 cores
-     - pass
    * - cl_ldpc_engine
      - ``cl_ldpc_lanes``, one lane group of 32 lanes (``LANES=32``),
        Z = 512 (earlier tree and SDC)

@@ -153,7 +153,7 @@ Each miss below gives its best figure.
 | issue | reason |
 |---|---|
 | The code has girth 6, not 8. The best code found has 26 closed 6-cycle classes at Z = 512 | Three searches, the last with `dv/code/cl_girth_search.c`, stopped there. 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction |
-| Most builds of `pnr/units.txt` have no layout with the current SDC, and the whole design was never laid out | A layout takes about an hour per 30,000 cells and two run at a time. The builds that have run and their results are in `doc/implementation.rst` (Layout). On the release tree cl_post_count, cl_post_crc, cl_descr, cl_dmem_dispatch and the RAM wrappers of the APP words, the edge signs and the ECC seen bits pass, cl_regs misses setup by 0.4 ps and cl_xor hold by 1.0 ps, and cl_axi failed twice (rows below). Five more builds passed on earlier trees with an earlier SDC. cl_sched_abort was stopped in detailed routing to free memory |
+| Most builds of `pnr/units.txt` have no layout with the current SDC, and the whole design was never laid out | A layout takes about an hour per 30,000 cells and two run at a time. The builds that have run and their results are in `doc/implementation.rst` (Layout). On the release tree cl_vref, cl_post_count, cl_post_crc, cl_descr, cl_dmem_dispatch and the RAM wrappers of the APP words, the edge signs and the ECC seen bits pass, cl_regs misses setup by 0.4 ps and cl_xor hold by 1.0 ps, and cl_axi failed twice (rows below). Four more builds passed on earlier trees with an earlier SDC. cl_sched_abort was stopped in detailed routing to free memory |
 | cl_regs misses setup by 0.4 ps at the slow corner, on the combinational path from `log_valid_i[3]` to `log_ready_o[1]` (`make pnr PNR_UNIT=cl_regs`, two attempts; the first missed hold by 35.3 ps) | A path from an input straight to an output has 420 ps between the port budgets, and four hold buffers (137 ps) sit on this one. Hold is met at both corners |
 | cl_xor misses hold by 1.0 ps at the fast corner, from an accumulator bank's `we_q` to the chip enable of one of its macros (`make pnr PNR_UNIT=cl_xor`, three attempts) | The first two failed before timing: the flow's macro placement left a channel the power grid could not cover (40%) and rows too short to place 2 buffers (30%). The third places the macros by hand in column pairs (`pnr/macro_columns.tcl`) and routes with no violation and setup met, but the routed clock tree moved past the 20 ps hold margin |
 | cl_axi fails layout. Under the current SDC its best run repaired hold after clock tree synthesis with 9,113 hold buffers, after which detailed placement could not place 178 instances (`make pnr PNR_UNIT=cl_axi`, two attempts, at 25% and 15% core utilization) | The worst hold endpoints before repair are cl_axi's input registers (-270.4 ps at the slow corner). The flow builds one tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner, and an input launched at the earliest sink needs that much delay before a late register. Clock tree settings alone were tried on its placed design and do not fix it (best: 9,483 hold buffers, 359 instances not placed). A port clock taken per corner is the next thing to try |
