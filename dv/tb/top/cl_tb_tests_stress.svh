@@ -1027,13 +1027,6 @@
 
   // Soft decode requests ahead of hard ones
 
-  // Engine starts seen so far, with the cycle of each
-  longint unsigned start_cycles[$];
-
-  always @(posedge clk) begin
-    if (rst_n && |(u_dut.eng_start_valid & u_dut.eng_start_ready)) start_cycles.push_back(cycle);
-  end
-
   // Four 20-iteration HARD decodes take every bank, two decoding and two loaded, and two
   // HARD jobs wait in the hard request queue when a SOFT3 job's decode request comes. The
   // first long decode starts about 2500 cycles before the second, so its bank frees well
@@ -1070,14 +1063,14 @@
     repeat (500) @(posedge clk);
 
     // Four long decodes take every bank
-    base = start_cycles.size();
+    base = eng_start_cycles.size();
     long_hard_job(long_jobs[0]);
     launch(long_jobs[0]);
-    while (start_cycles.size() < base + 1) @(posedge clk);
+    while (eng_start_cycles.size() < base + 1) @(posedge clk);
     repeat (SoftFirstGap) @(posedge clk);
     long_hard_job(long_jobs[1]);
     launch(long_jobs[1]);
-    while (start_cycles.size() < base + 2) @(posedge clk);
+    while (eng_start_cycles.size() < base + 2) @(posedge clk);
     /* verilator unroll_disable */
     for (int i = 2; i < 4; i++) begin
       long_hard_job(long_jobs[i]);
@@ -1101,19 +1094,19 @@
     u_sense.release_withheld();
     while (u_sense.responses_sent == responses_before) @(posedge clk);
     soft_done = cycle;
-    while (start_cycles.size() < base + 4 && !soft_job.completed) @(posedge clk);
-    void'(tb_check(start_cycles.size() >= base + 4 && start_cycles[base+2] > soft_done + 300,
+    while (eng_start_cycles.size() < base + 4 && !soft_job.completed) @(posedge clk);
+    void'(tb_check(eng_start_cycles.size() >= base + 4 && eng_start_cycles[base+2] > soft_done + 300,
                    $sformatf("soft_first setup: last soft beat at cycle %0d before the first bank frees (%0d engine starts since)",
-                             soft_done, start_cycles.size() - base - 2)));
-    second_free = (start_cycles.size() >= base + 4) ? start_cycles[base+3] : cycle;
+                             soft_done, eng_start_cycles.size() - base - 2)));
+    second_free = (eng_start_cycles.size() >= base + 4) ? eng_start_cycles[base+3] : cycle;
 
     wait_done("soft_first");
     $display("soft_first: last soft beat at %0d, next decodes started at %0d and %0d, waiting HARD loads at %0d and %0d",
-             soft_done, start_cycles[base+2], second_free, waiting[0].load_cycle, waiting[1].load_cycle);
+             soft_done, eng_start_cycles[base+2], second_free, waiting[0].load_cycle, waiting[1].load_cycle);
     foreach (waiting[i]) begin
       void'(tb_check(waiting[i].load_cycle + SoftFirstMargin >= second_free, $sformatf(
                      "%s loaded at cycle %0d, before the SOFT3 request had the bank freed at about cycle %0d",
-                     waiting[i].describe(), waiting[i].load_cycle, start_cycles[base+2])));
+                     waiting[i].describe(), waiting[i].load_cycle, eng_start_cycles[base+2])));
     end
     stop_reader();
     check_counters(1'b1);

@@ -352,6 +352,7 @@ module cl_tb_top;
 
   // Decoder starts at cl_top's engine start handshake
   realtime                          eng_start_times                 [            $];
+  longint unsigned                  eng_start_cycles                [            $];
   int                               eng_starts;
 
   // Completions that matched the model in every field, and their decodes per step
@@ -1217,10 +1218,11 @@ module cl_tb_top;
   end
 
   // Decoder start is taken at cl_top's own engine start handshake (a hierarchical reference,
-  // used for the soft read latency only)
+  // used for the soft read latency and the order of decodes in soft_first only)
   always @(posedge clk) begin
     if (rst_n && |(u_dut.eng_start_valid & u_dut.eng_start_ready)) begin
       eng_starts++;
+      eng_start_cycles.push_back(cycle);
       eng_start_times.push_back($realtime);
       if (eng_start_times.size() > 64) void'(eng_start_times.pop_front());
     end
@@ -2492,6 +2494,7 @@ module cl_tb_top;
     cycle = 0;
     rng = new(seed);
     eng_starts = 0;
+    eng_start_cycles.delete();
     dec_out_columns = 0;
     exact_jobs = 0;
     foreach (exact_payloads[t]) begin
