@@ -411,6 +411,111 @@
     check_counters(1'b1);
   endtask
 
+  // Staging slots held until the decode result. A member sense needs a free slot of its job,
+  // and a slot comes free only when the decode that read it has its result, so member
+  // request k (k >= 7) must follow k - 6 finished member decodes. We poll DECODES while the
+  // stripe runs and compare it with the member requests seen before each poll was issued.
+  // A poll is armed when a member waits, every slot freed so far is taken again and a loaded
+  // member is still decoding, which is when a slot freed at the end of its load would have
+  // let the waiting member in.
+  int hold_requests_over = 0;
+  int hold_polls = 0;
+  int hold_armed_polls = 0;
+  int hold_windows = 0;
+  int hold_violations = 0;
+  // Fewest cycles from the poll that first showed the decode a member needed to the poll
+  // that first showed its sense request, within one poll of the true gap
+  longint hold_min_gap = -1;
+
+  task automatic hold_stripe(int count, int sense_min, int sense_max);
+    /* verilator no_inline_task */
+    tb_job job;
+    logic [31:0] value;
+    int read_slots;
+    int decodes_base;
+    int loads_base;
+    int last_window;
+    bit reported;
+    int last_requested;
+    longint unsigned shown_at[$];
+    read_slots = int'(CL_SLOTS_PER_JOB) - 1;
+    u_sense.sense_min = sense_min;
+    u_sense.sense_max = sense_max;
+    xor_job(job, MaskXor, 1'b0, count);
+    reg_read(CL_REG_DECODES, value);
+    decodes_base = int'(value);
+    loads_base = loaded_slots;
+    last_window = -1;
+    reported = 1'b0;
+    last_requested = 0;
+    launch(job);
+    require(job, CL_STATUS_DELIVERED, CL_STEP_XOR, $sformatf("staging_hold stripe of %0d members", count));
+
+    // Poll until the completion is read
+    while (!job.completed) begin
+      int requested;
+      int loads;
+      int decodes;
+      longint unsigned issued;
+      requested = job.senses_seen;
+      loads = loaded_slots - loads_base;
+      issued = cycle;
+      reg_read(CL_REG_DECODES, value);
+      decodes = int'(value) - decodes_base;
+      hold_polls++;
+      while (shown_at.size() <= decodes) shown_at.push_back(cycle);
+      for (int k = last_requested + 1; k <= requested; k++) begin
+        if (k > read_slots && k - read_slots < shown_at.size()) begin
+          longint gap;
+          gap = longint'(issued) - longint'(shown_at[k-read_slots]);
+          if (hold_min_gap < 0 || gap < hold_min_gap) hold_min_gap = gap;
+        end
+      end
+      last_requested = requested;
+      if (requested - read_slots > decodes) begin
+        hold_violations++;
+        if (!reported)
+          tb_fail($sformatf(
+                  "%s: %0d member senses requested with %0d member decodes finished, so a staging slot was taken before the decode that read it had its result",
+                  job.describe(),
+                  requested,
+                  decodes
+                  ));
+        reported = 1'b1;
+      end
+      if (requested < count && requested - read_slots >= decodes && loads > decodes) begin
+        hold_armed_polls++;
+        if (decodes != last_window) hold_windows++;
+        last_window = decodes;
+      end
+    end
+    if (job.senses_seen > read_slots) hold_requests_over += job.senses_seen - read_slots;
+    wait_done($sformatf("staging_hold stripe of %0d members", count));
+  endtask
+
+  task automatic test_staging_hold();
+    /* verilator no_inline_task */
+    cycle_budget = scaled_budget(200_000);
+    reset_dut();
+    configure(8);
+    start_reader();
+    if (!CL_XOR_EN) $fatal(1, "test staging_hold needs a build with XOR");
+
+    // Fast, default and slow senses
+    hold_stripe(int'(CL_XOR_MEMBERS_MAX), 40, 200);
+    hold_stripe(rng.range(20, int'(CL_XOR_MEMBERS_MAX) - 1), 300, 1500);
+    hold_stripe(rng.range(12, 20), 2000, 4000);
+    u_sense.sense_min = 300;
+    u_sense.sense_max = 1500;
+
+    $display("staging_hold: %0d member senses into a slot freed by an earlier member, %0d DECODES polls, %0d armed in %0d decode windows, %0d polls over the limit, %0d cycles at least from a decode shown to the sense it freed",
+             hold_requests_over, hold_polls, hold_armed_polls, hold_windows, hold_violations, hold_min_gap);
+    void'(tb_check(hold_requests_over > 0, "staging_hold member senses into reused slots"));
+    void'(tb_check(hold_windows > 0, "staging_hold polls with a member waiting on a loaded slot"));
+    stop_reader();
+    check_counters(1'b1);
+  endtask
+
   task automatic run_cov_test(string name);
     /* verilator no_inline_task */
     case (name)
@@ -420,6 +525,7 @@
       "staging_wrong_job": test_staging_wrong_job();
       "staging_failed_sense": test_staging_failed_sense(1'b1);
       "staging_failed_sense_clean": test_staging_failed_sense(1'b0);
+      "staging_hold": test_staging_hold();
       default: run_stress_test(name);
     endcase
   endtask

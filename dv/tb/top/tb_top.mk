@@ -65,7 +65,7 @@ TB_TOP_TESTS_Z512 += regs:1
 # The rest, at Z = 256
 TB_TOP_TESTS_Z256 := random:2 random_stops:3 watchdog:1 retry_long_sense:1 xor:1 valley:1 \
   abort_edges:1 reset_edges:1 hard_retry:1 abort_slots:1 ring_full:1 reset_mid:1 soft_slots:1 \
-  soft_errors:1 soft_hold:1 xor_hold:1 soft_wrong:1 erased:1 staging_failed_sense:1 \
+  soft_errors:1 soft_hold:1 xor_hold:1 soft_wrong:1 erased:1 staging_hold:1 staging_failed_sense:1 \
   staging_failed_sense_clean:1 soft_first:1 stale_generation:1 smoke:1
 
 TB_TOP_TESTS := $(TB_TOP_TESTS_Z512) $(TB_TOP_TESTS_Z256)
