@@ -238,12 +238,20 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
      - ``memory`` (top) restarts a staged RETRY read after a double-bit
        error in its LLR bank. The restart loads the staging slot a second
        time, and the testbench's monitor compares the slot with the sense
-       data it was staged from. Note that the job has no other sense in
-       flight between the two loads, because a walk senses its next read
-       only after the decode's final result, so this run shows that the
-       reload reads the staged read but cannot show that the slot is held.
-       No case was found from the ports that stages another read of the job
-       between the load and the reload.
+       data it was staged from. That run cannot show that the slot is held.
+       The overwrite itself cannot be reached from the ports, because each
+       job stages its reads into seven slots of its own and the reads that
+       restart (RETRY and the VALLEY read) are decoded with no other sense
+       of the job in flight. The only reads staged beside a decode of the same job are
+       XOR members, and a double-bit error there fails the step without a
+       restart. ``staging_hold`` (top) therefore checks the hold where it
+       shows at the ports. In stripes of up to 31 members it polls
+       ``DECODES`` and fails when a member sense is requested before the
+       member decodes that freed its slot have finished. In seeds 1 to 3 at
+       Z = 256, 155 member senses reused a slot and none came early. The
+       polls found a member waiting while a loaded member was still
+       decoding in 155 decode windows, and showed every reusing request at
+       least 286 cycles after the decode that freed its slot.
    * - S4
      - A double-bit error in a soft slot failed the job instead of
        restarting it.

@@ -330,6 +330,17 @@ Tests
        and no other check fails. ``staging_failed_sense_clean`` runs the
        same sequence without the fault, in which at least one fill must
        start behind the failed response and be tied by its data
+   * - top ``staging_hold``
+     - staging slots held until the decode result. Three stripes with only
+       the XOR step (31 members on fast senses, 20 to 30 on the default
+       senses and 12 to 20 on slow ones) run one at a time while the
+       testbench polls ``DECODES``. A member sense needs a free slot of its
+       job, and a slot is freed only at the result of the decode that read
+       it, so the member senses requested before a poll may exceed the
+       member decodes it returns by at most seven. The run fails when no
+       member sense reused a slot, or when no poll found a member waiting
+       while a loaded member was still decoding (the state in which a slot
+       freed at the end of its load would let that member in early)
    * - top ``smoke``, ``hard_retry`` and ``retry_exhausted`` in the builds
        without XOR and without the history table (``make tb-top-options``,
        Z = 256)
