@@ -442,11 +442,12 @@ of the bit-exact requirement and ``latency`` measures its target. A column
 takes two 256-bit beats in the loader and in data out only at Z = 512, and
 ``abort``, ``memory`` and ``errors`` stop or fail loads and data out part way
 while ``soft`` loads from the soft slots. ``regs`` reads the size back from
-``BUILD``. The other 23 runs go at Z = 256. Before ``soft_first`` and
-``stale_generation`` joined it, the whole list took 651 s of CPU time
-there against 1,614 s at Z = 512 (both builds at ``-O1``, on the shared
-machine). Those two add about 5 s each at Z = 256. They run on the coverage build, and a run that the
-coverage list also holds is run only once. ``make tb-top`` still runs the
+``BUILD``. The other 24 runs go at Z = 256. Before ``soft_first``,
+``stale_generation`` and ``staging_hold`` joined it, the whole list took 651 s
+of CPU time there against 1,614 s at Z = 512 (both builds at ``-O1``, on the
+shared machine). The first two add about 5 s each at Z = 256 and
+``staging_hold`` about 23 s. They run on the coverage build, and a run that
+the coverage list also holds is run only once. ``make tb-top`` still runs the
 whole list at one size (``TB_TOP_Z``).
 
 ``make tb-top-options`` builds the testbench without XOR and without the
