@@ -14,7 +14,10 @@ module cl_sched
   import cl_pkg::*;
   import cl_job_pkg::*;
   import cl_reg_pkg::*;
-(
+#(
+    parameter int unsigned WATCHDOG_AGE_BITS  = CL_WATCHDOG_BITS + 1,
+    parameter int unsigned WATCHDOG_UNIT_BITS = 10
+) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  cl_cfg_t                                 cfg_i,
@@ -111,7 +114,10 @@ module cl_sched
   logic                               abort_done_request;
   logic                               abort_done_grant;
 
-  cl_sched_abort u_abort (
+  cl_sched_abort #(
+      .AGE_BITS (WATCHDOG_AGE_BITS),
+      .UNIT_BITS(WATCHDOG_UNIT_BITS)
+  ) u_abort (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .watchdog_i       (cfg_i.watchdog),

@@ -12,7 +12,10 @@
 module cl_sched_abort
   import cl_pkg::*;
   import cl_reg_pkg::*;
-(
+#(
+    parameter int unsigned AGE_BITS  = CL_WATCHDOG_BITS + 1,
+    parameter int unsigned UNIT_BITS = 10
+) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic          [ CL_WATCHDOG_BITS-1:0] watchdog_i,
@@ -41,9 +44,6 @@ module cl_sched_abort
     input  logic                                  done_grant_i
 );
 
-  localparam int unsigned PrescaleBits = 10;
-  localparam int unsigned UnitBits = 25;
-
   typedef enum logic [2:0] {
     AbortIdle,
     AbortDecide,
@@ -52,33 +52,33 @@ module cl_sched_abort
     AbortDone
   } abort_state_e;
 
-  typedef logic [UnitBits-1:0] unit_t;
+  typedef logic [AGE_BITS-1:0] unit_t;
 
   // Open jobs
-  logic          [     CL_JOBS-1:0]                        open_q;
-  logic          [     CL_JOBS-1:0][CL_ABORT_TAG_BITS-1:0] tag_q;
-  unit_t         [     CL_JOBS-1:0]                        start_q;
-  logic          [     CL_JOBS-1:0]                        pending_q;
-  logic          [     CL_JOBS-1:0]                        timeout_q;
-  logic          [     CL_JOBS-1:0]                        tag_match;
-  logic          [     CL_JOBS-1:0]                        pending_set;
-  logic          [     CL_JOBS-1:0]                        timeout_set;
+  logic          [  CL_JOBS-1:0]                        open_q;
+  logic          [  CL_JOBS-1:0][CL_ABORT_TAG_BITS-1:0] tag_q;
+  unit_t         [  CL_JOBS-1:0]                        start_q;
+  logic          [  CL_JOBS-1:0]                        pending_q;
+  logic          [  CL_JOBS-1:0]                        timeout_q;
+  logic          [  CL_JOBS-1:0]                        tag_match;
+  logic          [  CL_JOBS-1:0]                        pending_set;
+  logic          [  CL_JOBS-1:0]                        timeout_set;
 
   // Watchdog time base
-  logic          [PrescaleBits-1:0]                        prescale_q;
-  unit_t                                                   now_q;
-  cl_job_t                                                 scan_q;
-  logic                                                    check_valid_q;
-  cl_job_t                                                 check_job_q;
-  unit_t                                                   check_start_q;
-  logic                                                    expired;
+  logic          [UNIT_BITS-1:0]                        prescale_q;
+  unit_t                                                now_q;
+  cl_job_t                                              scan_q;
+  logic                                                 check_valid_q;
+  cl_job_t                                              check_job_q;
+  unit_t                                                check_start_q;
+  logic                                                 expired;
 
   // Abort in progress
-  abort_state_e                                            state_q;
-  logic                                                    kind_timeout_q;
-  cl_jobref_t                                              owner_q;
-  cl_abort_ack_t                                           acks_q;
-  logic                                                    up_q;
+  abort_state_e                                         state_q;
+  logic                                                 kind_timeout_q;
+  cl_jobref_t                                           owner_q;
+  cl_abort_ack_t                                        acks_q;
+  logic                                                 up_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
