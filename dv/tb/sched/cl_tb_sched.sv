@@ -16,6 +16,18 @@ module cl_tb_sched;
   localparam int unsigned FillCycles = CL_JOBS;
   localparam int unsigned CutCycles = 20;
 
+  // The watchdog age is built 3 bits wide with units of 256 cycles, so its
+  // count wraps every 2,048 cycles and a test can go past it. Only
+  // watchdog_age turns the watchdog on.
+  localparam int unsigned AgeBits = 3;
+  localparam int unsigned UnitBits = 8;
+  localparam int unsigned UnitCycles = 1 << UnitBits;
+  localparam int unsigned AgeUnits = 1 << AgeBits;
+  localparam int unsigned MaxLimit = (1 << (AgeBits - 1)) - 1;
+  localparam int unsigned AgedJobs = 2 * AgeUnits;
+  // One abort from its pick to the completion, with margin
+  localparam int unsigned AbortCycles = 32;
+
   // Clock, reset and checks
   `include "cl_tb_clock.svh"
   `include "cl_tb_check.svh"
@@ -67,7 +79,10 @@ module cl_tb_sched;
   logic                                    log_valid;
   cl_log_t                                 log_entry;
 
-  cl_sched u_dut (
+  cl_sched #(
+      .WATCHDOG_AGE_BITS (AgeBits),
+      .WATCHDOG_UNIT_BITS(UnitBits)
+  ) u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .cfg_i               (cfg),
@@ -145,6 +160,7 @@ module cl_tb_sched;
   } job_t;
 
   job_t jobs[int unsigned];
+  longint unsigned done_cycle[int unsigned];
   int unsigned next_tag;
 
   // A valley search request names its owner only, which maps to the job that
@@ -317,6 +333,7 @@ module cl_tb_sched;
         jobs[tag].done = 1'b1;
         jobs[tag].status = cpl.status;
         jobs[tag].context_index = cpl.job;
+        done_cycle[tag] = cycle;
         completed.push_back(tag);
       end
     end
@@ -829,6 +846,110 @@ module cl_tb_sched;
     check_started(second, "after a reset with a job in flight");
   endtask
 
+  task automatic set_watchdog(int unsigned limit, output longint unsigned when);
+    @(negedge clk);
+    cfg.watchdog = 24'(limit);
+    when = cycle;
+  endtask
+
+  // Timed-out jobs, each after more than the limit of whole units
+  task automatic check_timeouts(int unsigned tags[$], longint unsigned opened[$],
+                                int unsigned limit);
+    foreach (tags[i]) begin
+      wait_done(tags[i]);
+      check(jobs[tags[i]].status == CL_STATUS_TIMEOUT, $sformatf(
+            "job %0d completes TIMEOUT", tags[i]));
+      check(done_cycle[tags[i]] - opened[i] > longint'(limit * UnitCycles), $sformatf(
+            "job %0d times out after %0d cycles, limit %0d units",
+            tags[i],
+            done_cycle[tags[i]] - opened[i],
+            limit
+            ));
+    end
+  endtask
+
+  // With the watchdog on from the start, each job times out once it has run
+  // more than the limit, within one more unit
+  task automatic watchdog_limit(int unsigned limit);
+    int unsigned     tags   [$];
+    longint unsigned opened [$];
+    longint unsigned when;
+    longint unsigned latest;
+
+    set_watchdog(limit, when);
+    for (int unsigned n = 0; n < AgeUnits; n++) begin
+      int unsigned tag;
+      send_desc(CL_STEP_HARD, 1'b0, tag);
+      tags.push_back(tag);
+      opened.push_back(cycle);
+      repeat (UnitCycles / 2 + 3) @(posedge clk);
+    end
+    check_timeouts(tags, opened, limit);
+    foreach (tags[i]) begin
+      latest = opened[i] + longint'((limit + 1) * UnitCycles + CL_JOBS + AbortCycles);
+      check(done_cycle[tags[i]] <= latest, $sformatf(
+            "job %0d times out %0d cycles after it started, limit %0d units",
+            tags[i],
+            done_cycle[tags[i]] - opened[i],
+            limit
+            ));
+    end
+    set_watchdog(0, when);
+  endtask
+
+  // Jobs started one unit apart with the watchdog off, then the watchdog
+  // turned on. Their ages then run from two units past the limit to more than
+  // two wraps of the age count, so every job is due. The first must time out
+  // within one unit and the others back to back, because the aborts run one
+  // at a time.
+  task automatic watchdog_enable(int unsigned limit);
+    int unsigned     tags    [$];
+    longint unsigned opened  [$];
+    longint unsigned finished[$];
+    longint unsigned first;
+    longint unsigned when;
+    longint unsigned ready;
+    longint unsigned widest;
+
+    first = cycle;
+    for (int unsigned n = 0; n < AgedJobs; n++) begin
+      int unsigned tag;
+      send_desc(CL_STEP_HARD, 1'b0, tag);
+      tags.push_back(tag);
+      opened.push_back(cycle);
+      while (cycle < first + longint'((n + 1) * UnitCycles)) @(posedge clk);
+    end
+    repeat ((limit + 1) * UnitCycles) @(posedge clk);
+
+    set_watchdog(limit, when);
+    check_timeouts(tags, opened, limit);
+    foreach (tags[i]) finished.push_back(done_cycle[tags[i]]);
+    finished.sort();
+    ready  = when + UnitCycles;
+    widest = 0;
+    foreach (finished[i]) begin
+      longint unsigned start;
+      start = (i == 0 || finished[i-1] < ready) ? ready : finished[i-1];
+      if (finished[i] > start && finished[i] - start > widest) widest = finished[i] - start;
+      check(finished[i] <= start + AbortCycles, $sformatf(
+            "timeout %0d of %0d at %0d cycles after the watchdog came on, limit %0d units",
+            i + 1,
+            finished.size(),
+            finished[i] - when,
+            limit
+            ));
+    end
+    $display(
+        "tb_sched: limit %0d, %0d jobs timed out, the last %0d cycles after the watchdog came on",
+        limit, finished.size(), finished[finished.size()-1] - when);
+    set_watchdog(0, when);
+  endtask
+
+  task automatic test_watchdog_age();
+    watchdog_limit(MaxLimit);
+    for (int unsigned limit = 1; limit <= MaxLimit; limit++) watchdog_enable(limit);
+  endtask
+
   string test;
 
   initial begin
@@ -860,6 +981,7 @@ module cl_tb_sched;
       "cpl_wrap": test_cpl();
       "sense_fill": test_sense_fill();
       "reset_offer": test_reset_offer();
+      "watchdog_age": test_watchdog_age();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
