@@ -3,10 +3,12 @@
 // Every open job (allocated, outcome not decided) keeps its tag and the
 // watchdog unit of its start in flops. A software abort marks every open job
 // with a matching tag as pending, and the watchdog, which checks one job a
-// cycle, marks a job that has run past the limit. Pending jobs enter the
-// event pipeline one at a time. Once the step stage takes the abort, we wait
-// until no output register of cl_sched holds a command of the job, send the
-// abort to the four units and ask for the completion after all four acks.
+// cycle, marks a job that has run past the limit. The age count wraps, so a
+// job whose age reaches half its range is flagged old and counts as past any
+// limit from then on. Pending jobs enter the event pipeline one at a time.
+// Once the step stage takes the abort, we wait until no output register of
+// cl_sched holds a command of the job, send the abort to the four units and
+// ask for the completion after all four acks.
 `include "cl_assert.svh"
 
 module cl_sched_abort
@@ -71,6 +73,10 @@ module cl_sched_abort
   logic                                                 check_valid_q;
   cl_job_t                                              check_job_q;
   unit_t                                                check_start_q;
+  logic                                                 check_old_q;
+  logic          [  CL_JOBS-1:0]                        old_q;
+  logic                                                 checked;
+  unit_t                                                age;
   logic                                                 expired;
 
   // Abort in progress
@@ -96,10 +102,12 @@ module cl_sched_abort
     end
   end
 
-  // One job a cycle against the limit, with the start read a cycle ahead. A
-  // job is past the limit once more than the limit of whole units passed.
-  assign expired = check_valid_q && open_q[check_job_q] && (watchdog_i != '0)
-      && ((now_q - check_start_q) > unit_t'(watchdog_i));
+  // One job a cycle against the limit, with the start and old flag read a
+  // cycle ahead. A job is past the limit once more than the limit of whole
+  // units passed.
+  assign checked = check_valid_q && open_q[check_job_q];
+  assign age = now_q - check_start_q;
+  assign expired = checked && (watchdog_i != '0) && (check_old_q || (age > unit_t'(watchdog_i)));
 
   always_comb begin
     pending_set = '0;
@@ -121,6 +129,7 @@ module cl_sched_abort
       check_valid_q <= 1'b0;
       check_job_q <= '0;
       check_start_q <= '0;
+      check_old_q <= 1'b0;
     end else begin
       prescale_q <= prescale_q + 1'b1;
       if (prescale_q == '1) begin
@@ -130,6 +139,24 @@ module cl_sched_abort
       check_valid_q <= !(open_valid_i && (open_job_i == scan_q));
       check_job_q <= scan_q;
       check_start_q <= start_q[scan_q];
+      check_old_q <= old_q[scan_q];
+    end
+  end
+
+  // Old jobs. The top bit of the age is set for half the range of the count,
+  // and every job is checked at least once a unit, so the flag is set before
+  // the count wraps. The limit is below half the range, so an old job is
+  // always past it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_q <= '0;
+    end else begin
+      if (checked && age[AGE_BITS-1]) begin
+        old_q[check_job_q] <= 1'b1;
+      end
+      if (open_valid_i) begin
+        old_q[open_job_i] <= 1'b0;
+      end
     end
   end
 
@@ -232,5 +259,37 @@ module cl_sched_abort
   `CL_ASSERT(cl_sched_abort_open_closed, open_valid_i |-> !open_q[open_job_i])
   `CL_ASSERT(cl_sched_abort_pending_open, (pending_q & ~open_q) == '0)
   `CL_ASSERT_KNOWN(cl_sched_abort_valid_known, abort_o.valid)
+  `CL_ASSERT(cl_sched_abort_limit_in_range, 32'(watchdog_i) < (32'd1 << (AGE_BITS - 1)))
+  `CL_ASSERT_INIT(cl_sched_abort_age_bits, AGE_BITS >= 2)
+  `CL_ASSERT_INIT(cl_sched_abort_scan_in_unit, (1 << UNIT_BITS) >= CL_JOBS)
+
+`ifndef CL_NO_ASSERT
+  // Shadow of each job's age in units, one bit wider than the age count and
+  // held at its maximum, so that it never wraps
+  localparam int unsigned ShadowBits = AGE_BITS + 1;
+
+  logic [   CL_JOBS-1:0][ShadowBits-1:0] units_q;
+  logic                                  unit_end;
+  logic [ShadowBits-1:0]                 limit;
+  logic                                  due;
+
+  assign unit_end = (prescale_q == '1);
+  assign limit = ShadowBits'(watchdog_i);
+  assign due = checked && (watchdog_i != '0) && (units_q[check_job_q] > limit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      units_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < CL_JOBS; i++) begin
+        if (unit_end && (units_q[i] != '1)) units_q[i] <= units_q[i] + 1'b1;
+      end
+      if (open_valid_i) units_q[open_job_i] <= ShadowBits'(unit_end);
+    end
+  end
+
+  `CL_ASSERT(cl_sched_abort_due_expires, due |-> expired)
+  `CL_ASSERT(cl_sched_abort_expires_due, expired |-> due)
+`endif
 
 endmodule
