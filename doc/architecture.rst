@@ -56,7 +56,7 @@ Units
        errors, software aborts and the watchdog, completion records
      - 64 job contexts in a 1R1W RAM, per-kind job queues, the free list,
        the soft slot pool, two XOR lanes of seven member positions, the
-       abort mask and the watchdog start times
+       abort mask and the watchdog start times and old flags
      - yes
    * - cl_sense
      - sense plan (history and retry lookups, walk arithmetic, sweep and

@@ -256,11 +256,15 @@ whose outcome is not decided. Aborts are carried out one at a time. The
 watchdog counts in units of 1,024 cycles from the cycle the descriptor is
 taken and aborts a job once more than ``WATCHDOG`` whole units have passed,
 so a job times out between W and W + 1 units (plus at most 64 cycles) after
-it started. ``WATCHDOG`` = 0 turns it off. An expiry is logged (code 10,
-info the step). The completion of an aborted or timed-out job has status
-ABORTED or TIMEOUT, the step it had reached and the reason of its last
-failure so far (none when no step has failed). Every other field is as it
-stood when the abort was taken.
+it started. ``WATCHDOG`` = 0 turns it off. A job's age is a 25-bit count of
+units, which wraps after about 90 s at 384 MHz. A job is therefore marked old
+once its age reaches 2^24 units (about 45 s), and an old job counts as past
+any limit. A job that has already run past the limit when ``WATCHDOG`` is
+turned on or changed times out within one unit, however long it has been
+open. An expiry is logged (code 10, info the step). The completion of an
+aborted or timed-out job has status ABORTED or TIMEOUT, the step it had
+reached and the reason of its last failure so far (none when no step has
+failed). Every other field is as it stood when the abort was taken.
 
 Memory errors
 -------------

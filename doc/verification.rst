@@ -31,7 +31,8 @@ Testbenches
        errors that keep the other inputs idle, hold the sense, decode,
        valley search or completion port where a test stalls that unit and
        keep every other output ready, and acknowledge each abort two cycles
-       after it goes out
+       after it goes out. The watchdog is built with a 3-bit age of
+       256-cycle units, so its age count wraps every 2,048 cycles
    * - top level (``dv/tb/top``, ``make tb-top``)
      - cl_top
      - a channel sequencer model driven by the NAND model (per-die queues,
@@ -371,6 +372,21 @@ Tests
        low for the whole refill given in the interface's Reset section, and
        the descriptor must be taken in the next cycle, with ``idle_o`` high,
        and send its decode
+   * - scheduler ``watchdog_age``
+     - HARD jobs left waiting for their decode result. With ``WATCHDOG`` = 3
+       set first, every job must complete TIMEOUT after more than 3 units
+       and within 4 units and 96 cycles. Then, for limits of 1, 2 and 3, 16
+       jobs are started one unit apart with the watchdog off, so that when
+       it is turned on their ages run from two units past the limit to
+       beyond two wraps of the age count. Every job must complete TIMEOUT
+       after more than the limit. Counted from one unit after the watchdog
+       came on, each completion must follow the one before within 32
+       cycles, because the aborts run one at a time. Without the old flag of
+       ``cl_sched_abort`` the test fails, because a job whose wrapped age is
+       at most the limit times out up to W + 1 units late. In every build
+       with assertions, ``cl_sched_abort`` also holds each check of a job
+       against a shadow of its age that cannot wrap
+       (``cl_sched_abort_due_expires`` and ``cl_sched_abort_expires_due``)
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND
