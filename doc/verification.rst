@@ -976,6 +976,16 @@ time.
        each unit acknowledges once; a job opens only when closed
      - k-induction, 10
      - 5 s
+   * - ``fv_sched_age``
+     - cl_sched_abort with its 64 jobs, a 3-bit age and 64-cycle units
+     - the watchdog marks a checked open job exactly when a shadow count of
+       its whole units since it opened, which cannot wrap, is above a
+       non-zero limit, so a job open past three wraps of the age count
+       still times out at its next check
+     - the limit is below half the age range (0 to 3), jobs open only when
+       closed and close at any time, and no abort is granted
+     - k-induction, 4
+     - 60 s
    * - ``fv_ldpc_ctrl``
      - cl_ldpc_ctrl at Z = 256, one lane group
      - after an abort no APP read for an edge, no Q FIFO read and no done,

@@ -2,7 +2,7 @@
 # assertions under random stimulus in Verilator
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_PROOFS := fv_fifo fv_arb_rr fv_axi_credit fv_soft_slots fv_dmem_queue fv_dmem_queue_hard \
-  fv_dmem_dispatch fv_sched_abort fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer fv_axi_wr \
+  fv_dmem_dispatch fv_sched_abort fv_sched_age fv_ldpc_ctrl fv_axi_rd_buffer fv_axi_wr_buffer fv_axi_wr \
   fv_vref_search fv_vref_search_behind
 FORMAL_SIM_SRCS := rtl/pkg/cl_code_pkg_z256.sv rtl/pkg/cl_pkg.sv rtl/common/cl_fifo.sv \
   rtl/common/cl_arb_rr.sv rtl/axi/cl_axi_credit.sv \
