@@ -377,8 +377,8 @@ Tests
        set first, every job must complete TIMEOUT after more than 3 units
        and within 4 units and 96 cycles. Then, for limits of 1, 2 and 3, 16
        jobs are started one unit apart with the watchdog off, so that when
-       it is turned on their ages run from two units past the limit to
-       beyond two wraps of the age count. Every job must complete TIMEOUT
+       it is turned on their ages run from more than one unit past the
+       limit to beyond two wraps of the age count. Every job must complete TIMEOUT
        after more than the limit. Counted from one unit after the watchdog
        came on, each completion must follow the one before within 32
        cycles, because the aborts run one at a time. Without the old flag of

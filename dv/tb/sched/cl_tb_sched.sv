@@ -898,10 +898,10 @@ module cl_tb_sched;
   endtask
 
   // Jobs started one unit apart with the watchdog off, then the watchdog
-  // turned on. Their ages then run from two units past the limit to more than
-  // two wraps of the age count, so every job is due. The first must time out
-  // within one unit and the others back to back, because the aborts run one
-  // at a time.
+  // turned on. Their ages then run from more than one unit past the limit to
+  // more than two wraps of the age count, so every job is due. The first must
+  // time out within one unit and the others back to back, because the aborts
+  // run one at a time.
   task automatic watchdog_enable(int unsigned limit);
     int unsigned     tags    [$];
     longint unsigned opened  [$];
@@ -929,8 +929,10 @@ module cl_tb_sched;
     widest = 0;
     foreach (finished[i]) begin
       longint unsigned start;
+      longint unsigned gap;
       start = (i == 0 || finished[i-1] < ready) ? ready : finished[i-1];
-      if (finished[i] > start && finished[i] - start > widest) widest = finished[i] - start;
+      gap   = finished[i] - ((i == 0) ? when : finished[i-1]);
+      if (gap > widest) widest = gap;
       check(finished[i] <= start + AbortCycles, $sformatf(
             "timeout %0d of %0d at %0d cycles after the watchdog came on, limit %0d units",
             i + 1,
@@ -940,8 +942,8 @@ module cl_tb_sched;
             ));
     end
     $display(
-        "tb_sched: limit %0d, %0d jobs timed out, the last %0d cycles after the watchdog came on",
-        limit, finished.size(), finished[finished.size()-1] - when);
+        "tb_sched: limit %0d, %0d jobs timed out, the last %0d cycles after the watchdog came on, at most %0d cycles after the one before",
+        limit, finished.size(), finished[finished.size()-1] - when, widest);
     set_watchdog(0, when);
   endtask
 
