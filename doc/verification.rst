@@ -1067,7 +1067,12 @@ request instead of after the reads, the proof of a search alone still
 passes, but the one behind another search fails because the search ahead
 answers with the wrong owner. A kill that misses RAM entry 63 of the
 request queue passes the proof at 2 entries but fails the one at 64 entries
-and its Verilator run.
+and its Verilator run. With the old flag left out of the watchdog's expiry,
+``fv_sched_age`` is no longer proven, because its induction step fails on the
+marking property. A wrap needs about 260 cycles at a 2-bit age, and a BMC of
+that copy to this depth was stopped at cycle 84 for time, so the proof has no
+trace of the fault. The ``watchdog_age`` test and the assertion
+``cl_sched_abort_due_expires`` both fail on it.
 
 The decode bank proof does not cover the request queues, which are proven
 on their own at 2 and 64 RAM entries, so that a queued decode reaches
