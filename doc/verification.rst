@@ -31,7 +31,8 @@ Testbenches
        errors that keep the other inputs idle, hold the sense, decode,
        valley search or completion port where a test stalls that unit and
        keep every other output ready, and acknowledge each abort two cycles
-       after it goes out
+       after it goes out. The watchdog is built with a 3-bit age of
+       256-cycle units, so its age count wraps every 2,048 cycles
    * - top level (``dv/tb/top``, ``make tb-top``)
      - cl_top
      - a channel sequencer model driven by the NAND model (per-die queues,
@@ -382,6 +383,21 @@ Tests
        low for the whole refill given in the interface's Reset section, and
        the descriptor must be taken in the next cycle, with ``idle_o`` high,
        and send its decode
+   * - scheduler ``watchdog_age``
+     - HARD jobs left waiting for their decode result. With ``WATCHDOG`` = 3
+       set first, every job must complete TIMEOUT after more than 3 units
+       and within 4 units and 96 cycles. Then, for limits of 1, 2 and 3, 16
+       jobs are started one unit apart with the watchdog off, so that when
+       it is turned on their ages run from more than one unit past the
+       limit to beyond two wraps of the age count. Every job must complete TIMEOUT
+       after more than the limit. Counted from one unit after the watchdog
+       came on, each completion must follow the one before within 32
+       cycles, because the aborts run one at a time. Without the old flag of
+       ``cl_sched_abort`` the test fails, because a job whose wrapped age is
+       at most the limit times out up to W + 1 units late. In every build
+       with assertions, ``cl_sched_abort`` also holds each check of a job
+       against a shadow of its age that cannot wrap
+       (``cl_sched_abort_due_expires`` and ``cl_sched_abort_expires_due``)
    * - model tests (``make model-test``)
      - CRC against zlib, encoder against the code script's codewords, LFSR
        matrices against the bit-serial recurrence, decoder cases, NAND
@@ -972,6 +988,16 @@ time.
        each unit acknowledges once; a job opens only when closed
      - k-induction, 10
      - 5 s
+   * - ``fv_sched_age``
+     - cl_sched_abort with its 64 jobs, a 3-bit age and 64-cycle units
+     - the watchdog marks a checked open job exactly when a shadow count of
+       its whole units since it opened, which cannot wrap, is above a
+       non-zero limit, so a job open past three wraps of the age count
+       still times out at its next check
+     - the limit is below half the age range (0 to 3), jobs open only when
+       closed and close at any time, and no abort is granted
+     - k-induction, 4
+     - 60 s
    * - ``fv_ldpc_ctrl``
      - cl_ldpc_ctrl at Z = 256, one lane group
      - after an abort no APP read for an edge, no Q FIFO read and no done,
@@ -1053,7 +1079,12 @@ request instead of after the reads, the proof of a search alone still
 passes, but the one behind another search fails because the search ahead
 answers with the wrong owner. A kill that misses RAM entry 63 of the
 request queue passes the proof at 2 entries but fails the one at 64 entries
-and its Verilator run.
+and its Verilator run. With the old flag left out of the watchdog's expiry,
+``fv_sched_age`` is no longer proven, because its induction step fails on the
+marking property. A wrap needs about 260 cycles at a 2-bit age, and a BMC of
+that copy to this depth was stopped at cycle 84 for time, so the proof has no
+trace of the fault. The ``watchdog_age`` test and the assertion
+``cl_sched_abort_due_expires`` both fail on it.
 
 The decode bank proof does not cover the request queues, which are proven
 on their own at 2 and 64 RAM entries, so that a queued decode reaches
