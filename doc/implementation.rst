@@ -71,8 +71,8 @@ paths of each unit.
      - 159.6
    * - cl_sched
      - 1
-     - 65,853
-     - 9,141
+     - 65,982
+     - 9,177
      - 8 fakeregfile_64x64
      - 88.1
    * - cl_xor
@@ -107,15 +107,18 @@ paths of each unit.
      - 1,271.7
    * - whole design
      - 
-     - 1,967,489
-     - 272,786
+     - 1,967,618
+     - 272,822
      - 792 (197,136 um2)
      - +141.5, no failing endpoint
 
 Every row comes from one ``make synth`` of the release tree, whose units were
 synthesized in three parallel groups (``SYN_UNITS`` with ``SYN_STEPS=synth``
 in ``syn/synth.sh``) and then timed by its ``chip`` and ``unit`` steps. Yosys
-took 42 minutes for cl_dmem, the longest unit. The worst path of the whole
+took 42 minutes for cl_dmem, the longest unit. After the watchdog's age flag
+went into cl_sched_abort, cl_sched was synthesized again and the whole design
+and cl_sched timed again (``SYN_UNITS=cl_sched SYN_STEPS="synth chip unit"``
+beside the other units' netlists). The worst path of the whole
 design lies inside cl_soft, from one slot word register to another. The worst
 paths of cl_regs, cl_sense, cl_sched, cl_xor and cl_soft alone end at or start
 from a port (``log_valid_i`` to ``log_ready_o``, ``hist_upd_i`` to
@@ -621,7 +624,7 @@ through the flow's synthesis on an earlier tree, with
      - earlier
    * - cl_sched
      - ``cl_sched_queues`` and ``cl_sched_abort``, and the whole unit, Z = 512
-     - 21,739, 16,324 and 65,853 (the last from ``make synth``)
+     - 21,739, 16,324 and 65,982 (the last from ``make synth``)
      - 0, 0 and 8
      - nothing
      - earlier, and release for the whole unit
