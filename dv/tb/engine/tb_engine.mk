@@ -27,8 +27,10 @@ TB_ENGINE_C := $(abspath $(CL_MODEL_SRCS))
 
 TB_ENGINE_CFLAGS := -DCL_Z=$(TB_ENGINE_Z) -I$(abspath dv/model)
 # The run-once code (constructors, reset) is compiled without optimization,
-# because an optimizing build of it costs minutes and saves nothing
-TB_ENGINE_OPT_FAST ?= -O2
+# because an optimizing build of it costs minutes and saves nothing. The rest
+# is compiled at -O1, because at -O2 the Z = 512 build takes half as long
+# again and its CI runs are no faster.
+TB_ENGINE_OPT_FAST ?= -O1
 TB_ENGINE_OPT_SLOW ?= -O0
 
 TB_ENGINE_VFLAGS := --binary --timing --assert -Wall --timescale 1ns/100ps \
