@@ -837,10 +837,39 @@ Moving the engine's directed runs to a Z = 256 build was measured and would
 cost 64 s more than it saves (275 s to build against 210 s saved on the
 runs), so they stay at Z = 512.
 
-The parts below come from one ``make -j4 ci`` of the same lists from a clean
-build folder, without ccache, on the same shared machine, on a tree from
-just before the release register was added. That run took 5,226 s of CPU
-time.
+After the release run the C++ of the Z = 512 engine testbench went from
+``-O2`` to ``-O1``. We built both levels from an empty build folder without
+ccache and ran the whole engine list on each, one after the other, with
+``nice -n 10`` and ``make -j2``. Layouts and other builds kept the load
+average of the 8-core machine between about 9 and 21 during both, which
+inflates the figures (the before column is higher than the same stage in the
+release run), so only the difference within the row should be read. Every
+run wrote the same log at both levels apart from the simulator's own time
+report, and that includes the cycle counts of the ``perf`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - before
+     - after
+     - change
+     - make target
+   * - Z = 512 engine build and its 12 runs
+     - 694 s and 894 s (1,588 s)
+     - 460 s and 773 s (1,233 s)
+     - testbench C++ at ``-O1`` instead of ``-O2``
+     - ``make tb-engine``
+
+At ``-O1`` the runs were not slower than at ``-O2`` on this machine (the
+``random:1`` run took 175 s against 198 s), so the lower level saves the
+build time and costs nothing at run time. Compiling the two proof harness
+simulations (``make formal-sim formal-sim-block``) at ``-O0`` was measured
+twice and gave 66 s against 58 s and then 51 s against 55 s, which is no
+saving, so they keep Verilator's default level.
+
+The parts below come from the build and run time files of the release run
+in the first table (4 cores, ccache). The last row is the rest of its total.
 
 .. list-table::
    :header-rows: 1
@@ -849,31 +878,51 @@ time.
      - CPU time
      - make target
    * - Z = 512 top-level build and its 7 runs
-     - 433 s and 416 s
+     - 607 s and 541 s
      - ``make tb-top-ci``
-   * - coverage build and its 12 runs, 4 of them runs of the CI list
-     - 307 s and 437 s
+   * - coverage build and its 12 runs, 5 of them runs of the CI list
+     - 412 s and 617 s
      - ``make coverage``
-   * - the other 17 Z = 256 runs of the CI list, on the coverage build
-     - 288 s
+   * - the other 18 Z = 256 runs of the CI list, on the coverage build
+     - 412 s
      - ``make tb-top-ci``
-   * - Z = 512 engine build and its 12 runs
-     - 434 s and 596 s
+   * - Z = 512 engine build and its 12 runs, at ``-O2``
+     - 579 s and 750 s
      - ``make tb-engine``
-   * - builds without XOR and without history at Z = 256, and their runs
-     - 516 s and 70 s
+   * - builds without XOR and without history at Z = 256, and their 8 runs
+     - 542 s and 138 s
      - ``make tb-top-reduced``
-   * - cl_vref and cl_xor testbench builds
-     - 154 s
-     - ``make tb-vref``, ``make tb-xor``
-   * - planted-fault stage, its builds and its runs
-     - 542 s and about 218 s
+   * - planted-fault builds of the top-level and engine testbenches
+     - 515 s
      - ``make mutants``
-   * - lint, elaboration, proofs, code table check, model tests and the
-       scheduler testbench
-     - about 815 s
-     - ``make lint``, ``make elab``, ``make formal``, ``make code-check``,
-       ``make model-test``, ``make tb-sched``
+   * - elaboration in Yosys (218 s of it in ``check``)
+     - 391 s
+     - ``make elab``
+   * - Verilator lint of the three builds, as Verilator reports it
+     - 142 s
+     - ``make lint-verilator``
+   * - cl_vref and cl_xor testbench builds
+     - 99 s
+     - ``make tb-vref``, ``make tb-xor``
+   * - the rest: slang lint, proofs, code table check, model tests, unit
+       testbench runs, the scheduler testbench and the planted-fault runs
+     - about 720 s
+     - ``make lint-slang``, ``make formal``, ``make code-check``,
+       ``make model-test``, ``make tb-sched``, ``make mutants``
+
+Taking the engine saving (22% of that stage) off the release run gives an
+estimate of about 6,170 s (103 minutes) for ``.ci/run`` on the same
+machine. This is an estimate only, because the whole of ``make ci`` has not
+been run since the change. It is still over the 75 minutes. Two further
+level changes were not measured, because the machine was too loaded to
+finish them: the Z = 512 top-level build at ``-Og`` instead of ``-O1``
+(a cheaper build against slower runs) and the coverage build at another
+level.
+
+ccache counted every compiler call of the release run as cacheable, and 54
+of the 315 hit. A hit needs the same file compiled with the same flags, and
+the generated code of every build differs, so in ``make ci`` only the
+Verilator runtime and the C model sources can hit.
 
 Planted-fault stage
 -------------------
