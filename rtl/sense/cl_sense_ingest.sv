@@ -549,7 +549,6 @@ module cl_sense_ingest
   `CL_ASSERT(cl_sense_ingest_burst_length, open_burst |-> (burst_beats != '0))
 
   // Write bookkeeping
-  `CL_ASSERT(cl_sense_ingest_credit_no_underflow, data_fire |-> (credit_q != '0))
   `CL_ASSERT(cl_sense_ingest_credit_no_overflow,
              request_fire |-> ((32'(credit_q) + 32'(wr_req_o.beats)) < (1 << CreditBits)))
   `CL_ASSERT(cl_sense_ingest_log_room, log_push |-> log_push_ready)
@@ -579,6 +578,23 @@ module cl_sense_ingest
   // verilog_format: on
 
 `ifndef CL_NO_ASSERT
+  // Beats of taken write requests not yet sent. We count them from the write
+  // client handshakes rather than read credit_q, because credit_q also gates
+  // the data and so cannot check itself.
+  logic [CreditBits-1:0] owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + ((wr_req_valid_o && wr_req_ready_i) ? wr_req_o.beats : '0)
+          - CreditBits'(wr_data_valid_o && wr_data_ready_i);
+    end
+  end
+
+  `CL_ASSERT(cl_sense_ingest_credit_no_underflow,
+             (wr_data_valid_o && wr_data_ready_i) |-> (owed_q != '0))
+
   // Bursts taken by the write client and not yet answered
   logic [CreditBits-1:0] unanswered_q;
 
