@@ -561,6 +561,12 @@ module cl_xor
     end
   end
 
+  logic [Accs-1:0] abort_owner_held;
+
+  for (genvar a = 0; a < Accs; a++) begin : g_abort_owner
+    assign abort_owner_held[a] = held[a] && (owner_q[a] == abort_owner_q);
+  end
+
   logic beat_checked;
   logic beat_in_order;
   logic beat_owner_known;
@@ -586,6 +592,7 @@ module cl_xor
              (xor_beat_valid_i && in_push.counted) |-> beat_before_rebuild)
   `CL_ASSERT(cl_xor_rebuild_column_order,
              (rebuild_valid_o && rebuild_ready_i && !rebuild_beat_o.last) |=> rebuild_next_column)
+  `CL_ASSERT(cl_xor_abort_ack_freed, abort_ack_o |-> (abort_owner_held == '0))
 `endif
 
   `CL_ASSERT_KNOWN(cl_xor_handshakes_known, {xor_cmd_valid_i, xor_evt_ready_i, xor_beat_valid_i,
@@ -601,11 +608,6 @@ module cl_xor
              (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))
   `CL_ASSERT(cl_xor_abort_one_at_a_time, abort_i.valid |-> !abort_pending_q)
   `CL_ASSERT(cl_xor_abort_ack_once, abort_ack_o |=> !abort_ack_o)
-  // verilog_format: off
-  `CL_ASSERT(cl_xor_abort_ack_freed,
-             abort_ack_o |-> !((held[0] && (owner_q[0] == abort_owner_q))
-                               || (held[1] && (owner_q[1] == abort_owner_q))))
-  // verilog_format: on
   `CL_ASSERT(cl_xor_in_count_range,
              (in_count_q[0] <= InCountBits'(InDepth)) && (in_count_q[1] <= InCountBits'(InDepth)))
 
