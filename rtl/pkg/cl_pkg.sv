@@ -270,6 +270,29 @@ package cl_pkg;
 
   typedef logic [CL_AXI_DATA_BITS-1:0] cl_beat_t;
 
+  // Lanes of a beat in cl_soft. A layout build with fewer than
+  // CL_AXI_DATA_BITS lanes keeps the low lanes of each half beat, so both
+  // sense beats of a word still reach the slots. Lanes sit at the low end of a
+  // beat-wide vector, and the caller keeps its own number of them.
+  function automatic int unsigned cl_lane_bit(int unsigned lanes, int unsigned lane);
+    return (lane < lanes / 2) ? lane : CL_AXI_DATA_BITS / 2 + lane - lanes / 2;
+  endfunction
+
+  function automatic cl_beat_t cl_lanes_of_beat(int unsigned lanes, cl_beat_t beat);
+    cl_beat_t kept;
+    kept = '0;
+    for (int unsigned k = 0; k < lanes; k++) kept[k] = beat[cl_lane_bit(lanes, k)];
+    return kept;
+  endfunction
+
+  // Dropped lanes read as zero
+  function automatic cl_beat_t cl_beat_of_lanes(int unsigned lanes, cl_beat_t kept);
+    cl_beat_t beat;
+    beat = '0;
+    for (int unsigned k = 0; k < lanes; k++) beat[cl_lane_bit(lanes, k)] = kept[k];
+    return beat;
+  endfunction
+
   typedef struct packed {
     logic [CL_AXI_ADDR_BITS-1:0]      addr;
     logic [CL_AXI_REQ_BEATS_BITS-1:0] beats;

@@ -68,26 +68,10 @@ module cl_soft
   localparam int unsigned SlotWordBits = $clog2(CL_CW_BEATS + 1);
   localparam int unsigned SlotAddrBits = $clog2(CL_CW_BEATS);
   localparam int unsigned Choices = 1 << (CL_SOFT_INDEX_BITS + 1);
-  localparam int unsigned HalfLanes = LANES / 2;
-  localparam int unsigned HalfBeat = CL_AXI_DATA_BITS / 2;
 
-  // Three planes of one word: h, w1, w2. A layout build with fewer than
-  // CL_AXI_DATA_BITS lanes keeps the low lanes of each half beat.
+  // Three planes of one word: h, w1, w2
   typedef logic [LANES-1:0] lanes_t;
   typedef lanes_t [CL_SOFT_PLANES-1:0] planes_t;
-
-  // Lanes of a beat, and a beat from lanes with zero in the lanes dropped
-  function automatic lanes_t lanes_of_beat(cl_beat_t beat);
-    return {beat[HalfBeat+:HalfLanes], beat[0+:HalfLanes]};
-  endfunction
-
-  function automatic cl_beat_t beat_of_lanes(lanes_t lanes);
-    cl_beat_t beat;
-    beat = '0;
-    beat[0+:HalfLanes] = lanes[0+:HalfLanes];
-    beat[HalfBeat+:HalfLanes] = lanes[HalfLanes+:HalfLanes];
-    return beat;
-  endfunction
 
   // Planes a soft load needs, bit r - 1 for soft role r
   function automatic cl_soft_valid_t needed_senses(cl_llr_mode_e mode);
@@ -263,7 +247,7 @@ module cl_soft
       beat_raw[2] = head_use_w2 ? slot_fifo_planes[2] : '0;
     end else begin
       beat_raw = '0;
-      beat_raw[0] = lanes_of_beat(rd_data_i);
+      beat_raw[0] = lanes_t'(cl_lanes_of_beat(LANES, rd_data_i));
     end
   end
 
@@ -300,7 +284,7 @@ module cl_soft
       .beat_first_i   (beat_first),
       .beat_last_i    (beat_last),
       .beat_start_i   (head_start),
-      .beat_raw_i     (beat_of_lanes(beat_raw[0])),
+      .beat_raw_i     (cl_beat_of_lanes(LANES, cl_beat_t'(beat_raw[0]))),
       .keystream_o    (keystream),
       .count_valid_o  (count_valid),
       .zero_count_o   (zero_count)
@@ -406,5 +390,7 @@ module cl_soft
   `CL_ASSERT(cl_soft_done_room, count_valid |-> done_push_ready)
   `CL_ASSERT(cl_soft_done_after_columns, count_valid |-> finish_pending_q)
   `CL_ASSERT(cl_soft_outstanding_range, outstanding_q <= OutstandingBits'(DoneDepth))
+  `CL_ASSERT_INIT(cl_soft_lanes,
+                  (LANES >= 2) && (LANES <= CL_AXI_DATA_BITS) && (2 * (LANES / 2) == LANES))
 
 endmodule

@@ -42,14 +42,6 @@ module cl_soft_map
   localparam int unsigned PartBits = (BeatsPerColumn > 1) ? PartShift : 1;
   localparam int unsigned BeatLlrBits = CL_AXI_DATA_BITS * CL_LLR_BITS;
   localparam cl_llr_t LlrPinned = cl_llr_t'(CL_LLR_MAX);
-  localparam int unsigned HalfLanes = LANES / 2;
-  localparam int unsigned HalfBeat = CL_AXI_DATA_BITS / 2;
-
-  // Beat bit of each lane. A layout build with fewer than CL_AXI_DATA_BITS
-  // lanes maps the low lanes of each half beat and writes zero LLRs elsewhere.
-  function automatic int unsigned lane_bit(int unsigned lane);
-    return (lane < HalfLanes) ? lane : HalfBeat + lane - HalfLanes;
-  endfunction
 
   // Shortened bits of one beat of the CRC column
   function automatic cl_beat_t shortened_mask(int unsigned part);
@@ -106,7 +98,8 @@ module cl_soft_map
   assign map_mem_error_o = map_mem_error_q;
   assign map_bank_o = map_bank_q;
 
-  // Stage 2: LLR mapping into the column register
+  // Stage 2: LLR mapping into the column register. Beat bits without a lane
+  // get zero LLRs.
   cl_beat_t                         pinned;
   logic           [BeatLlrBits-1:0] beat_llr;
   logic                             bank_wr_valid_q;
@@ -121,8 +114,9 @@ module cl_soft_map
     end
     beat_llr = '0;
     for (int unsigned k = 0; k < LANES; k++) begin
-      beat_llr[lane_bit(k)*CL_LLR_BITS+:CL_LLR_BITS] = pinned[lane_bit(k)] ? LlrPinned :
-          map_llr_q[{map_raw_q[0][k], map_raw_q[1][k], map_raw_q[2][k], keystream_i[lane_bit(k)]}];
+      automatic int unsigned beat_bit = cl_lane_bit(LANES, k);
+      beat_llr[beat_bit*CL_LLR_BITS+:CL_LLR_BITS] = pinned[beat_bit] ? LlrPinned :
+          map_llr_q[{map_raw_q[0][k], map_raw_q[1][k], map_raw_q[2][k], keystream_i[beat_bit]}];
     end
   end
 
@@ -152,8 +146,6 @@ module cl_soft_map
   `CL_ASSERT(cl_soft_map_last_ends_column,
              (map_valid_q && map_last_q) |-> (map_part == PartBits'(BeatsPerColumn - 1)))
   `CL_ASSERT_INIT(cl_soft_column_beats, BeatsPerColumn * CL_AXI_DATA_BITS == CL_Z)
-  `CL_ASSERT_INIT(cl_soft_map_lanes,
-                  (LANES >= 2) && (LANES <= CL_AXI_DATA_BITS) && (2 * HalfLanes == LANES))
   `CL_ASSERT_INIT(cl_soft_map_choices, Choices == (1 << (CL_SOFT_PLANES + 1)))
 
 endmodule

@@ -51,7 +51,6 @@ module cl_soft_slots
   localparam int unsigned Planes = CL_SOFT_PLANES;
   localparam int unsigned Senses = CL_SOFT_SENSES;
   localparam int unsigned HalfBits = CL_SENSE_DATA_BITS;
-  localparam int unsigned HalfLanes = LANES / 2;
   localparam int unsigned PlaneBits = $clog2(Planes);
   localparam int unsigned SenseBits = $clog2(Senses);
   localparam int unsigned Latency = 2;
@@ -60,8 +59,7 @@ module cl_soft_slots
   typedef logic [SenseBits-1:0] sense_t;
   typedef logic [WordBits-1:0] word_t;
 
-  // Bits of a word that the RAMs keep. A layout build with fewer than
-  // CL_AXI_DATA_BITS lanes keeps the low lanes of each tap beat.
+  // Bits of a word that the RAMs keep
   typedef logic [LANES-1:0] lanes_t;
 
   // Slot of the planes. A layout build with fewer than CL_SOFT_SLOTS slots
@@ -79,27 +77,27 @@ module cl_soft_slots
   } word_entry_t;
 
   // Ownership and per-sense state
-  logic           [    Slots-1:0] claimed_q;
-  cl_jobref_t     [    Slots-1:0] owner_q;
-  cl_soft_valid_t [    Slots-1:0] valid_q;
-  cl_soft_valid_t [    Slots-1:0] begun_q;
+  logic           [   Slots-1:0] claimed_q;
+  cl_jobref_t     [   Slots-1:0] owner_q;
+  cl_soft_valid_t [   Slots-1:0] valid_q;
+  cl_soft_valid_t [   Slots-1:0] begun_q;
 
   // Tap decode
-  slot_index_t                    tap_slot;
-  sense_t                         tap_sense;
-  sense_t                         tap_partner;
-  plane_t                         tap_plane;
-  word_t                          tap_word;
-  logic                           tap_odd;
-  logic                           tap_soft;
-  logic                           tap_owned;
-  logic                           tap_fire;
-  logic                           tap_data;
-  logic                           tap_end_good;
-  logic                           tap_pair;
-  logic                           tap_read;
-  logic                           expect_odd_q;
-  logic           [HalfLanes-1:0] low_q;
+  slot_index_t                   tap_slot;
+  sense_t                        tap_sense;
+  sense_t                        tap_partner;
+  plane_t                        tap_plane;
+  word_t                         tap_word;
+  logic                          tap_odd;
+  logic                          tap_soft;
+  logic                          tap_owned;
+  logic                          tap_fire;
+  logic                          tap_data;
+  logic                          tap_end_good;
+  logic                          tap_pair;
+  logic                          tap_read;
+  logic                          expect_odd_q;
+  logic           [HalfBits-1:0] low_q;
 
   assign tap_slot = slot_index_t'(tap_i.soft_slot);
   assign tap_soft = (tap_i.role >= CL_ROLE_SOFT_BASE)
@@ -199,14 +197,14 @@ module cl_soft_slots
   end
 
   always_ff @(posedge clk_i) begin
-    if (tap_data && !tap_odd) low_q <= tap_i.data[HalfLanes-1:0];
+    if (tap_data && !tap_odd) low_q <= tap_i.data;
     if (tap_pair) begin
       s1_q.slot  <= tap_slot;
       s1_q.plane <= tap_plane;
       s1_q.word  <= tap_word;
       s1_q.owner <= tap_i.owner;
       s1_q.merge <= tap_merge;
-      s1_q.data  <= {tap_i.data[HalfLanes-1:0], low_q};
+      s1_q.data  <= lanes_t'(cl_lanes_of_beat(LANES, {tap_i.data, low_q}));
     end
     if (s1_valid_q) s2_q <= s1_q;
   end
@@ -417,8 +415,6 @@ module cl_soft_slots
   `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
   `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
   `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
-  `CL_ASSERT_INIT(cl_soft_slots_lanes,
-                  (LANES >= 2) && (LANES <= CL_AXI_DATA_BITS) && (2 * HalfLanes == LANES))
   `CL_ASSERT_INIT(cl_soft_slots_count,
                   (Slots >= 2) && (Slots <= CL_SOFT_SLOTS) && ((1 << SlotBits) == Slots))
 
