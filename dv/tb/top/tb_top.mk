@@ -99,6 +99,44 @@ TB_TOP_OPTION_TESTS := smoke:1 hard_retry:1 retry_exhausted:1 errors:1
 tb-top-extra:
 	$(MAKE) --no-print-directory tb-top TB_TOP_TESTS="$(TB_TOP_EXTRA_TESTS)"
 
+# Seed sweep of the random and stress tests, outside CI. Every run goes even
+# when another fails, and a table of all of them follows. Runs with
+# TB_TOP_ARGS (+jobs=400, say) get a folder of their own.
+SEEDS ?= 2 3 4 5 6 7 8
+TB_TOP_SEEDS_Z ?= 256
+# Longest first, for make -j
+TB_TOP_SEEDS_TESTS ?= random random_stops watchdog storm valley xor abort_erased ring_full \
+  abort_edges reset_edges soft_slots reset_mid abort_reuse abort_slots soft_errors erased \
+  status_counts
+TB_TOP_SEEDS_RUNS = $(foreach t,$(TB_TOP_SEEDS_TESTS),$(addprefix $(t):,$(SEEDS)))
+tb_top_empty :=
+tb_top_space := $(tb_top_empty) $(tb_top_empty)
+TB_TOP_SEEDS_NAME = seeds$(subst =,,$(subst $(tb_top_space),,$(subst +,_,$(strip $(TB_TOP_ARGS)))))
+TB_TOP_SEEDS_VARS = TB_TOP_Z=$(TB_TOP_SEEDS_Z) TB_TOP_RUN_NAME=$(TB_TOP_SEEDS_NAME) \
+  TB_TOP_TESTS="$(TB_TOP_SEEDS_RUNS)"
+
+.PHONY: tb-top-seeds tb-top-seeds-table
+
+tb-top-seeds:
+	@$(MAKE) --no-print-directory -k tb-top $(TB_TOP_SEEDS_VARS); status=$$?; \
+	$(MAKE) --no-print-directory tb-top-seeds-table $(TB_TOP_SEEDS_VARS); exit $$status
+
+# One line per run from its log and stamp
+tb-top-seeds-table:
+	@printf '%-16s %4s  %-8s %11s %9s %8s %6s %10s %10s\n' test seed result completions bit-exact \
+	  checks failed cycles budget
+	@for run in $(TB_TOP_TESTS); do \
+	  test=$${run%:*}; seed=$${run##*:}; stem=$(TB_TOP_RUN_DIR)/$${test}_$$seed; \
+	  if [ -f $$stem.pass ]; then result=$$(cut -c1-8 $$stem.pass); \
+	  elif [ -f $$stem.log ]; then result=failed; else result="not run"; fi; \
+	  set -- $$( { [ -f $$stem.log ] && cat $$stem.log; } | awk -v head="$$test seed $$seed:" \
+	    'BEGIN { c = b = p = f = y = g = "-" } \
+	     /^summary: .* completions read/ { c = $$5 } /^bit-exact:/ { b = $$2 } \
+	     index($$0, head) == 1 && / passed, .* failed$$/ { p = $$(NF - 3); f = $$(NF - 1) } \
+	     /^cycles: / { y = $$2; g = $$NF } END { print c, b, p, f, y, g }'); \
+	  printf '%-16s %4s  %-8s %11s %9s %8s %6s %10s %10s\n' $$test $$seed "$$result" "$$@"; \
+	done
+
 # One target per build, so that make -j builds them side by side
 tb-top-options: $(addprefix tb-top-option-,$(TB_TOP_OPTION_BUILDS))
 
@@ -156,11 +194,14 @@ define tb_top_summary
   print "$(1) total" out }'
 endef
 
-# One stamp per run so make -j runs them side by side
-TB_TOP_STAMPS := $(foreach t,$(TB_TOP_TESTS),$(TB_TOP_OUT)/run/$(subst :,_,$(t)).pass)
+# One stamp per run so make -j runs them side by side. Runs with other
+# arguments take their own folder (TB_TOP_RUN_NAME), so no stamp stands for them.
+TB_TOP_RUN_NAME ?= run
+TB_TOP_RUN_DIR = $(TB_TOP_OUT)/$(TB_TOP_RUN_NAME)
+TB_TOP_STAMPS := $(foreach t,$(TB_TOP_TESTS),$(TB_TOP_RUN_DIR)/$(subst :,_,$(t)).pass)
 
 tb-top: $(TB_TOP_STAMPS)
 	$(call tb_top_summary,tb-top,$(TB_TOP_STAMPS))
 
-$(TB_TOP_OUT)/run/%.pass: $(TB_TOP_BIN)
+$(TB_TOP_RUN_DIR)/%.pass: $(TB_TOP_BIN)
 	$(call tb_top_run,$(TB_TOP_BIN))

@@ -118,6 +118,7 @@ at a reduced size or as sub-modules, as listed in `pnr/units.txt`.
 | `make tb-top` | the whole top-level CI list at `TB_TOP_Z` (512 unless given; `TB_TOP_MACROS=1` puts the RAM wrappers on the ASAP7 macro models) |
 | `make tb-top-reduced`, `make tb-top-options` | short top-level runs of the builds without XOR and without history at Z = 256, at `-Og` or at `TB_TOP_OPT_FAST` |
 | `make tb-top-extra` | top-level runs kept out of CI for time |
+| `make tb-top-seeds` | the random and stress tests of the top level with the seeds in `SEEDS` (2 to 8 unless given) at Z = 256, every run to the end and a table of results |
 | `make perf-soft`, `make perf-hard` | C-model decoding performance on 10,000 codewords |
 | `make formal`, `make fv-vref` | SymbiYosys proofs and the same properties as assertions in two Verilator runs (CI), and the valley search proofs alone |
 | `make coverage` | line, branch and cover point coverage at Z = 256, failing on a short figure or a missed cover point (CI) |
