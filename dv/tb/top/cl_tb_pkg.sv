@@ -563,6 +563,9 @@ package cl_tb_pkg;
     int                     mem_target;
     // Memory of a second double-bit flip of the random mix in the same decode, or -1
     int                     mem_target2;
+    // Memories of every open flip that explains the job's restarts as well as the one taken,
+    // when they are not all the same memory
+    bit              [ 7:0] mem_choices;
     int                     abort_at;
     int                     abort_index;
     int                     abort_status;
@@ -629,6 +632,7 @@ package cl_tb_pkg;
       mem_stop_iterations = 0;
       mem_target = 0;
       mem_target2 = -1;
+      mem_choices = '0;
       abort_at = 0;
       abort_index = 0;
       abort_status = 0;

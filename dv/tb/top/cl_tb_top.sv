@@ -375,6 +375,9 @@ module cl_tb_top;
   int                               expect_mem_corrected            [      CL_MEMS];
   int                               expect_mem_uncorrected          [      CL_MEMS];
   int                               expect_mem_uncorrected_slack    [      CL_MEMS];
+  // Double-bit errors of jobs whose flip could lie in more than one memory, checked
+  // against the sum over all memories
+  int                               expect_mem_uncorrected_shared;
   bit                               log_internal_free = 1'b0;
   // Error log entries popped by a test while jobs ran, by code
   int                               log_popped                      [           16];
@@ -1382,6 +1385,7 @@ module cl_tb_top;
       expect_mem_uncorrected[i] = 0;
       expect_mem_uncorrected_slack[i] = 0;
     end
+    expect_mem_uncorrected_shared = 0;
     doubles_open.delete();
     doubles_taken = 0;
     doubles_found = 0;
@@ -1797,14 +1801,32 @@ module cl_tb_top;
   // model. Two flips can meet in one decode when it runs long, for example near the end of a
   // run with few jobs left. A stopped attempt ran an unknown number of iterations, up to the
   // limit.
+  //
+  // Flips in different memories can explain the same completion, because the model only
+  // knows a decode memory from the output buffer. Every choice is tried, a decode memory is
+  // taken ahead of the output buffer since its iteration range holds the other's, and when
+  // the choices differ in memory the count is checked over all memories, not in one.
   task automatic match_double(tb_job job, cl_cpl_t cpl);
     /* verilator no_inline_task */
     int saved[RES_FIELDS];
     int decodes;
     int extra;
+    int found;
+    int chosen_first;
+    int chosen_second;
+    int chosen_decode;
+    bit chosen_out;
+    bit [7:0] memories;
+    bit [7:0] chosen_memories;
     saved   = job.result;
     decodes = saved[RES_DECODES];
     extra   = int'(cpl.restarts) - saved[RES_RESTARTS];
+    found = 0;
+    memories = '0;
+    chosen_first = 0;
+    chosen_second = 0;
+    chosen_decode = 0;
+    chosen_out = 1'b0;
     /* verilator unroll_disable */
     for (int first = 0; first < doubles_open.size(); first++) begin
       /* verilator unroll_disable */
@@ -1818,8 +1840,6 @@ module cl_tb_top;
           job.mem_kind = all_out ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
           job.mem_decode = d;
           job.mem_stop_iterations = 0;
-          job.mem_target = doubles_open[first];
-          job.mem_target2 = (extra == 2) ? doubles_open[second] : -1;
           job.abort_at = ABORT_NONE;
           expect_job(job);
           if (int'(cpl.status) == job.result[RES_STATUS] &&
@@ -1828,20 +1848,42 @@ module cl_tb_top;
               int'(cpl.restarts) == job.result[RES_RESTARTS] &&
               int'(cpl.iterations) == job.result[RES_ITERATIONS] &&
               int'(cpl.corrected_bits) == job.result[RES_CORRECTED]) begin
-            job.total_slack = all_out ? 0 : extra * cfg_iter_limit;
-            tb_note($sformatf("%s took %0d double-bit flips (memories %0d and %0d) at decode %0d", job.describe(),
-                              extra, job.mem_target, job.mem_target2, d));
-            if (extra == 2) doubles_open.delete(second);
-            doubles_open.delete(first);
-            doubles_found += extra;
-            return;
+            memories[doubles_open[first]] = 1'b1;
+            memories[doubles_open[second]] = 1'b1;
+            if (found == 0 || (chosen_out && !all_out)) begin
+              chosen_first = first;
+              chosen_second = second;
+              chosen_decode = d;
+              chosen_out = all_out;
+            end
+            found++;
+            break;
           end
         end
       end
     end
-    job.mem_events = 0;
-    job.mem_target2 = -1;
-    job.result = saved;
+    if (found == 0) begin
+      job.mem_events = 0;
+      job.mem_target2 = -1;
+      job.result = saved;
+      return;
+    end
+    // The model runs once more with the choice, so the payload and sense lists are its own
+    job.mem_kind = chosen_out ? MEM_FAULT_OUT : MEM_FAULT_DECODE;
+    job.mem_decode = chosen_decode;
+    job.mem_target = doubles_open[chosen_first];
+    job.mem_target2 = (extra == 2) ? doubles_open[chosen_second] : -1;
+    expect_job(job);
+    job.total_slack = chosen_out ? 0 : extra * cfg_iter_limit;
+    chosen_memories = '0;
+    chosen_memories[job.mem_target] = 1'b1;
+    if (extra == 2) chosen_memories[job.mem_target2] = 1'b1;
+    if (memories != chosen_memories) job.mem_choices = memories;
+    tb_note($sformatf("%s took %0d double-bit flips (memories %0d and %0d) at decode %0d, memories %b possible",
+                      job.describe(), extra, job.mem_target, job.mem_target2, chosen_decode, memories));
+    if (extra == 2) doubles_open.delete(chosen_second);
+    doubles_open.delete(chosen_first);
+    doubles_found += extra;
   endtask
 
   // Completion checks
@@ -1993,7 +2035,7 @@ module cl_tb_top;
           }
       ));
       // A readout stopped by a double-bit error rewrites the payload after its restart
-      if (job.mem_events != 0 && job.mem_kind == MEM_FAULT_OUT)
+      if (job.mem_events != 0 && (job.mem_kind == MEM_FAULT_OUT || job.mem_choices[CL_MEM_OUT]))
         void'(tb_check(
             job.out_beats >= CL_PAYLOAD_BEATS,
             $sformatf(
@@ -2030,7 +2072,11 @@ module cl_tb_top;
       expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
     end
     expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
-    if (job.mem_target2 >= 0) begin
+    if (job.mem_choices != 0) begin
+      expect_mem_uncorrected_shared += job.result[RES_MEM_UNCORRECTED];
+      foreach (expect_mem_uncorrected_slack[m])
+      if (job.mem_choices[m]) expect_mem_uncorrected_slack[m] += 2 * job.result[RES_MEM_UNCORRECTED];
+    end else if (job.mem_target2 >= 0) begin
       expect_mem_uncorrected[job.mem_target%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] / 2;
       expect_mem_uncorrected[job.mem_target2%CL_MEMS] += job.result[RES_MEM_UNCORRECTED] - job.result[RES_MEM_UNCORRECTED] / 2;
     end else begin
@@ -2052,7 +2098,9 @@ module cl_tb_top;
     if (job.result[RES_STATUS] == int'(CL_STATUS_ERASED)) expect_log[CL_LOG_ERASED]++;
     if (job.result[RES_STATUS] == int'(CL_STATUS_BAD_DESCRIPTOR))
       expect_log[CL_LOG_BAD_DESCRIPTOR]++;
-    if (job.result[RES_HISTORY_WRITE] != 0 && CL_HISTORY_EN)
+    // Only a DELIVERED completion writes the entry back. A stopped job of random_stops
+    // carries the model's whole run here, which may have delivered.
+    if (job.result[RES_HISTORY_WRITE] != 0 && CL_HISTORY_EN && cpl.status == CL_STATUS_DELIVERED)
       history_shadow[job.group_slot] = job.result[RES_HISTORY_ENTRY];
 
     live_by_tag.delete(int'(job.tag));
@@ -2358,6 +2406,8 @@ module cl_tb_top;
   task automatic check_job_counters();
     /* verilator no_inline_task */
     logic [31:0] value;
+    int uncorrected_seen;
+    int uncorrected_expected;
     reg_read(REG_TIMEOUTS, value);
     void'(tb_check_eq(value, expect_timeouts, "TIMEOUTS"));
     reg_read(REG_ABORTS, value);
@@ -2371,6 +2421,8 @@ module cl_tb_top;
       reg_read(REG_DELIVERED_STEP + 16'(4 * s), value);
       void'(tb_check_eq(value, expect_delivered_step[s], $sformatf("DELIVERED_STEP %0d", s)));
     end
+    uncorrected_seen = 0;
+    uncorrected_expected = 0;
     /* verilator unroll_disable */
     for (int m = 0; m < int'(CL_MEMS); m++) begin
       // One flipped bit is counted each time its word is read before it is rewritten
@@ -2387,6 +2439,7 @@ module cl_tb_top;
       ));
       // A double-bit APP error found by the check sweep may be read twice
       reg_read(REG_MEM_UNCORRECTED + 16'(4 * m), value);
+      tb_note($sformatf("MEM_UNCORRECTED %0d: %0d", m, value));
       void'(tb_check(
           int'(value) >= expect_mem_uncorrected[m] &&
               int'(value) <= 2 * expect_mem_uncorrected[m] + expect_mem_uncorrected_slack[m],
@@ -2397,7 +2450,17 @@ module cl_tb_top;
               expect_mem_uncorrected[m],
               2 * expect_mem_uncorrected[m] + expect_mem_uncorrected_slack[m])
       ));
+      uncorrected_seen += int'(value);
+      uncorrected_expected += expect_mem_uncorrected[m];
     end
+    if (expect_mem_uncorrected_shared != 0)
+      void'(tb_check(
+          uncorrected_seen >= uncorrected_expected + expect_mem_uncorrected_shared,
+          $sformatf(
+              "MEM_UNCORRECTED over all memories: %0d, expected at least %0d",
+              uncorrected_seen,
+              uncorrected_expected + expect_mem_uncorrected_shared)
+      ));
   endtask
 
   // Test bodies
