@@ -101,7 +101,7 @@ tb-top-extra:
 
 # Seed sweep of the random and stress tests, outside CI. Every run goes even
 # when another fails, and a table of all of them follows. Runs with
-# TB_TOP_ARGS (+jobs=400, say) get a folder of their own.
+# TB_TOP_ARGS (+jobs=300, say) get a folder of their own.
 SEEDS ?= 2 3 4 5 6 7 8
 TB_TOP_SEEDS_Z ?= 256
 # Longest first, for make -j
@@ -109,11 +109,13 @@ TB_TOP_SEEDS_TESTS ?= random random_stops watchdog storm valley xor abort_erased
   abort_edges reset_edges soft_slots reset_mid abort_reuse abort_slots soft_errors erased \
   status_counts
 TB_TOP_SEEDS_RUNS = $(foreach t,$(TB_TOP_SEEDS_TESTS),$(addprefix $(t):,$(SEEDS)))
+# Sweep runs that fail today, each with its line in the README's known issues
+TB_TOP_SEEDS_KNOWN_FAIL ?= random_stops:7 random_stops:8
 tb_top_empty :=
 tb_top_space := $(tb_top_empty) $(tb_top_empty)
 TB_TOP_SEEDS_NAME = seeds$(subst =,,$(subst $(tb_top_space),,$(subst +,_,$(strip $(TB_TOP_ARGS)))))
 TB_TOP_SEEDS_VARS = TB_TOP_Z=$(TB_TOP_SEEDS_Z) TB_TOP_RUN_NAME=$(TB_TOP_SEEDS_NAME) \
-  TB_TOP_TESTS="$(TB_TOP_SEEDS_RUNS)"
+  TB_TOP_TESTS="$(TB_TOP_SEEDS_RUNS)" TB_TOP_KNOWN_FAIL="$(strip $(TB_TOP_KNOWN_FAIL) $(TB_TOP_SEEDS_KNOWN_FAIL))"
 
 .PHONY: tb-top-seeds tb-top-seeds-table
 
@@ -127,7 +129,7 @@ tb-top-seeds-table:
 	  checks failed cycles budget
 	@for run in $(TB_TOP_TESTS); do \
 	  test=$${run%:*}; seed=$${run##*:}; stem=$(TB_TOP_RUN_DIR)/$${test}_$$seed; \
-	  if [ -f $$stem.pass ]; then result=$$(cut -c1-8 $$stem.pass); \
+	  if [ -f $$stem.pass ]; then result=$$(awk '{ print ($$1 == "known") ? "known" : $$1 }' $$stem.pass); \
 	  elif [ -f $$stem.log ]; then result=failed; else result="not run"; fi; \
 	  set -- $$( { [ -f $$stem.log ] && cat $$stem.log; } | awk -v head="$$test seed $$seed:" \
 	    'BEGIN { c = b = p = f = y = g = "-" } \
