@@ -819,7 +819,8 @@ than CI, at Z = 256 unless ``TB_TOP_SEEDS_Z`` says otherwise. Every test of
 A failed run does not stop the others. The target ends with one line per
 run that gives its result, the completions read, the completions equal to
 the model, the checks passed and failed, and the cycles used against the
-budget, and it fails when any run failed. Arguments in ``TB_TOP_ARGS``
+budget, and it fails when a run fails that ``TB_TOP_SEEDS_KNOWN_FAIL``
+does not list. Arguments in ``TB_TOP_ARGS``
 (``+jobs=300``, say) go to every run, and such runs keep their logs in a
 folder of their own (``seeds_jobs300``). The sweep is not part of
 ``make ci``.
@@ -928,11 +929,14 @@ show fewer of them than completions equal to the model.
      - 119
      - 112
 
-Three runs with a heavier load passed as well. ``storm`` with ``+jobs=300``
+Three runs with heavier settings passed as well. ``storm`` with ``+jobs=300``
 and seed 3 read 300 completions, 283 of them equal to the model, in
 508,241 cycles of 1,240,000 (31,782 checks), and ``random`` with
 ``+fresh_ber=0.003`` and seed 3 read 300, all equal to the model, in
-693,041 cycles of 1,370,000 (19,555 checks). @@JOBS600@@
+693,041 cycles of 1,370,000 (19,555 checks). ``random`` with
+``+jobs=600`` and seed 3 read 600, all equal to the model, in 1,106,659
+cycles of 2,720,000 (38,018 checks). These three ran the same testbench
+binary with the arguments that the target would give.
 
 Two runs of ``random_stops`` failed. They are kept in the sweep and listed
 in ``TB_TOP_SEEDS_KNOWN_FAIL``, each with its line in the README's known
