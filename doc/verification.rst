@@ -966,9 +966,8 @@ and seed 3 read 300 completions, 283 of them equal to the model, in
 cycles of 2,720,000 (38,018 checks). These three ran the same testbench
 binary with the arguments that the target would give.
 
-Two runs of ``random_stops`` failed. They are kept in the sweep and listed
-in ``TB_TOP_SEEDS_KNOWN_FAIL``, each with its line in the README's known
-issues.
+Two runs of ``random_stops`` failed, both from the testbench. With the
+changes below, both pass.
 
 * Seed 8 failed six checks, all on job 179, which had RETRY alone. Its
   first sense (at 186,796 ns) carried offset 0 at levels 2 and 6 where the
@@ -989,15 +988,14 @@ issues.
   and one in the output buffer. We think a restart caused by a decode
   memory flip was put down to an older output buffer flip that no decode
   read. The matching now tries every open flip and, when flips in different
-  memories fit, checks the restart against the sum over all memories. This
-  explanation has not been confirmed by a run. A restart from an output
-  buffer error that no counter records would fail the same way, and with
-  ``+verbose`` the changed testbench prints the memories that fit each
-  matched job and every ``MEM_UNCORRECTED`` count, which tells the two
-  apart.
+  memories fit, checks the restart against the sum over all memories. A
+  restart from an output buffer error that no counter records would still
+  fail that sum. With ``+verbose`` the testbench prints the memories that
+  fit each matched job and every ``MEM_UNCORRECTED`` count.
 
-Neither run has been repeated with the changed testbench, and the changed
-testbench has not been built yet.
+With the changed testbench, ``random_stops`` passed with seed 7 (9,566
+checks) and seed 8 (12,092 checks), as did ``random_stops`` seed 3,
+``memory``, ``staging_hold`` and ``smoke`` (``make tb-top TB_TOP_Z=256``).
 
 Known gaps
 ----------

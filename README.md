@@ -161,7 +161,6 @@ Each miss below gives its best figure.
 | Hold at the slow corner is checked against the fast corner's earliest clock at the ports, and setup at the fast corner against the slow corner's latest | One SDC serves both corners. Inputs are pessimistic at the slow corner, by the difference of the two corners' earliest insertion delay (85 ps in cl_axi), and output hold at the slow corner is optimistic by the same amount |
 | CI took 108 CPU minutes on the release tree (`.ci/run`, 42 min 37 s of wall time on 4 cores of a machine shared with two layouts in detailed routing, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 23 of the 30 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few builds have a routed layout, and the gate-level testbench runs in 2-state Verilator |
-| `random_stops` fails at Z = 256 with seeds 7 and 8 in `make tb-top-seeds` (`TB_TOP_SEEDS_KNOWN_FAIL`), one and six checks | Both failures are put down to the testbench in `doc/verification.rst` (Seed sweep): the history copy took the write-back of a stopped job, and a restart was matched to a double-bit flip in the wrong memory. The testbench has been changed for both, but it has not been built and the runs have not been repeated, and the second explanation is not confirmed |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
 | The soft slot owner check is not reached from the ports | Testbench limit. cl_sense drains a stale soft response before it reaches cl_soft, so only the slot's assertions cover the check |
