@@ -251,7 +251,11 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        Z = 256, 155 member senses reused a slot and none came early. The
        polls found a member waiting while a loaded member was still
        decoding in 155 decode windows, and showed every reusing request at
-       least 286 cycles after the decode that freed its slot.
+       least 286 cycles after the decode that freed its slot. A probe in
+       a scratch copy that also gave a member's slot back when its decode
+       started stopped ``staging_hold`` (seed 1) at cycle 70,450 on the
+       assertion ``cl_sense_jobs_slot_free_taken``, before the test's own
+       count could see it.
    * - S4
      - A double-bit error in a soft slot failed the job instead of
        restarting it.
