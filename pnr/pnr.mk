@@ -163,6 +163,10 @@ GATE_XRESET_NETLIST ?= $(if $(filter cl_top,$(UNIT)),$(GATE_ALL_NETLISTS), \
 
 GATE_XRESET_TIMEOUT ?= 3600
 
+# The netlist's top is the top module of the layout build of that name in
+# pnr/units.txt, which for the RAM wrapper builds is not the build's name
+GATE_XRESET_TOP ?= $(or $(shell awk -v build=$(UNIT) '$$1 == build { print $$3 }' pnr/units.txt),$(UNIT))
+
 # Strobes checked beside the valid, ready, enable and interrupt outputs
 GATE_XRESET_CONTROL_cl_dmem := inject_done_o inject_missed_o abort_ack_o
 GATE_XRESET_CONTROL_cl_ldpc := decode_done_o stall_o
@@ -180,11 +184,17 @@ GATE_XRESET_CONTROL_cl_ldpc_out := decode_start_o decode_abort_o pass_read_o ini
 GATE_XRESET_CONTROL_cl_dmem_dispatch := abort_ack_o bank_loading_o bank_decoding_o
 GATE_XRESET_CONTROL_cl_sense_ingest := burst_open_o burst_end_o
 GATE_XRESET_CONTROL_cl_ldpc_ctrl := idle_o done_o app_read_o q_pop_o stall_o
+GATE_XRESET_CONTROL_cl_post_count := done_o
+GATE_XRESET_CONTROL_cl_dmem_emem_app := corrected_o uncorrected_o
+GATE_XRESET_CONTROL_cl_dmem_emem_q := corrected_o uncorrected_o
+GATE_XRESET_CONTROL_cl_dmem_emem_sign := corrected_o uncorrected_o
+GATE_XRESET_CONTROL_cl_dmem_emem_min := corrected_o uncorrected_o
+GATE_XRESET_CONTROL_cl_dmem_emem_seen := corrected_o uncorrected_o
 GATE_XRESET_CONTROL ?= $(GATE_XRESET_CONTROL_$(UNIT))
 
 gate-xreset: $(GATE_XRESET_NETLIST)
 	mkdir -p $(BUILD)/gate/$(UNIT)_xreset
-	python3 pnr/gate_xreset.py --netlist "$(GATE_XRESET_NETLIST)" --top $(UNIT) \
+	python3 pnr/gate_xreset.py --netlist "$(GATE_XRESET_NETLIST)" --top $(GATE_XRESET_TOP) \
 	  --cells "$(GATE_CELLS)" --models syn/models --out $(BUILD)/gate/$(UNIT)_xreset \
 	  --control "$(GATE_XRESET_CONTROL)" --timeout $(GATE_XRESET_TIMEOUT)
 
