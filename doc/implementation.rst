@@ -684,14 +684,19 @@ library behind a wrapper of the same name (``--lib-create``), and
 takes 4.0 GB and 20 minutes. The ``memory`` run cannot use the cl_xor netlist,
 because it upsets bits in cl_xor's array by name.
 
-``make gate-xreset UNIT=<unit>`` starts a netlist from X in Icarus with every
+``make gate-xreset UNIT=<build>`` starts a netlist from X in Icarus with every
 input at zero, releases the reset after 8 cycles and checks 4 cycles later
-(at 31,248 ps) that every control output is known. Control outputs are those
-whose name contains valid, ready, irq or interrupt, those with en, enable,
-re, we, ren or wen as a whole word, and the strobes listed for the unit as
-``GATE_XRESET_CONTROL_<unit>`` in ``pnr/pnr.mk``. The check fails if a port
-cannot be read, if the clock, the reset or a control output is missing, if
-the run ends before the check, or if an output is not reported.
+(at 31,248 ps) that every control output is known. The netlist is the routed
+``6_final.v`` of that layout build under ``PNR_WORK``, with its clock tree and
+hold buffers, and its top is the build's top module in ``pnr/units.txt``, so
+the RAM wrapper builds are checked as ``cl_ram_ecc_1r1w`` and ``cl_ecc_seen``.
+``GATE_XRESET_NETLIST`` and ``GATE_XRESET_TOP`` name another netlist and top.
+Control outputs are those whose name contains valid, ready, irq or interrupt,
+those with en, enable, re, we, ren or wen as a whole word, and the strobes
+listed for the build as ``GATE_XRESET_CONTROL_<build>`` in ``pnr/pnr.mk``.
+The check fails if a port cannot be read, if the clock, the reset or a
+control output is missing, if the run ends before the check, or if an output
+is not reported.
 ``make gate-xreset-selftest`` runs each of these cases on the small netlists
 in ``dv/tests/cases/xreset``. ``UNIT=cl_top`` checks the whole netlist, which
 is the flow's synthesis of the top's own cells with every unit netlist.
@@ -745,11 +750,18 @@ is the flow's synthesis of the top's own cells with every unit netlist.
      - ``make gate-smoke UNIT=all GATE_TESTS="xor:1"``
      - earlier
    * - top-level ``smoke``, Z = 512
-     - routed cl_vref (``6_final.v`` of ``make pnr``, with its clock tree and
-       hold buffers)
-     - passed, with 181 checks and 1 completion equal to the model
+     - routed cl_vref (``6_final.v`` of ``make pnr``, 6,531 cells and 21
+       macros with its clock tree and hold buffers), every other unit in RTL
+     - passed, with 192 checks and 1 completion equal to the model
      - ``make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<6_final.v>``
-     - earlier
+     - release
+   * - top-level ``valley``, Z = 512
+     - the same
+     - passed, with 8,160 checks and 8 completions equal to the model, after 8
+       valley decodes of which 5 delivered their payload
+     - ``make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<6_final.v>
+       GATE_TESTS="valley:1"``
+     - release
    * - reset from X
      - routed cl_post_crc and cl_ldpc_ctrl at Z = 256
      - 1 of 1 and 12 of 12 control outputs known
@@ -764,14 +776,91 @@ empty parameter list took those of the build of the same name in
 ``pnr/units.txt``. Units are now synthesized at their defaults, and the
 ``smoke``, ``errors`` and whole-top reset rows above are from runs with cl_soft at its shipped
 size, synthesized again on the release tree (10 minutes), beside the other
-unit netlists, whose RTL is the same logic. No routed netlist of the release tree has run a top-level test.
+unit netlists, whose RTL is the same logic.
+
+Of the routed netlists, only cl_vref's has run in the top-level testbench.
+Its library took 22 s to verilate and compile, and the Z = 512 testbench 500 s
+to build. We added the ``valley`` run because ``smoke`` makes no valley
+decode, and it took about 9 minutes.
+
+The reset check has run on every routed netlist of the release tree, and all
+of them passed. Cell counts leave out taps, fillers and decaps and give the
+macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
+5 s to run (cl_xor).
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - routed netlist
+     - control outputs checked
+     - known after reset
+     - make command
+   * - cl_vref
+     - 6,531 cells, 21 macros
+     - 3
+     - 3
+     - ``make gate-xreset UNIT=cl_vref``
+   * - cl_descr
+     - 7,665 cells
+     - 1
+     - 1
+     - ``make gate-xreset UNIT=cl_descr``
+   * - cl_post_count
+     - 3,083 cells
+     - 1 (``done_o``)
+     - 1
+     - ``make gate-xreset UNIT=cl_post_count``
+   * - cl_post_crc
+     - 3,649 cells
+     - 1 (``done_o``)
+     - 1
+     - ``make gate-xreset UNIT=cl_post_crc``
+   * - cl_dmem_dispatch
+     - 13,402 cells, 2 macros
+     - 10, with ``abort_ack_o``, ``bank_loading_o`` and ``bank_decoding_o``
+     - 10
+     - ``make gate-xreset UNIT=cl_dmem_dispatch``
+   * - cl_dmem_emem_app
+     - 11,435 cells, 8 macros
+     - 2 (``corrected_o``, ``uncorrected_o``)
+     - 2
+     - ``make gate-xreset UNIT=cl_dmem_emem_app``
+   * - cl_dmem_emem_sign
+     - 8,968 cells, 15 macros
+     - 2 (``corrected_o``, ``uncorrected_o``)
+     - 2
+     - ``make gate-xreset UNIT=cl_dmem_emem_sign``
+   * - cl_dmem_emem_seen
+     - 676 cells
+     - 2 (``corrected_o``, ``uncorrected_o``)
+     - 2
+     - ``make gate-xreset UNIT=cl_dmem_emem_seen``
+   * - cl_regs
+     - 26,542 cells, 24 macros
+     - 11
+     - 11
+     - ``make gate-xreset UNIT=cl_regs``
+   * - cl_xor
+     - 44,740 cells, 56 macros
+     - 8, with ``inject_done_o`` and ``abort_ack_o``
+     - 8
+     - ``make gate-xreset UNIT=cl_xor``
+
+cl_regs and cl_xor are the routed netlists of their builds with small timing
+misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
+first-report flag, so with the inputs at zero they are known whatever its
+state, and that row tells us nothing about its reset.
 
 After reset only outputs outside the check stay X. At cl_top these are data,
 address and payload bits (``m_axi_wdata_o``, ``m_axi_wlast_o`` and
-``sense_req_o``). In the per-unit runs of an earlier tree, three 1-bit unit
-outputs stayed X as well (``hist_req_write_o`` of cl_regs,
-``rebuild_error_o`` of cl_xor and ``m_axi_wlast_o`` of cl_axi), each of
-which belongs to a request whose valid is low at the check.
+``sense_req_o``). In the routed builds they are the read data of the RAM
+wrappers, ``keystream_o`` of cl_descr, and payloads that go with a valid in
+cl_vref, cl_dmem_dispatch, cl_regs (the descriptor and the history request)
+and cl_xor (the rebuild beat and ``rebuild_error_o``). The 1-bit ones
+(``hist_req_write_o`` of cl_regs and ``rebuild_error_o`` of cl_xor, and
+``m_axi_wlast_o`` of cl_axi on an earlier tree) each belong to a request
+whose valid is low at the check.
 
 CI time
 -------
@@ -897,6 +986,7 @@ RAM macro models (``TB_TOP_MACROS=1``) and the gate-level ``xor`` run were not
 repeated on the release tree.
 
 The gate-level runs use the flow's synthesized netlists, without clock tree or
-hold buffers, in 2-state Verilator. Only cl_vref has run a top-level test as a
-routed netlist, on an earlier tree, and no routed netlist of the release tree
-has had the reset check.
+hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
+routed netlist (``smoke`` and ``valley``). The reset check has run on the ten
+routed netlists of the release tree listed under Gate level and reset, and
+not on builds whose layout had not finished.
