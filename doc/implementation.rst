@@ -989,4 +989,4 @@ The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
 routed netlist (``smoke`` and ``valley``). The reset check has run on the ten
 routed netlists of the release tree listed under Gate level and reset, and
-not on builds whose layout had not finished.
+not on builds without one.
