@@ -836,6 +836,12 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_seen``
+   * - cl_sched_abort
+     - 16,006 cells
+     - 6, with ``request_o``, ``timeout_o``, ``open_o`` (64 bits), ``sent_o``
+       and ``done_request_o``
+     - 6
+     - ``make gate-xreset UNIT=cl_sched_abort``
    * - cl_regs
      - 26,542 cells, 24 macros
      - 11
@@ -987,6 +993,6 @@ repeated on the release tree.
 
 The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
-routed netlist (``smoke`` and ``valley``). The reset check has run on the ten
+routed netlist (``smoke`` and ``valley``). The reset check has run on the eleven
 routed netlists of the release tree listed under Gate level and reset, and
 not on builds without one.
