@@ -831,6 +831,11 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_sign``
+   * - cl_dmem_emem_min
+     - 8,552 cells, 5 macros
+     - 2 (``corrected_o``, ``uncorrected_o``)
+     - 2
+     - ``make gate-xreset UNIT=cl_dmem_emem_min``
    * - cl_dmem_emem_seen
      - 676 cells
      - 2 (``corrected_o``, ``uncorrected_o``)
@@ -993,6 +998,6 @@ repeated on the release tree.
 
 The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
-routed netlist (``smoke`` and ``valley``). The reset check has run on the eleven
+routed netlist (``smoke`` and ``valley``). The reset check has run on the twelve
 routed netlists of the release tree listed under Gate level and reset, and
 not on builds without one.
