@@ -783,8 +783,8 @@ Its library took 22 s to verilate and compile, and the Z = 512 testbench 500 s
 to build. We added the ``valley`` run because ``smoke`` makes no valley
 decode, and it took about 9 minutes.
 
-The reset check has run on every routed netlist of the release tree, and all
-of them passed. Cell counts leave out taps, fillers and decaps and give the
+The reset check has run on the routed netlist of every release-tree build
+whose layout finished, and all of them passed. Cell counts leave out taps, fillers and decaps and give the
 macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
 5 s to run (cl_xor).
 
@@ -1000,4 +1000,5 @@ The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
 routed netlist (``smoke`` and ``valley``). The reset check has run on the twelve
 routed netlists of the release tree listed under Gate level and reset, and
-not on builds without one.
+not on builds without one, among them cl_dmem_emem_q, cl_ldpc_ctrl and
+cl_soft, whose layouts did not finish.
