@@ -841,12 +841,6 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_seen``
-   * - cl_sched_abort
-     - 16,006 cells
-     - 6, with ``request_o``, ``timeout_o``, ``open_o`` (64 bits), ``sent_o``
-       and ``done_request_o``
-     - 6
-     - ``make gate-xreset UNIT=cl_sched_abort``
    * - cl_regs
      - 26,542 cells, 24 macros
      - 11
@@ -862,6 +856,11 @@ cl_regs and cl_xor are the routed netlists of their builds with small timing
 misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
+
+The routed cl_sched_abort of an earlier tree, from before its watchdog age
+change, also passed (16,006 cells, 6 of 6 control outputs known, with
+``request_o``, ``timeout_o``, ``open_o``, ``sent_o`` and ``done_request_o``
+named). Its layout has not been repeated on the release tree.
 
 After reset only outputs outside the check stay X. At cl_top these are data,
 address and payload bits (``m_axi_wdata_o``, ``m_axi_wlast_o`` and
@@ -998,7 +997,8 @@ repeated on the release tree.
 
 The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
-routed netlist (``smoke`` and ``valley``). The reset check has run on the twelve
+routed netlist (``smoke`` and ``valley``). The reset check has run on the eleven
 routed netlists of the release tree listed under Gate level and reset, and
 not on builds without one, among them cl_dmem_emem_q, cl_ldpc_ctrl and
-cl_soft, whose layouts did not finish.
+cl_soft, whose layouts did not finish, and cl_sched_abort, whose routed
+netlist is from an earlier tree.
