@@ -894,21 +894,25 @@ beside its log.
      - result
      - wall time
      - CPU time
-   * - ``.ci/run`` on 4 cores (``taskset -c 0-3``) of a machine shared with
-       two layouts in detailed routing, cold ccache, empty ``HOME``
+   * - ``.ci/run`` on the release tree, 4 cores (``taskset -c 0-3``) of a
+       machine shared with two layouts, cold ccache, empty ``HOME``
      - passed: lint, elab, the unit and top-level tests (7 of 7 runs at
-       Z = 512, 23 of 23 at Z = 256), 14 of 14 proofs, coverage 98.67% of
-       lines and 97.25% of branches with 7 of 7 cover points, 27 of 27
+       Z = 512, 24 of 24 at Z = 256), 15 of 15 proofs, coverage 98.65% of
+       lines and 97.22% of branches with 7 of 7 cover points, 27 of 27
        planted faults killed
+     - 31 min 58 s
+     - 5,126 s (85 min)
+   * - ``.ci/run`` on an earlier tree, before the engine testbench went to
+       ``-O1``, beside two layouts in detailed routing
+     - passed (23 runs at Z = 256, 14 proofs)
      - 42 min 37 s
      - 6,465 s (108 min)
 
-The CPU time is over the 75 minutes that keep a two-core machine near 33
-minutes. It was measured beside two detailed routers of 4 threads each, which
-inflates it, and an idle machine was not available for the release run. The
-stages below were made cheaper on the release tree, measured one at a time
-with ``nice -n 10`` on the same shared machine (CPU seconds, user and
-system).
+The release run's CPU time is over the 75 minutes that keep a two-core
+machine near 33 minutes. Both runs shared the machine with layouts of 4
+threads each, which inflates the figure, and an idle machine was not
+available. The stages below were made cheaper, measured one at a time with
+``nice -n 10`` on the same shared machine (CPU seconds, user and system).
 
 .. list-table::
    :header-rows: 1
@@ -970,7 +974,7 @@ simulations (``make formal-sim formal-sim-block``) at ``-O0`` was measured
 twice and gave 66 s against 58 s and then 51 s against 55 s, which is no
 saving, so they keep Verilator's default level.
 
-The parts below come from the build and run time files of the release run
+The parts below come from the build and run time files of the earlier run
 in the first table (4 cores, ccache). The last row is the rest of its total.
 
 .. list-table::
@@ -1012,17 +1016,15 @@ in the first table (4 cores, ccache). The last row is the rest of its total.
      - ``make lint-slang``, ``make formal``, ``make code-check``,
        ``make model-test``, ``make tb-sched``, ``make mutants``
 
-Taking the engine saving (22% of that stage) off the release run gives an
-estimate of about 6,170 s (103 minutes) for ``.ci/run`` on the same
-machine. This is an estimate only, because the whole of ``make ci`` has not
-been run since the change. It is still over the 75 minutes. Two further
-level changes were not measured, because the machine was too loaded to
-finish them: the Z = 512 top-level build at ``-Og`` instead of ``-O1``
-(a cheaper build against slower runs) and the coverage build at another
-level.
+The release run took 1,339 s less CPU time than the earlier one, more than
+the engine change alone saved, so part of the difference is the load beside
+it. Two further level changes were not measured, because the machine was too
+loaded to finish them: the Z = 512 top-level build at ``-Og`` instead of
+``-O1`` (a cheaper build against slower runs) and the coverage build at
+another level.
 
-ccache counted every compiler call of the release run as cacheable, and 54
-of the 315 hit. A hit needs the same file compiled with the same flags, and
+ccache counted every compiler call of the release run as cacheable, and 59
+of the 316 hit. A hit needs the same file compiled with the same flags, and
 the generated code of every build differs, so in ``make ci`` only the
 Verilator runtime and the C model sources can hit.
 
