@@ -81,15 +81,17 @@ checks are in `doc/implementation.rst`.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine (Z = 512) | 300 codewords | 320 random decodes and the directed ones, 12 of 12 runs | `make tb-engine` |
 | RTL bit-exact with the C model, top level (Z = 512) | 300 codewords | 300 completions equal to the model in every field in `random` seed 1, and 464 over the 7 runs of the list at Z = 512, with 350 payloads compared byte for byte | `make tb-top-ci` |
-| the rest of the CI list (Z = 256) | every run passes | 23 of 23 runs, 1,113 completions equal to the model, 932 payloads | `make tb-top-ci` |
+| the rest of the CI list (Z = 256) | every run passes | 24 of 24 runs, 1,116 completions equal to the model, 935 payloads | `make tb-top-ci` |
 | the CI list on the RAM macro models (Z = 256) | reported only | 21 runs passed on an earlier tree, with 1,426 completions and 1,145 payloads | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,542 | `make tb-top-ci` (`latency` run) |
-| proofs (listed in `doc/verification.rst`) | every one proven | 14 of 14, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.67% | `make coverage` |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.25% | `make coverage` |
+| proofs (listed in `doc/verification.rst`) | every one proven | 15 of 15, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.65% | `make coverage` |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.22% | `make coverage` |
 | cover points of the test plan | all | 7 of 7 | `make coverage` |
 | planted faults | every row killed, at most two waived | 27 killed, 1 proven equivalent, 2 waived with reasons | `make mutants` |
+| whole design at 384 MHz, slow corner, before placement | no negative setup slack on data pins | +141.5 ps, no failing endpoint (1,967,618 cells, 792 macros) | `make synth` |
+| `.ci/run` on 4 cores beside two layouts | about half an hour, 75 CPU minutes | 31 min 58 s, 85 CPU minutes | `make ci` |
 
 ## Building and testing
 
@@ -159,7 +161,7 @@ Each miss below gives its best figure.
 | cl_xor misses hold by 1.0 ps at the fast corner, from an accumulator bank's `we_q` to the chip enable of one of its macros (`make pnr PNR_UNIT=cl_xor`, three attempts) | The first two failed before timing: the flow's macro placement left a channel the power grid could not cover (40%) and rows too short to place 2 buffers (30%). The third places the macros by hand in column pairs (`pnr/macro_columns.tcl`) and routes with no violation and setup met, but the routed clock tree moved past the 20 ps hold margin |
 | cl_axi fails layout. Under the current SDC its best run repaired hold after clock tree synthesis with 9,113 hold buffers, after which detailed placement could not place 178 instances (`make pnr PNR_UNIT=cl_axi`, two attempts, at 25% and 15% core utilization) | The worst hold endpoints before repair are cl_axi's input registers (-270.4 ps at the slow corner). The flow builds one tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner, and an input launched at the earliest sink needs that much delay before a late register. Clock tree settings alone were tried on its placed design and do not fix it (best: 9,483 hold buffers, 359 instances not placed). A port clock taken per corner is the next thing to try |
 | Hold at the slow corner is checked against the fast corner's earliest clock at the ports, and setup at the fast corner against the slow corner's latest | One SDC serves both corners. Inputs are pessimistic at the slow corner, by the difference of the two corners' earliest insertion delay (85 ps in cl_axi), and output hold at the slow corner is optimistic by the same amount |
-| CI took 108 CPU minutes on the release tree (`.ci/run`, 42 min 37 s of wall time on 4 cores of a machine shared with two layouts in detailed routing, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 23 of the 30 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
+| CI took 85 CPU minutes on the release tree (`.ci/run`, 31 min 58 s of wall time on 4 cores of a machine shared with two layouts, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 24 of the 31 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds, engine testbench and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few builds have a routed layout, and the gate-level testbench runs in 2-state Verilator |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
