@@ -496,6 +496,22 @@ that of a restart from detailed placement after the disk of the machine ran
 full (the first 15 minutes are not in it). cl_xor is listed with this best
 figure after three attempts.
 
+cl_soft was laid out whole with two of its four slots and 128 of its 256
+lanes (``SLOTS=2,LANES=128``, 35%, 174.5 x 174.5 um). It routed with no
+violation after five passes of the detailed router, and setup is met at
+both corners, but hold misses by 11.2 ps at the slow corner. The two failing
+endpoints start at inputs: the removal check from ``rst_ni`` to
+``u_load.u_slot_fifo.write_ptr_q[0]`` (-11.2 ps) and ``rd_data_i[54]`` into
+``u_map.map_raw_q[54]`` (-7.5 ps). The slow corner's hold check launches an
+input at the fast corner's earliest sink (151.1 ps), while the capturing
+registers get the clock 229.7 to 380.6 ps after the edge at the slow corner,
+which is the pessimism of one SDC for both corners (see Known issues in the
+README). Hold is met at the fast corner (+15.9 ps). Clock tree synthesis
+added 6,484 hold buffers and global routing 22. The detailed router peaked
+at 19.2 GB, far above the estimate of 18 GB for 60,000 cells, and took 1 h
+45 min of the 165-minute run. cl_soft is listed with this figure after one
+attempt, because a second did not fit in the time left.
+
 Builds from earlier trees
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
