@@ -505,8 +505,7 @@ endpoints start at inputs: the removal check from ``rst_ni`` to
 ``u_map.map_raw_q[54]`` (-7.5 ps). The slow corner's hold check launches an
 input at the fast corner's earliest sink (151.1 ps), while the capturing
 registers get the clock 229.7 to 380.6 ps after the edge at the slow corner,
-which is the pessimism of one SDC for both corners (see Known issues in the
-README). Hold is met at the fast corner (+15.9 ps). Clock tree synthesis
+which is the pessimism of one SDC for both corners (see Method). Hold is met at the fast corner (+15.9 ps). Clock tree synthesis
 added 6,484 hold buffers and global routing 22. The detailed router peaked
 at 19.2 GB, far above the estimate of 18 GB for 60,000 cells, and took 1 h
 45 min of the 165-minute run. cl_soft is listed with this figure after one
