@@ -226,10 +226,14 @@ earliest and latest clock arrival at a register or macro clock pin of the
 routed tree, and the port clock column gives the latencies the virtual clocks
 took at sign-off (hold, then setup). The run times are wall-clock minutes on
 8 cores shared with another layout and with the tests. Some rows predate the
-last edits of the RTL, which changed formatting, assertions, names of widths
-and one shared function. The synthesized netlist of every changed module is
-the same as before or proven equivalent to it with Yosys (``equiv_status``),
-so the rows hold for the release RTL.
+last edits of the RTL, which changed formatting, assertions, names of widths,
+one shared function and the lane mapping of cl_soft, now functions in
+``cl_pkg`` that only the cl_soft modules call. The synthesized netlist of
+every changed module is the same as before or proven equivalent to it with
+Yosys (``equiv_status``), and the cl_soft, cl_soft_map and cl_soft_load
+netlists of these builds are byte for byte the same, so the rows hold for
+the release RTL. The watchdog age flag changed cl_sched_abort, whose row
+comes from a run after it.
 
 .. list-table::
    :header-rows: 1
@@ -511,6 +515,11 @@ at 19.2 GB, far above the estimate of 18 GB for 60,000 cells, and took 1 h
 45 min of the 165-minute run. cl_soft is listed with this figure after one
 attempt, because a second did not fit in the time left.
 
+cl_soft_load (8%, 153.1 x 153.1 um) misses hold at the slow corner in the same
+way, by 2.0 ps from ``slot_push_planes_i[126]`` into three entries of
+``u_slot_fifo``, with setup met at both corners and hold at the fast one. It
+is listed with this figure after one attempt.
+
 Builds from earlier trees
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -552,21 +561,6 @@ minimum output delay of 0 ps. They were not laid out again.
      - 0
      - 164 min on 4 cores
      - pass
-   * - cl_ldpc_engine
-     - ``cl_ldpc_ctrl``, Z = 256 (earlier tree and SDC)
-     - 10,677
-     - 0
-     - 57.2 x 57.2
-     - not recorded
-     - not recorded
-     - 170.9
-     - 57.2
-     - 303.5
-     - 21.9
-     - 10,040
-     - 0
-     - 85 min on 8 cores
-     - pass
    * - cl_sense
      - ``cl_sense_ingest``, Z = 512 (earlier tree and SDC)
      - 13,055
@@ -581,23 +575,6 @@ minimum output delay of 0 ps. They were not laid out again.
      - 12,254
      - 0
      - 38 min on 8 cores
-     - pass
-   * - cl_dmem
-     - ``cl_dmem_emem_min``, the SECDED RAM wrapper of one engine's
-       compressed rows (``cl_ram_ecc_1r1w``, 114 x 256 bits), Z = 256
-       (earlier tree and SDC)
-     - 7,669, of which 2,538 are hold buffers
-     - 5
-     - 72.4 x 72.4
-     - not recorded
-     - not recorded
-     - 941.5
-     - 43.5
-     - 1,242.0
-     - 18.3
-     - 7,594
-     - 0
-     - 43 min on 8 cores
      - pass
 
 Builds not laid out
@@ -616,17 +593,10 @@ through the flow's synthesis on an earlier tree, with
      - macros
      - what the builds leave out
      - tree
-   * - cl_xor
-     - whole, Z = 256
-     - 31,155
-     - 56
-     - nothing
-     - earlier
    * - cl_dmem
-     - ``cl_dmem_bank`` (engine 0), and the RAM wrapper of one engine's Q
-       lane group, Z = 256
-     - 30,048 and 7,176
-     - 36 and 9
+     - ``cl_dmem_bank`` (engine 0), Z = 256
+     - 30,048
+     - 36
      - the injection binding of cl_dmem_emem, whose whole build (62,353
        cells, 8,890 port bits) is too large
      - earlier
@@ -652,18 +622,19 @@ through the flow's synthesis on an earlier tree, with
      - earlier
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
-       size (``LANES=128``, ``GROUPS=2``), and ``cl_ldpc_out``, Z = 256
+       size (``LANES=128``, ``GROUPS=2``), and ``cl_ldpc_out``, Z = 256 (the
+       engine's control, ``cl_ldpc_ctrl``, is laid out)
      - 34,490, 16,670 and 14,540
      - 0
      - the engine's own logic, which is wiring and one buffer
      - earlier
    * - cl_soft
-     - ``cl_soft_map``, ``cl_soft_load``, and the whole unit with two slots
-       and 128 lanes (``SLOTS=2,LANES=128``), Z = 256
-     - 33,435, 12,282 and 41,129
-     - 0, 0 and 18
-     - two of the four slots and half of the lanes
-     - earlier, and release for the whole unit
+     - ``cl_soft_map``, Z = 256 (the whole unit with two slots and 128
+       lanes, ``cl_descr`` and ``cl_soft_load`` are laid out)
+     - 33,435
+     - 0
+     - nothing
+     - earlier
    * - cl_top
      - none
      - 73 of its own
@@ -780,11 +751,6 @@ is the flow's synthesis of the top's own cells with every unit netlist.
      - ``make gate-smoke UNIT=cl_vref GATE_Z=512 GATE_NETLIST=<6_final.v>
        GATE_TESTS="valley:1"``
      - release
-   * - reset from X
-     - routed cl_post_crc and cl_ldpc_ctrl at Z = 256
-     - 1 of 1 and 12 of 12 control outputs known
-     - ``make gate-xreset UNIT=<build>``
-     - earlier
 
 The netlists of the release rows took 49 minutes in the flow's synthesis and
 32 minutes to verilate and compile, one after another, on a machine shared
@@ -869,9 +835,30 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 8, with ``inject_done_o`` and ``abort_ack_o``
      - 8
      - ``make gate-xreset UNIT=cl_xor``
+   * - cl_dmem_emem_q
+     - 12,845 cells, 9 macros
+     - 2 (``corrected_o``, ``uncorrected_o``)
+     - 2
+     - ``make gate-xreset UNIT=cl_dmem_emem_q``
+   * - cl_ldpc_ctrl
+     - 10,306 cells
+     - 12, with ``idle_o``, ``done_o``, ``app_read_o``, ``q_pop_o`` and
+       ``stall_o``
+     - 12
+     - ``make gate-xreset UNIT=cl_ldpc_ctrl``
+   * - cl_soft (``SLOTS=2,LANES=128``)
+     - 48,514 cells, 18 macros
+     - 9, with ``inject_done_o``
+     - 9
+     - ``make gate-xreset UNIT=cl_soft``
+   * - cl_soft_load
+     - 19,706 cells
+     - 5
+     - 5
+     - ``make gate-xreset UNIT=cl_soft_load``
 
-cl_regs and cl_xor are the routed netlists of their builds with small timing
-misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
+cl_regs, cl_xor, cl_soft and cl_soft_load are the routed netlists of their
+builds with small timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
@@ -885,7 +872,9 @@ address and payload bits (``m_axi_wdata_o``, ``m_axi_wlast_o`` and
 ``sense_req_o``). In the routed builds they are the read data of the RAM
 wrappers, ``keystream_o`` of cl_descr, and payloads that go with a valid in
 cl_vref, cl_dmem_dispatch, cl_regs (the descriptor and the history request)
-and cl_xor (the rebuild beat and ``rebuild_error_o``). The 1-bit ones
+and cl_xor (the rebuild beat and ``rebuild_error_o``), and in cl_soft and
+cl_soft_load the read requests, the bank writes and the slot FIFO's head
+(``slot_error_o`` among them), each with its valid low. The 1-bit ones
 (``hist_req_write_o`` of cl_regs and ``rebuild_error_o`` of cl_xor, and
 ``m_axi_wlast_o`` of cl_axi on an earlier tree) each belong to a request
 whose valid is low at the check.
@@ -1066,8 +1055,6 @@ repeated on the release tree.
 
 The gate-level runs use the flow's synthesized netlists, without clock tree or
 hold buffers, in 2-state Verilator. Only cl_vref has run top-level tests as a
-routed netlist (``smoke`` and ``valley``). The reset check has run on the eleven
+routed netlist (``smoke`` and ``valley``). The reset check has run on the
 routed netlists of the release tree listed under Gate level and reset, and
-not on builds without one, among them cl_dmem_emem_q, cl_ldpc_ctrl and
-cl_soft, whose layouts did not finish, and cl_sched_abort, whose routed
-netlist is from an earlier tree.
+not on builds without a layout.
