@@ -334,6 +334,22 @@ comes from a run after it.
      - 0
      - 40
      - pass
+   * - cl_ldpc_engine
+     - cl_ldpc_ctrl, Z = 256
+     - 10,920
+     - 0
+     - 57.2 x 57.2
+     - 120.4 to 142.4
+     - 66.5 to 83.1
+     - 66.5 to 142.4
+     - 80.4
+     - 23.3
+     - 262.0
+     - 13.0
+     - 10,283
+     - 0
+     - 33
+     - pass
    * - cl_post
      - cl_post_crc, Z = 256
      - 3,990
@@ -383,6 +399,22 @@ comes from a run after it.
      - 87
      - pass
    * - cl_dmem
+     - cl_dmem_emem_q, cl_ram_ecc_1r1w, Z = 256, DEPTH=64,WIDTH=512
+     - 13,777
+     - 9
+     - 92.1 x 92.1
+     - 151.0 to 242.6
+     - 92.7 to 169.9
+     - 92.7 to 242.6
+     - 738.7
+     - 0.0
+     - 976.2
+     - 16.0
+     - 13,895
+     - 0
+     - 37
+     - pass
+   * - cl_dmem
      - cl_dmem_emem_sign, cl_ram_ecc_1r1w, Z = 256, DEPTH=277,WIDTH=256
      - 10,048
      - 15
@@ -397,6 +429,22 @@ comes from a run after it.
      - 10,178
      - 0
      - 38
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_min, cl_ram_ecc_1r1w, Z = 256, DEPTH=114,WIDTH=256
+     - 9,194
+     - 5
+     - 72.4 x 72.4
+     - 152.4 to 258.9
+     - 88.9 to 182.6
+     - 88.9 to 258.9
+     - 648.3
+     - 14.5
+     - 961.7
+     - 15.7
+     - 9,119
+     - 0
+     - 35
      - pass
    * - cl_dmem
      - cl_dmem_emem_seen, cl_ecc_seen, Z = 256, WORDS=72,READ_LATENCY=2
@@ -414,6 +462,38 @@ comes from a run after it.
      - 0
      - 6
      - pass
+   * - cl_soft
+     - cl_soft, Z = 256, SLOTS=2,LANES=128
+     - 51,717
+     - 18
+     - 174.5 x 174.5
+     - 229.7 to 380.6
+     - 151.1 to 269.8
+     - 151.1 to 380.6
+     - 15.9
+     - -11.2
+     - 232.3
+     - 15.9
+     - 50,099
+     - 0
+     - 165
+     - negative slack
+   * - cl_soft
+     - cl_soft_load, Z = 256
+     - 22,507
+     - 0
+     - 153.1 x 153.1
+     - 205.8 to 265.2
+     - 119.6 to 168.1
+     - 119.6 to 265.2
+     - 476.8
+     - -2.0
+     - 876.0
+     - 18.4
+     - 20,499
+     - 0
+     - 48
+     - negative slack
 
 cl_regs missed setup by 0.4 ps at the slow corner in its second attempt, on
 the combinational path from ``log_valid_i[3]`` through the log arbiter to
