@@ -318,6 +318,22 @@ comes from a run after it.
      - 0
      - 19
      - pass
+   * - cl_sched
+     - cl_sched_abort, Z = 512
+     - 17,259
+     - 0
+     - 78.5 x 78.5
+     - 160.6 to 185.4
+     - 90.6 to 108.7
+     - 90.6 to 185.4
+     - 144.2
+     - 21.8
+     - 297.0
+     - 19.0
+     - 16,221
+     - 0
+     - 48
+     - pass
    * - cl_dmem
      - cl_dmem_dispatch, Z = 256
      - 14,167
@@ -688,9 +704,10 @@ through the flow's synthesis on an earlier tree, with
      - cl_post's own source pick, decisions and abort
      - earlier
    * - cl_sched
-     - ``cl_sched_queues`` and ``cl_sched_abort``, and the whole unit, Z = 512
-     - 21,739, 16,324 and 65,982 (the last from ``make synth``)
-     - 0, 0 and 8
+     - ``cl_sched_queues`` and the whole unit, Z = 512 (``cl_sched_abort``
+       is laid out)
+     - 21,739 and 65,982 (the last from ``make synth``)
+     - 0 and 8
      - nothing
      - earlier, and release for the whole unit
    * - cl_sense
@@ -936,16 +953,20 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 5
      - 5
      - ``make gate-xreset UNIT=cl_soft_load``
+   * - cl_sched_abort
+     - 16,266 cells
+     - 6, with ``request_o``, ``timeout_o``, ``open_o``, ``sent_o`` and
+       ``done_request_o``
+     - 6
+     - ``make gate-xreset UNIT=cl_sched_abort``
 
 cl_regs, cl_xor, cl_soft and cl_soft_load are the routed netlists of their
 builds with small timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
-The routed cl_sched_abort of an earlier tree, from before its watchdog age
-change, also passed (16,006 cells, 6 of 6 control outputs known, with
-``request_o``, ``timeout_o``, ``open_o``, ``sent_o`` and ``done_request_o``
-named). Its layout has not been repeated on the release tree.
+The routed cl_sched_abort of the tree before its watchdog age flag passed
+the check as well (16,006 cells, 6 of 6 control outputs known).
 
 After reset only outputs outside the check stay X. At cl_top these are data,
 address and payload bits (``m_axi_wdata_o``, ``m_axi_wlast_o`` and
