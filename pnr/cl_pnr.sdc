@@ -3,13 +3,13 @@
 # 384 MHz, the only clock
 create_clock -name clk -period 2604 [get_ports clk_i]
 
-# The ports are timed against virtual copies of the clock. A neighbour's
-# registers sit on the same balanced tree as ours, so once the tree is built
-# pnr/port_clock.tcl gives the copies the insertion delay measured at our own
-# clock sinks. One SDC serves both corners, so hold checks take the fast
-# corner's earliest sink and setup checks the slow corner's latest. Inputs
-# and outputs need a copy each, because OpenSTA reads -min and -max as early
-# and late arrival.
+# The ports stand for a neighbour's registers on the same balanced tree.
+# Hold is timed against clk itself: once the tree is built, pnr/port_clock.tcl
+# refers the minimum delays to the clock pin of our earliest flip-flop
+# (inputs) and of our latest (outputs), so each corner's check takes that
+# corner's own arrival. Setup is timed against virtual copies of the clock,
+# which the script gives the latest and the earliest flip-flop arrival of any
+# corner. Macro clock pins are left out of both.
 create_clock -name port_in_clk -period 2604
 create_clock -name port_out_clk -period 2604
 set_clock_uncertainty -setup 100 [all_clocks]
@@ -27,9 +27,9 @@ foreach port [all_inputs] {
   }
 }
 set_input_delay -clock port_in_clk -max 1042 $inputs
-set_input_delay -clock port_in_clk -min -20 $inputs
+set_input_delay -clock clk -min -20 -add_delay $inputs
 set_output_delay -clock port_out_clk -max 1042 [all_outputs]
-set_output_delay -clock port_out_clk -min -64 [all_outputs]
+set_output_delay -clock clk -min -64 -add_delay [all_outputs]
 
 # Drive and load as in synthesis
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
