@@ -122,10 +122,12 @@ fi
 units=" $(echo "$MUTANT_UNITS" | tr ',' ' ' | sed -E 's/(^| )cl_/\1/g; s/([^ ]+)/cl_\1/g') "
 selected=()
 waived=0
+equivalent=0
 while IFS=$'\t' read -r id unit _ _ _ _ _ _ _ status; do
   [[ "$units" == *" cl_${unit#cl_} "* ]] || continue
   case $status in
-    waived*|equivalent*) waived=$((waived + 1)); echo "$id $unit $status" ;;
+    waived*) waived=$((waived + 1)); echo "$id $unit $status" ;;
+    equivalent*) equivalent=$((equivalent + 1)); echo "$id $unit $status" ;;
     *) selected+=("$id") ;;
   esac
 done < <(rows)
@@ -212,7 +214,7 @@ for id in "${selected[@]}"; do
   fi
   [ "$detail" = - ] || echo "     $detail"
 done
-echo "${count[killed]:-0} killed, ${count[survived]:-0} survived, $waived waived," \
+echo "${count[killed]:-0} killed, ${count[survived]:-0} survived, $equivalent equivalent, $waived waived," \
      "${count[timed out]:-0} timed out, ${count[build error]:-0} build errors," \
      "${count[run error]:-0} run errors, ${count[no baseline]:-0} without a passing baseline," \
      "${count[not planted]:-0} not planted, $((moved + ${count[not at its line]:-0})) not at their line," \
