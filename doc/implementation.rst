@@ -164,23 +164,32 @@ the slot word register and every register group of the full unit is still
 there. The dropped lanes load zero LLRs, so such a build is for layout only.
 
 ``pnr/cl_pnr.sdc`` clocks the unit at 2,604 ps with 100 ps of setup
-uncertainty. The ports are timed against virtual clocks of the same period,
-which stand for the clock at the registers of the neighbouring units. The
-neighbours sit on the same balanced tree, so they launch and capture at about
-the time the unit's own registers do. Once the flow has built the clock tree,
-and before it repairs hold and setup, ``pnr/port_clock.tcl`` measures the
-earliest and latest clock arrival at the unit's own register and macro clock
-pins at each corner. The virtual clocks then take the fast corner's earliest
-arrival in every hold check and the slow corner's latest in every setup
-check, because one SDC serves both corners. Inputs and outputs each have a
-virtual clock of their own, because OpenSTA reads a latency's ``-min`` and
-``-max`` as early and late arrival and would otherwise capture an output at
-the late one in a hold check. Before the tree is built every clock is ideal.
+uncertainty. The ports stand for the registers of the neighbouring units,
+which sit on the same balanced chip tree and so launch and capture at about
+the time the unit's own flip-flops do. Once the flow has built the clock
+tree, and again before the repair in global routing and at sign-off,
+``pnr/port_clock.tcl`` finds the earliest and the latest clock arrival at
+the unit's flip-flop clock pins in each corner. Macro clock pins are left
+out, because the unit's tree reaches them well ahead of the registers (137
+to 183 ps in cl_axi), a skew that a neighbour's register on a balanced chip
+tree does not have. Internal paths are timed at every sink as usual.
+
+Hold is timed against the clock itself. The minimum input delay is referred
+to the clock pin of the earliest flip-flop and the minimum output delay to
+that of the latest (``-reference_pin``), so each corner's hold check takes
+that pin's arrival in its own tree. The two pins are the fast corner's
+earliest and latest. The table gives their arrival at both corners beside
+the flip-flop range, and a difference at the slow corner shows where another
+flip-flop is the earliest or latest there. Setup is timed against virtual
+clocks, because OpenSTA keeps one reference pin for a port's minimum and
+maximum delay. The input clock takes the latest flip-flop arrival of either
+corner and the output clock the earliest, so setup is exact for inputs at
+the slow corner and on the safe side elsewhere. Before the tree is built
+every clock is ideal.
 
 The tree's delays move with the parasitics. In cl_regs the routed tree
 reached its sinks about 90 ps earlier at the fast corner than the placement
-estimate said, so the script measures the tree again before the repair in
-global routing and at sign-off, and hold is repaired with 20 ps to spare
+estimate said, so hold is repaired with 20 ps to spare
 (``HOLD_SLACK_MARGIN``) for the last move, in detailed routing. The reset
 comes from the top's synchronizer register and is timed like any other
 input, so its recovery and removal checks are made here.
@@ -189,12 +198,12 @@ input, so its recovery and removal checks are made here.
    :header-rows: 1
 
    * - port delay
-     - inputs (``port_in_clk``)
-     - outputs (``port_out_clk``)
-   * - maximum
+     - inputs
+     - outputs
+   * - maximum, against ``port_in_clk`` and ``port_out_clk``
      - 1,042 ps
      - 1,042 ps
-   * - minimum
+   * - minimum, against ``clk`` at a flip-flop clock pin
      - -20 ps, the clock-to-Q of a DFFHQNx1 at the fast corner (30 ps) less
        50 ps of skew between units
      - -64 ps, so that an output holds for the hold time of a DFFHQNx1 at

@@ -71,7 +71,7 @@ def main():
     args = parser.parse_args()
 
     header = ["unit", "build", "cells", "macros", "die (um)"]
-    header += [f"insertion {corner} (ps)" for corner in CORNERS] + ["port clock (ps)"]
+    header += [f"insertion {corner} (ps)" for corner in CORNERS] + ["port clock in/out (ps)"]
     for corner in CORNERS:
         header += [f"setup {corner} (ps)", f"hold {corner} (ps)"]
     header += ["routed nets", "DRC", "run (min)", "result"]
@@ -107,9 +107,20 @@ def main():
             earliest = value.get(f"{tree}__clock__insertion__min__corner:{corner}")
             latest = value.get(f"{tree}__clock__insertion__max__corner:{corner}")
             insertion.append("-" if earliest is None else f"{earliest:.1f} to {latest:.1f}")
-        port_min = value.get(f"{tree}__port_clock__latency__hold")
-        port_max = value.get(f"{tree}__port_clock__latency__setup")
-        insertion.append("ideal, 0" if port_min is None else f"{port_min:.1f} to {port_max:.1f}")
+        # Hold refers to one flip-flop's clock pin, in and out, at each corner;
+        # setup takes one latency for inputs and one for outputs
+        hold = []
+        for corner in CORNERS:
+            hold_in = value.get(f"{tree}__port_clock__hold__min__corner:{corner}")
+            hold_out = value.get(f"{tree}__port_clock__hold__max__corner:{corner}")
+            if hold_in is not None:
+                hold.append(f"{corner} {hold_in:.1f}/{hold_out:.1f}")
+        setup_in = value.get(f"{tree}__port_clock__setup__in")
+        setup_out = value.get(f"{tree}__port_clock__setup__out")
+        if hold and setup_in is not None:
+            insertion.append(f"hold {', '.join(hold)}; setup {setup_in:.1f}/{setup_out:.1f}")
+        else:
+            insertion.append("ideal, 0")
         slacks = []
         for corner in CORNERS:
             for check in ("setup", "hold"):

@@ -63,14 +63,30 @@ proc cl_set_port_clock {stage} {
   }
 
   # Hold: inputs launch at the earliest flip-flop and outputs are captured at
-  # the latest, each referred to a clock pin, so that every corner takes the
-  # pin's arrival in its own tree. The pins are the fast corner's, whose hold
-  # checks are the tight ones, and their arrival is reported at every corner.
-  lassign [dict get $figures BC] - - hold_in_pin hold_out_pin
-  unset_input_delay -min -clock clk $inputs
-  unset_output_delay -min -clock clk $outputs
-  set_input_delay -clock clk -min -20 -reference_pin $hold_in_pin -add_delay $inputs
-  set_output_delay -clock clk -min -64 -reference_pin $hold_out_pin -add_delay $outputs
+  # the latest, each referred to that flip-flop's clock pin, so that every
+  # corner takes the pin's arrival in its own tree and later stages follow
+  # the tree without measuring again. The pins are the fast corner's, whose
+  # hold checks are the tight ones, chosen once after clock tree synthesis.
+  # They are not replaced later, because OpenROAD crashed in the next timing
+  # update after a reference-pin delay had been removed.
+  set pin_file $::env(RESULTS_DIR)/port_clock_pins.txt
+  if {$stage eq "cts" && ![info exists ::cl_port_pins_set]} {
+    set ::cl_port_pins_set 1
+    lassign [dict get $figures BC] - - hold_in_pin hold_out_pin
+    unset_input_delay -min -clock clk $inputs
+    unset_output_delay -min -clock clk $outputs
+    set_input_delay -clock clk -min -20 -reference_pin $hold_in_pin -add_delay $inputs
+    set_output_delay -clock clk -min -64 -reference_pin $hold_out_pin -add_delay $outputs
+    set file [open $pin_file w]
+    puts $file "[get_full_name $hold_in_pin] [get_full_name $hold_out_pin]"
+    close $file
+  } else {
+    set file [open $pin_file]
+    lassign [read $file] hold_in_name hold_out_name
+    close $file
+    set hold_in_pin [get_pins $hold_in_name]
+    set hold_out_pin [get_pins $hold_out_name]
+  }
   set report {}
   foreach corner $::env(CORNERS) {
     set hold_in [lindex [cl_pin_arrival $hold_in_pin $corner] 0]
