@@ -557,11 +557,41 @@ Error log
 The error log is a 64-entry FIFO of events that software may want to see
 one by one. A unit with an event logs one entry, with a code
 (``cl_log_code_e``), the job context and generation it concerns and an
-info field. The log takes at most one entry per cycle, picked round-robin
-among the units, and a unit waits with its entry while another is taken.
-An entry that finds the log full is dropped and sets the overflow bit
-``ERRLOG_COUNT[31]``, which stays set until software writes 1 to it.
-Reading ``ERRLOG_DATA`` pops the oldest entry.
+info field. Reading ``ERRLOG_DATA`` pops the oldest entry.
+
+Every log source has a one-entry holding register in front of the FIFO.
+The sources are the ``CL_LOG_SOURCES`` unit sources on ``log_valid_i``,
+``log_ready_o`` and ``log_i`` of cl_regs, and after them the register
+block's own source of code 11 entries (source ``CL_LOG_SOURCES`` inside
+cl_regs_log). A source sees a plain valid/ready handshake.
+``log_ready_o[s]`` is high while the block is live and the holding register
+of source s is empty, or is being written to the log in that cycle. It is
+driven from registers only and never depends on a ``log_valid_i`` of the
+same cycle. A handshake copies the entry into the holding register. Before
+live, and in reset, every ready is low and every holding register is empty.
+
+In every cycle the log takes at most one held entry. It picks round-robin by
+source number among the sources whose holding register is full, starting
+after the source it took last. The taken entry is written to the FIFO. When
+the FIFO is full and no ``ERRLOG_DATA`` read pops an entry in that cycle,
+the entry is dropped instead and sets the overflow bit
+``ERRLOG_COUNT[31]``, which stays set until software writes 1 to it. Every
+entry that completed its handshake is either written once or dropped once,
+and a drop always sets the overflow bit.
+
+An entry therefore reaches the FIFO one cycle after its handshake at the
+earliest. With ``CL_LOG_SOURCES + 1`` sources, a held entry waits at most
+``CL_LOG_SOURCES`` further cycles, because every other full register is
+taken at most once before it. Entries of one source reach the log in the
+order that source offered them. Entries of different sources can reach it
+in another order, because the pick goes by source number and not by age.
+For example, when sources 0 and 2 both hold an entry and the log took
+source 1 last, the entry of source 2 is written first even if source 0
+offered its own earlier.
+
+A refused register write holds off the next access until its code 11 entry
+has left the holding register, so a read of ``ERRLOG_COUNT`` or
+``ERRLOG_DATA`` right after the write already sees that entry.
 
 .. list-table::
    :header-rows: 1
@@ -940,7 +970,7 @@ Ordering where requests meet
      - the hardware update is kept
    * - history read by a job starting its walk and an update by another job
      - order free
-   * - ``ERRLOG_DATA`` read in the cycle a unit logs an entry
+   * - ``ERRLOG_DATA`` read in the cycle a held entry is taken into the log
      - the read pops the oldest entry, the new entry is appended; with 64
        entries held the pop makes room and nothing is dropped, and an
        empty log reads 0 and keeps the new entry

@@ -5,8 +5,7 @@
 // or the local registers (configuration, control, interrupt, abort and error
 // injection). The access ends when the unit that took it answers. A write
 // refused by a range or ownership check sets its REG_ERROR bit and logs a
-// REG_REFUSED entry, and the next access waits until the log has taken that
-// entry.
+// REG_REFUSED entry, and the next access waits until that entry is in the FIFO.
 `include "cl_assert.svh"
 
 module cl_regs
@@ -144,6 +143,7 @@ module cl_regs
   // Refusal log entry
   logic           [CL_REG_ERROR_BITS-1:0] reg_error_set;
   logic                                   refusal_valid_q;
+  logic                                   refusal_held_q;
   cl_log_t                                refusal_entry_q;
   logic                                   refusal_ready;
   logic           [       LogSources-1:0] log_valid_all;
@@ -190,7 +190,7 @@ module cl_regs
       .access_error_i  (access_error)
   );
 
-  assign access_ready = !refusal_valid_q;
+  assign access_ready = !refusal_valid_q && !refusal_held_q;
 
   // Address decode
   assign word_addr = {access.addr[CL_REG_ADDR_BITS-1:2], 2'b00};
@@ -384,11 +384,18 @@ module cl_regs
   end
 
   // Refusal log entry
+  //
+  // The log copies the entry into its holding register and writes it to the
+  // FIFO in a later cycle, the one in which ready is high while it is held.
+  // The next access waits for that, so a read of ERRLOG_COUNT or ERRLOG_DATA
+  // right after a refused write already sees the entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refusal_valid_q <= 1'b0;
+      refusal_held_q  <= 1'b0;
       refusal_entry_q <= '0;
     end else begin
+      if (refusal_ready) refusal_held_q <= refusal_valid_q;
       if (reg_error_set != '0) begin
         refusal_valid_q <= 1'b1;
         refusal_entry_q <= '{
@@ -439,6 +446,7 @@ module cl_regs
                                            counters_done}))
   `CL_ASSERT(cl_regs_refusal_with_access, (reg_error_set != '0) |-> access_valid)
   `CL_ASSERT(cl_regs_refusal_not_lost, (reg_error_set != '0) |-> !refusal_valid_q)
+  `CL_ASSERT(cl_regs_refusal_one_entry, !(refusal_valid_q && refusal_held_q))
   `CL_ASSERT_STABLE(cl_regs_desc_stable, desc_valid_o, desc_ready_i, desc_o)
   `CL_ASSERT_STABLE(cl_regs_hist_stable, hist_req_valid_o, hist_req_ready_i, {
                     hist_req_write_o, hist_req_group_o, hist_req_page_type_o, hist_req_entry_o})

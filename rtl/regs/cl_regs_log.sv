@@ -1,9 +1,11 @@
 // Error log
 //
-// A 64-entry FIFO in a RAM takes at most one entry per cycle from its
-// sources, picked round-robin. An entry that finds the log full is dropped
-// and sets the sticky overflow bit. A read of ERRLOG_DATA pops the oldest
-// entry and an empty log reads zero.
+// Every source hands its entry to a one-entry holding register of its own,
+// and the 64-entry FIFO in a RAM takes at most one held entry per cycle,
+// picked round-robin among the full registers. A source is ready while its
+// register is empty or being taken, so log_ready_o never follows log_valid_i.
+// An entry that finds the FIFO full is dropped and sets the sticky overflow
+// bit, and a read of ERRLOG_DATA pops the oldest entry (zero when empty).
 `include "cl_assert.svh"
 
 module cl_regs_log
@@ -40,8 +42,11 @@ module cl_regs_log
   log_count_t                    count_q;
   logic                          overflow_q;
 
-  logic         [   SOURCES-1:0] grant;
-  logic         [SourceBits-1:0] grant_index;
+  logic         [   SOURCES-1:0] held_q;
+  cl_log_t      [   SOURCES-1:0] held_entry_q;
+  logic         [   SOURCES-1:0] load;
+  logic         [   SOURCES-1:0] take;
+  logic         [SourceBits-1:0] take_index;
   logic                          arrival;
   cl_log_t                       arrival_entry;
   logic                          push;
@@ -59,23 +64,40 @@ module cl_regs_log
 
   assign word_addr = {access_i.addr[CL_REG_ADDR_BITS-1:2], 2'b00};
   assign sel_count = (word_addr == CL_REG_ERRLOG_COUNT);
-  assign sel_data  = (word_addr == CL_REG_ERRLOG_DATA);
+  assign sel_data = (word_addr == CL_REG_ERRLOG_DATA);
 
-  // Source arbitration
+  // Holding registers
+  assign log_ready_o = live_i ? (~held_q | take) : '0;
+  assign load = log_valid_i & log_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= load | (held_q & ~take);
+    end
+  end
+
+  for (genvar s = 0; s < SOURCES; s++) begin : g_hold
+    always_ff @(posedge clk_i) begin
+      if (load[s]) held_entry_q[s] <= log_i[s];
+    end
+  end
+
+  // Pick among the held entries
   cl_arb_rr #(
       .N(SOURCES)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (live_i ? log_valid_i : '0),
+      .req_i        (held_q),
       .accept_i     (arrival),
-      .grant_o      (grant),
-      .grant_index_o(grant_index)
+      .grant_o      (take),
+      .grant_index_o(take_index)
   );
 
-  assign log_ready_o = grant;
-  assign arrival = (grant != '0);
-  assign arrival_entry = log_i[grant_index];
+  assign arrival = (take != '0);
+  assign arrival_entry = held_entry_q[take_index];
 
   // A pop in the same cycle makes room for the arrival
   assign pop = access_valid_i && !access_i.write && sel_data && (count_q != '0);
@@ -140,10 +162,14 @@ module cl_regs_log
 
   `CL_ASSERT_INIT(cl_regs_log_layout, EntryBits + 1 == CL_REG_DATA_BITS)
   `CL_ASSERT(cl_regs_log_count_range, count_q <= log_count_t'(CL_ERRLOG_ENTRIES))
-  `CL_ASSERT(cl_regs_log_one_arrival, $onehot0(log_valid_i & log_ready_o))
+  `CL_ASSERT(cl_regs_log_one_take, $onehot0(take))
+  `CL_ASSERT(cl_regs_log_take_held, (take & ~held_q) == '0)
   `CL_ASSERT(cl_regs_log_no_ready_before_live, !live_i |-> (log_ready_o == '0))
+  `CL_ASSERT(cl_regs_log_empty_before_live, !live_i |-> (held_q == '0))
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_check
     `CL_ASSERT_STABLE(cl_regs_log_source_stable, log_valid_i[s], log_ready_o[s], log_i[s])
+    `CL_ASSERT_STABLE(cl_regs_log_held_stable, held_q[s], take[s], held_entry_q[s])
+    `CL_ASSERT(cl_regs_log_no_ready_while_held, (held_q[s] && !take[s]) |-> !log_ready_o[s])
   end
 
 endmodule
