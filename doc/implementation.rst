@@ -227,9 +227,14 @@ count, in clock tree synthesis and in global routing.
 Laid-out builds
 ^^^^^^^^^^^^^^^
 
-The rows below were made on the release tree with the SDC above, by
-``make pnr PNR_UNIT=<build>``, and printed by
-``make pnr-report PNR_REPORT_FORMAT=rst``. The cell counts are the flow's own
+The rows below were made by ``make pnr PNR_UNIT=<build>`` and printed by
+``make pnr-report PNR_REPORT_FORMAT=rst``, with the earlier port clock, not
+the one described above. That port clock gave the virtual clocks one pair of
+latencies for both corners, measured at every register and macro clock pin,
+so each hold check took the fast corner's earliest sink and each setup check
+the slow corner's latest. None of these builds has been laid out again with
+the current SDC. The cl_regs row also predates the holding registers of the
+error log. The cell counts are the flow's own
 and include the tap cells. Times are in ps. The insertion delays are the
 earliest and latest clock arrival at a register or macro clock pin of the
 routed tree, and the port clock column gives the latencies the virtual clocks
