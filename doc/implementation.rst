@@ -83,10 +83,10 @@ paths of each unit.
      - 142.3
    * - cl_regs
      - 1
-     - 16,947
-     - 2,289
+     - 17,598
+     - 2,385
      - 7 fakeregfile_128x64, 17 fakeregfile_64x64
-     - 133.8
+     - 214.6
    * - cl_axi
      - 1
      - 16,243
@@ -118,7 +118,9 @@ in ``syn/synth.sh``) and then timed by its ``chip`` and ``unit`` steps. Yosys
 took 42 minutes for cl_dmem, the longest unit. After the watchdog's age flag
 went into cl_sched_abort, cl_sched was synthesized again and the whole design
 and cl_sched timed again (``SYN_UNITS=cl_sched SYN_STEPS="synth chip unit"``
-beside the other units' netlists). The worst path of the whole
+beside the other units' netlists). The cl_regs row comes from ``make synth
+SYNTH_UNITS=cl_regs`` after the error log gained its holding registers, and
+the whole-design row predates that change. The worst path of the whole
 design lies inside cl_soft, from one slot word register to another. The worst
 paths of cl_regs, cl_sense, cl_sched, cl_xor and cl_soft alone end at or start
 from a port (``log_valid_i`` to ``log_ready_o``, ``hist_upd_i`` to
@@ -537,7 +539,8 @@ first attempt measured the port clock only after clock tree synthesis and
 missed hold by 35.3 ps at the fast corner on ``s_axil_rdata_o``, because the
 routed tree reached its sinks about 90 ps earlier than that measurement.
 
-cl_axi failed twice with these constraints, and three times before them, in
+cl_axi failed three times, twice with the earlier port clock and once with
+the current one, and three times before them with older constraints, each in
 the detailed placement that follows hold repair in clock tree synthesis.
 
 .. list-table::
@@ -561,6 +564,12 @@ the detailed placement that follows hold repair in clock tree synthesis.
      - -240.1 at ``u_rd.r_data_q[29]``, slow corner
      - 9,366
      - 551 instances not placed
+   * - 15%, port clock per corner (current SDC)
+     - 195.0 x 195.0
+     - not kept (the run was on another machine)
+     - -99.5 at ``u_rd.r_data_q[29]``, slow corner
+     - 11,307
+     - detailed placement failed (DPL-0036)
 
 The worst endpoints are the input registers of the R beats and of the write
 clients' beats, which the register tree reaches up to 183 ps after the
@@ -581,9 +590,17 @@ tree and those already match. Every hold check at the slow corner launches
 the inputs at the fast corner's earliest sink, so each input bit carries the
 gap between the corners (130 to 150 ps) whatever the tree. Timed with a port
 clock from the corner of each check instead, the same design's worst hold
-before repair is -98.4 ps. A port clock per corner is the next thing to try.
-OpenSTA reads one SDC for both corners, so it needs the port delays referred
-to the unit's own clock at each corner rather than to one measured latency.
+before repair is -98.4 ps.
+
+The third attempt used that port clock, now in ``pnr/cl_pnr.sdc``. The worst
+hold before repair came to -99.5 ps, as the experiment said, but hold repair
+added 11,307 buffers, more than before, and detailed placement failed again
+(DPL-0036). Many of the new buffers sit on paths inside the unit, from
+registers to the write data pins of the macros, which the port clock does not
+touch. cl_axi is listed with these figures after three attempts. A way out
+would be a clock tree that balances the macro and register sinks, which the
+flow's clock tree synthesis does not offer, or a unit floorplan that gives
+the macros rows of their own, and neither was tried.
 
 cl_xor failed twice before timing was reached. At 40% core utilization the
 power grid could not cover a channel on M2 between its 56 macros
