@@ -1066,7 +1066,7 @@ so the proofs run on Bitwuzla.
 
 The times are the process time of each proof in one ``make -j2 formal`` run
 on the shared 8-core machine, on which the whole target took 224 s of CPU
-time.
+time. The time of ``fv_regs_log`` is from a run of its own target.
 
 .. list-table::
    :header-rows: 1
@@ -1233,6 +1233,29 @@ time.
        ahead
      - BMC, 52 cycles, Bitwuzla
      - 41 s
+   * - ``fv_regs_log``
+     - cl_regs_log, 3 sources (5 in ``fv_sim_block``) and the shipped
+       64-entry FIFO (its depth is a package constant), in two copies
+     - no ready depends on the valid bits or entries of its cycle: two
+       copies that took the same entries so far, and differ in valid bits
+       and entries in the checked cycle, show the same ready. A ready is up
+       exactly when the block is live and the register is empty or taken,
+       where a full register with its ready up is the take. One entry is
+       taken every cycle while any is held, round-robin after the source
+       taken last, so a held entry waits at most 2 further cycles. An entry
+       picked at its handshake is read from ``ERRLOG_DATA`` with its data
+       after exactly the entries written before it, or is dropped only with
+       64 entries held and no pop. ``ERRLOG_COUNT`` reads a shadow count and
+       overflow bit, and ``log_pending_o`` follows the count. Every ready is
+       low before live, and the first cycle after a reset has nothing held
+       or pending
+     - a source holds valid and its entry until ready; live rises at any
+       time and stays up until reset; register accesses are free in every
+       cycle. The source taken first after a reset is not checked, because
+       the interface does not name it, and the code 11 source and the
+       register decode of cl_regs are left out
+     - k-induction, 6
+     - 1 s
 
 Each proof was also run against a planted fault in a copy of its unit
 under ``build/``, and each failed: for the new harnesses, a slot write kept
@@ -1255,6 +1278,17 @@ marking property. A wrap needs about 260 cycles at a 2-bit age, and a BMC of
 that copy to this depth was stopped at cycle 84 for time, so the proof has no
 trace of the fault. The ``watchdog_age`` test and the assertion
 ``cl_sched_abort_due_expires`` both fail on it.
+
+The error log proof sees the take at the ports, so it runs on the log
+before its holding registers with only its induction lemmas removed, since
+they name the holding registers. There the ready was the round-robin grant among
+the valid sources. The BMC fails at step 1, the first live cycle, on the
+ready rule and the reset check, because an empty source without valid was
+not ready. With those two left out, it fails at step 1 on the ready of the
+two copies, one with source 2 valid and one without, which differed on
+source 2. The proof also fails on a ready left up for a full register, on a
+holding register loaded on every valid, and on a ready that waits for valid
+before a take.
 
 The decode bank proof does not cover the request queues, which are proven
 on their own at 2 and 64 RAM entries, so that a queued decode reaches

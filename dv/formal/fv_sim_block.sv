@@ -6,6 +6,7 @@ module fv_sim_block
   import cl_pkg::*;
   import cl_ldpc_pkg::*;
   import cl_valley_pkg::*;
+  import cl_reg_pkg::*;
 ;
 
   localparam int unsigned Cycles = 200000;
@@ -296,6 +297,36 @@ module fv_sim_block
       .sweep_i       (vref_sweep)
   );
 
+  // cl_regs_log with five sources
+  localparam int unsigned LogSources = 5;
+
+  logic                            errlog_restart = 1'b0;
+  logic                            errlog_live = 1'b0;
+  logic           [LogSources-1:0] errlog_offer = '0;
+  cl_log_t        [LogSources-1:0] errlog_entry = '0;
+  logic           [LogSources-1:0] errlog_valid_flip = '0;
+  cl_log_t        [LogSources-1:0] errlog_entry_flip = '0;
+  logic                            errlog_access_valid = 1'b0;
+  cl_reg_access_t                  errlog_access = '0;
+  logic           [LogSources-1:0] errlog_pick = '0;
+  int                              errlog_read_rate = 8;
+  int                              errlog_burst_rate = 2;
+
+  fv_regs_log #(
+      .SOURCES(LogSources)
+  ) u_errlog (
+      .clk_i             (clk),
+      .restart_i         (errlog_restart),
+      .live_i            (errlog_live),
+      .offer_i           (errlog_offer),
+      .entry_i           (errlog_entry),
+      .other_valid_flip_i(errlog_valid_flip),
+      .other_entry_flip_i(errlog_entry_flip),
+      .access_valid_i    (errlog_access_valid),
+      .access_i          (errlog_access),
+      .pick_i            (errlog_pick)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -318,6 +349,12 @@ module fv_sim_block
   int vref_searches = 0;
   int vref_behind_searches = 0;
   int vref_ties = 0;
+  int errlog_all_accepted = 0;
+  int errlog_all_held = 0;
+  int errlog_tracked = 0;
+  int errlog_drops = 0;
+  int errlog_probes = 0;
+  int errlog_longest_wait = 0;
 
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
@@ -345,14 +382,27 @@ module fv_sim_block
       if (tied) vref_ties++;
     end
     if (u_vref_behind.rst_ni && u_vref_behind.response_due) vref_behind_searches++;
+    if (u_errlog.rst_ni) begin
+      if (&u_errlog.accept) errlog_all_accepted++;
+      if (&u_errlog.pending_q) errlog_all_held++;
+      if (u_errlog.tracked_out) errlog_tracked++;
+      if (u_errlog.drop) errlog_drops++;
+      if (u_errlog.matched_q && (u_errlog.other_valid_flip_i != '0)) errlog_probes++;
+      for (int s = 0; s < LogSources; s++) begin
+        if (u_errlog.pending_q[s] && (int'(u_errlog.wait_q[s]) > errlog_longest_wait))
+          errlog_longest_wait = int'(u_errlog.wait_q[s]);
+      end
+    end
   end
 
   // Inputs change after the rising edge
   always @(posedge clk) begin
     logic [$bits(cl_dec_req_t)-1:0] request_bits;
+    logic [LogSources-1:0] errlog_free;
 
     #1;
     cycle++;
+    errlog_free = ~u_errlog.log_ready;
 
     // Taps of a few owners on short planes, claims and releases now and then
     soft_tap_valid = ($urandom_range(0, 3) != 0);
@@ -512,6 +562,41 @@ module fv_sim_block
     vref_sweep = ($urandom_range(0, 1) == 0) ? cl_valley_sweep_t'($urandom_range(0, 8)) :
         cl_valley_sweep_t'($urandom);
 
+    // Error log: all five sources offer in the same cycle at a rate drawn
+    // again at every restart, together with the read rate, so some runs fill
+    // the FIFO and drop and others keep it nearly empty. Once live, the
+    // copy's valid bits and entries differ only where the source was not
+    // ready, so the copies stay matched, except for a rare difference
+    // anywhere.
+    errlog_restart = (cycle % 512 == 256);
+    if (errlog_restart) begin
+      errlog_read_rate  = $urandom_range(0, 16);
+      errlog_burst_rate = $urandom_range(1, 8);
+    end
+    errlog_live = ($urandom_range(0, 3) == 0);
+    errlog_offer = ($urandom_range(0, 15) < errlog_burst_rate) ? '1 :
+        LogSources'($urandom & $urandom & $urandom & $urandom);
+    if (!u_errlog.live_q) errlog_free = '0;
+    if ($urandom_range(0, 1023) == 0) errlog_free = '1;
+    errlog_valid_flip = LogSources'($urandom) & errlog_free;
+    for (int s = 0; s < LogSources; s++) begin
+      errlog_entry[s] = cl_log_t'($urandom);
+      errlog_entry_flip[s] = errlog_free[s] ? cl_log_t'($urandom) : '0;
+    end
+    errlog_pick = LogSources'($urandom & $urandom);
+    errlog_access_valid = ($urandom_range(0, 15) < errlog_read_rate);
+    errlog_access.write = ($urandom_range(0, 7) == 0);
+    errlog_access.full_word = ($urandom_range(0, 3) != 0);
+    errlog_access.wdata = $urandom;
+    unique case ($urandom_range(
+        0, 7
+    ))
+      0: errlog_access.addr = CL_REG_ERRLOG_COUNT;
+      1: errlog_access.addr = CL_REG_ID;
+      default: errlog_access.addr = CL_REG_ERRLOG_DATA;
+    endcase
+    errlog_access.addr[1:0] = 2'($urandom);
+
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
@@ -523,6 +608,14 @@ module fv_sim_block
       $display("fv_sim_block: %0d marked W beats", w_marks);
       $display("fv_sim_block: %0d valley searches, %0d of them with a tie, %0d behind another",
                vref_searches, vref_ties, vref_behind_searches);
+      $display(
+          "fv_sim_block: %0d error log cycles with all %0d sources accepted, %0d with all held",
+          errlog_all_accepted, LogSources, errlog_all_held);
+      $display(
+          "fv_sim_block: %0d tracked log entries read back, %0d drops, longest wait %0d cycles",
+          errlog_tracked, errlog_drops, errlog_longest_wait);
+      $display("fv_sim_block: %0d cycles with the copy's valid bits changed while matched",
+               errlog_probes);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end
