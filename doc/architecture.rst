@@ -646,9 +646,11 @@ Memory errors in the slots are handled as follows.
 
 An injection armed for ``CL_MEM_SOFT`` flips data bit 0 (and bit 1 for a
 double-bit error) of slice 0 of the next plane write, whichever slot and
-plane it goes to, and raises ``inject_done_o`` with that write. cl_soft has
-no abort port, because cl_sched releases the slot of an aborted job and the
-release drops the words on their way to it.
+plane it goes to. ``inject_done_o`` comes from a register in the cycle after
+that write and never depends on an input of the same cycle. A plane write in
+that cycle cannot take the same request, because cl_regs disarms only at the
+end of it. cl_soft has no abort port, because cl_sched releases the slot of
+an aborted job and the release drops the words on their way to it.
 
 Checks, data out and member readout
 -----------------------------------

@@ -235,13 +235,26 @@ module cl_soft_slots
     rd_planes_q[1] <= rd_planes_q[0];
   end
 
-  // Injection takes the next plane write
+  // Injection takes the next plane write. The report leaves from a register
+  // a cycle after that write, and cl_regs disarms only at the end of the
+  // report cycle, so we keep the write in the report cycle from taking the
+  // same request again.
   logic       inject;
+  logic       inject_done_q;
   logic [1:0] inject_bits;
 
-  assign inject = s2_write && inject_i.armed && (inject_i.mem == CL_MEM_SOFT);
+  assign inject = s2_write && inject_i.armed && (inject_i.mem == CL_MEM_SOFT) && !inject_done_q;
   assign inject_bits = inject ? {inject_i.double_bit, 1'b1} : 2'b00;
-  assign inject_done_o = inject;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
 
   // The slots are not per engine and take the next write
   logic unused_inject;
@@ -374,6 +387,7 @@ module cl_soft_slots
   logic        [WordBits-1:0] low_word_q;
   logic                       wrote_q;
   slot_index_t                wrote_slot_q;
+  logic                       inject_spent_q;
 
   always_ff @(posedge clk_i) begin
     if (tap_data && !tap_odd) low_word_q <= tap_word;
@@ -386,6 +400,18 @@ module cl_soft_slots
     end else begin
       wrote_q <= s2_write;
       wrote_slot_q <= s2_q.slot;
+    end
+  end
+
+  // A request that took its write stays spent until cl_regs shows armed low,
+  // which it does after the disarm and for a cycle after every new request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_spent_q <= 1'b0;
+    end else if (inject) begin
+      inject_spent_q <= 1'b1;
+    end else if (!inject_i.armed) begin
+      inject_spent_q <= 1'b0;
     end
   end
 
@@ -413,6 +439,8 @@ module cl_soft_slots
       rd_gnt_o |-> !((s1_valid_q && (s1_q.slot == rd_slot)) || (s2_valid_q && (s2_q.slot == rd_slot)) || (wrote_q && (wrote_slot_q == rd_slot))))
   `CL_ASSERT(cl_soft_slots_read_planes, rd_req_i |-> rd_planes_i[0])
   `CL_ASSERT(cl_soft_slots_valid_owned, (valid_q & ~begun_q) == '0)
+  `CL_ASSERT(cl_soft_slots_inject_once, inject |-> !inject_spent_q)
+  `CL_ASSERT(cl_soft_slots_inject_report, inject_done_o == $past(inject))
   `CL_ASSERT_INIT(cl_soft_slots_words, Words * CL_AXI_DATA_BITS == CL_N)
   `CL_ASSERT_INIT(cl_soft_slots_beats, 2 * HalfBits == CL_AXI_DATA_BITS)
   `CL_ASSERT_INIT(cl_soft_slots_count,
