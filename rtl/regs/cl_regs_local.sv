@@ -355,13 +355,14 @@ module cl_regs_local
                                                 CL_ITER_LIMIT_MAX))
   `CL_ASSERT_STABLE(cl_regs_abort_held, abort_req_valid_o, abort_req_ready_i, abort_req_tag_o)
   `CL_ASSERT(cl_regs_abort_refused_waiting, abort_refused |-> abort_waiting_q)
-  `CL_ASSERT(cl_regs_inject_done_armed, inject_done_i |-> inject_q.armed)
+  `CL_ASSERT(cl_regs_inject_done_armed, (inject_done_i && !inject_fresh_q) |-> inject_q.armed)
   `CL_ASSERT(cl_regs_inject_arm_held,
              (inject_q.armed && !inject_done_i && !inject_missed_i && !inject_write) |=> $stable
              (inject_q))
   `CL_ASSERT(cl_regs_inject_missed_armed, inject_missed_i |-> (inject_o.armed && !inject_done_i))
-  `CL_ASSERT(cl_regs_inject_arm_cleared,
-             (inject_q.armed && inject_done_i && !inject_write) |=> !inject_q.armed)
+  `CL_ASSERT(
+      cl_regs_inject_arm_cleared,
+      (inject_q.armed && inject_done_i && !inject_fresh_q && !inject_write) |=> !inject_q.armed)
   `CL_ASSERT(cl_regs_inject_in_range, 32'(inject_q.iter) <= CL_INJECT_ITER_MAX)
   `CL_ASSERT(cl_regs_irq_sticky_only, (irq_sticky_q & ~CL_IRQ_STICKY) == '0)
 `ifndef CL_NO_ASSERT
