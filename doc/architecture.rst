@@ -515,6 +515,13 @@ the role of the sense that took it, and a member's response finds its slot
 by role. Its result reports that slot, entry 0, zero offsets and the ones
 disparity.
 
+History updates and software requests each wait in a one-entry holding
+register in front of the history table, so ``hist_upd_ready_o`` and
+``hist_req_ready_o`` come from registers only. An update is written one
+cycle after its handshake, and a held software request goes to the RAM once
+no held update (for a write) or walk lookup (for a read) needs the port, so
+a software read is answered two cycles after its handshake at the earliest.
+
 Abort
 ^^^^^
 
