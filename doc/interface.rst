@@ -970,6 +970,9 @@ Ordering where requests meet
      - the hardware update is kept
    * - history read by a job starting its walk and an update by another job
      - order free
+   * - history read by software and an update of the same entry at about
+       the same time
+     - the read returns the entry before or after the update, order free
    * - ``ERRLOG_DATA`` read in the cycle a held entry is taken into the log
      - the read pops the oldest entry, the new entry is appended; with 64
        entries held the pop makes room and nothing is dropped, and an
