@@ -1065,8 +1065,11 @@ next one after 52 s, while Bitwuzla finishes the whole proof in about 40 s,
 so the proofs run on Bitwuzla.
 
 The times are the process time of each proof in one ``make -j2 formal`` run
-on the shared 8-core machine, on which the whole target took 224 s of CPU
-time. The time of ``fv_regs_log`` is from a run of its own target.
+on a shared 8-core machine, on which the whole target took 224 s of CPU
+time, and the time of ``fv_regs_log`` is from a run of its own target. On
+the release tree ``make -j2 formal`` proved all 16 in 78 s of wall time and
+148 s of CPU time on another 8-core machine shared with two layouts, where
+each proof took at most as long as in the table.
 
 .. list-table::
    :header-rows: 1
