@@ -1092,7 +1092,8 @@ taken.
      - accepted
      - effect
    * - START
-     - when an accumulator is free and drained, otherwise ready stays low
+     - when an accumulator is free and drained, otherwise it waits in the
+       holding register with ready low
      - takes the accumulator, marks every column empty, starts the list read
    * - REBUILD
      - always
@@ -1101,11 +1102,18 @@ taken.
      - always
      - frees the accumulator (a stream already started is finished)
 
-REBUILD and RELEASE of a job that holds no accumulator are ignored. The
-command channel is shared, so a START that waits also holds back any
-command behind it. cl_sched therefore keeps one lane per accumulator and
-presents START only from a free lane, so a START can wait only for an
-accumulator that is draining, which needs no further command.
+Commands enter a one-entry holding register and act one cycle after the
+handshake, so ``xor_cmd_ready_o`` depends on registers only. The register
+is ready while it is empty or while its command leaves, which keeps one
+command per cycle. REBUILD and RELEASE of a job that holds no accumulator
+are ignored. A START that waits also holds back any command behind it.
+cl_sched therefore keeps one lane per accumulator and presents START only
+from a free lane. A lane is freed when it sends its REBUILD or RELEASE,
+which reaches cl_xor ahead of the next START, or when its aborted job has
+ended, after the abort has freed the accumulator. A START can therefore
+wait only for an accumulator that is draining, which needs no further
+command. A command of an aborted job that waits in the holding register or
+on the channel at the abort, or that arrives right after it, is dropped.
 
 Stripe list
 ^^^^^^^^^^^

@@ -6,7 +6,8 @@
 // A double-bit error in the accumulator gives one MEMORY event and silences
 // the job, unless the stream pass is the first to find it, in which case the
 // column goes out with rebuild_error_o and cl_post answers MEMORY. An abort
-// frees the job's accumulator and drains its list reads.
+// frees the job's accumulator and drains its list reads. Commands wait in a
+// one-entry holding register, so xor_cmd_ready_o comes from registers only.
 `include "cl_assert.svh"
 
 module cl_xor
@@ -100,9 +101,16 @@ module cl_xor
   logic        [       Accs-1:0]                       quiet;
 
   // Commands
+  logic                                                cmd_load;
+  logic                                                cmd_load_stale;
+  logic                                                cmd_wait_stale_q;
+  logic                                                cmd_held_q;
+  logic                                                cmd_stale_q;
+  cl_xor_cmd_t                                         cmd_q;
   logic                                                cmd_take;
+  logic                                                cmd_stale;
+  logic                                                cmd_live;
   logic        [       Accs-1:0]                       cmd_match;
-  logic                                                start_stale;
   logic                                                start_room;
   acc_t                                                start_acc;
   logic                                                start;
@@ -170,35 +178,69 @@ module cl_xor
 
   for (genvar a = 0; a < Accs; a++) begin : g_match
     assign held[a] = (state_q[a] != ACC_FREE);
-    assign cmd_match[a] = held[a] && (owner_q[a] == xor_cmd_i.owner);
+    assign cmd_match[a] = held[a] && (owner_q[a] == cmd_q.owner);
     assign abort_match[a] = abort_i.valid && held[a] && (owner_q[a] == abort_i.owner);
     assign push_match[a] = held[a] && (owner_q[a] == xor_beat_i.owner);
     assign quiet[a] = !held[a] && !rmw_busy[a] && list_idle[a] && (in_count_q[a] == '0)
         && !(pass_busy && (pass_acc_q == acc_t'(a)));
   end
 
-  // Commands. START waits for a quiet accumulator. A START still on the
-  // channel when its job is aborted, or in the abort cycle, is taken and
-  // dropped, so an aborted job can never hold an accumulator.
-  assign start_stale = (aborted_valid_q && (xor_cmd_i.owner == aborted_owner_q))
+  // Command holding register, ready while empty or being taken. A START that
+  // waits there for a quiet accumulator holds back the commands behind it.
+  assign xor_cmd_ready_o = !cmd_held_q || cmd_take;
+  assign cmd_load = xor_cmd_valid_i && xor_cmd_ready_o;
+
+  // A command of an aborted job is marked stale on its way in: one on the
+  // channel in the abort cycle, the first one after the abort, or one seen
+  // there since. The last case is needed because a command can wait on the
+  // channel behind a held START past the acknowledge, and a later abort
+  // replaces aborted_owner_q.
+  assign cmd_load_stale = cmd_wait_stale_q
+      || (aborted_valid_q && (xor_cmd_i.owner == aborted_owner_q))
       || (abort_i.valid && (xor_cmd_i.owner == abort_i.owner));
-  assign start_room = |quiet;
-  assign start_acc = quiet[0] ? acc_t'(0) : acc_t'(1);
-  assign xor_cmd_ready_o = (xor_cmd_i.kind != CL_XOR_START) || start_room || start_stale;
-  assign cmd_take = xor_cmd_valid_i && xor_cmd_ready_o;
-  assign start = cmd_take && (xor_cmd_i.kind == CL_XOR_START) && !start_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aborted_valid_q <= 1'b0;
-      aborted_owner_q <= '0;
-    end else if (abort_i.valid) begin
-      aborted_valid_q <= 1'b1;
-      aborted_owner_q <= abort_i.owner;
-    end else if (cmd_take) begin
-      aborted_valid_q <= 1'b0;
+      aborted_valid_q  <= 1'b0;
+      aborted_owner_q  <= '0;
+      cmd_wait_stale_q <= 1'b0;
+    end else begin
+      if (abort_i.valid) begin
+        aborted_valid_q <= 1'b1;
+        aborted_owner_q <= abort_i.owner;
+      end else if (cmd_load) begin
+        aborted_valid_q <= 1'b0;
+      end
+      cmd_wait_stale_q <= xor_cmd_valid_i && !cmd_load && cmd_load_stale;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_held_q  <= 1'b0;
+      cmd_stale_q <= 1'b0;
+    end else if (cmd_load) begin
+      cmd_held_q  <= 1'b1;
+      cmd_stale_q <= cmd_load_stale;
+    end else begin
+      if (cmd_take) cmd_held_q <= 1'b0;
+      if (cmd_held_q && abort_i.valid && (cmd_q.owner == abort_i.owner)) cmd_stale_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_load) cmd_q <= xor_cmd_i;
+  end
+
+  // Held commands. START leaves for a quiet accumulator. A stale command,
+  // or one whose job is aborted in this cycle, leaves at once and is
+  // dropped, so an aborted job can never take an accumulator.
+  assign start_room = |quiet;
+  assign start_acc = quiet[0] ? acc_t'(0) : acc_t'(1);
+  assign cmd_take = cmd_held_q && ((cmd_q.kind != CL_XOR_START) || start_room || cmd_stale_q);
+  assign cmd_stale = cmd_stale_q || (abort_i.valid && (cmd_q.owner == abort_i.owner));
+  assign cmd_live = cmd_take && !cmd_stale;
+  assign start = cmd_live && (cmd_q.kind == CL_XOR_START);
 
   // Rebuild passes: a due stream goes first, then a check whose member
   // writes have all landed, accumulator 0 ahead of accumulator 1
@@ -312,11 +354,11 @@ module cl_xor
         failed_d[a] = 1'b0;
         memory_d[a] = 1'b0;
       end
-      if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_REBUILD)
+      if (cmd_live && cmd_match[a] && (cmd_q.kind == CL_XOR_REBUILD)
           && (state_q[a] == ACC_COLLECT)) begin
         state_d[a] = ACC_WAIT;
       end
-      if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_RELEASE)
+      if (cmd_live && cmd_match[a] && (cmd_q.kind == CL_XOR_RELEASE)
           && (state_q[a] != ACC_STREAM)) begin
         state_d[a] = ACC_FREE;
       end
@@ -345,12 +387,12 @@ module cl_xor
       memory_q <= memory_d;
       for (int unsigned a = 0; a < Accs; a++) begin
         if (start && (start_acc == acc_t'(a))) begin
-          owner_q[a] <= xor_cmd_i.owner;
-          out_addr_q[a] <= xor_cmd_i.out_addr;
+          owner_q[a] <= cmd_q.owner;
+          out_addr_q[a] <= cmd_q.out_addr;
         end
-        if (cmd_take && cmd_match[a] && (xor_cmd_i.kind == CL_XOR_REBUILD)
+        if (cmd_live && cmd_match[a] && (cmd_q.kind == CL_XOR_REBUILD)
             && (state_q[a] == ACC_COLLECT)) begin
-          even_q[a] <= xor_cmd_i.even;
+          even_q[a] <= cmd_q.even;
         end
         if (pass_start && (pass_start_acc == acc_t'(a)) && pass_start_stream) begin
           streaming_q[a] <= 1'b1;
@@ -457,8 +499,8 @@ module cl_xor
       .rst_ni         (rst_ni),
       .start_i        (start),
       .start_acc_i    (start_acc),
-      .start_addr_i   (xor_cmd_i.list_addr),
-      .start_members_i(xor_cmd_i.members),
+      .start_addr_i   (cmd_q.list_addr),
+      .start_members_i(cmd_q.members),
       .stop_i         (list_stop),
       .idle_o         (list_idle),
       .rd_req_valid_o (rd_req_valid_o),
@@ -597,12 +639,16 @@ module cl_xor
 
   `CL_ASSERT_KNOWN(cl_xor_handshakes_known, {xor_cmd_valid_i, xor_evt_ready_i, xor_beat_valid_i,
                                              rebuild_ready_i, abort_i.valid, abort_ack_o})
+  `CL_ASSERT_STABLE(cl_xor_cmd_stable, xor_cmd_valid_i, xor_cmd_ready_o, xor_cmd_i)
+  `CL_ASSERT_STABLE(cl_xor_cmd_held_stable, cmd_held_q, cmd_take, cmd_q)
+  `CL_ASSERT(cl_xor_abort_ack_no_command,
+             abort_ack_o |-> !(cmd_held_q && !cmd_stale_q && (cmd_q.owner == abort_owner_q)))
   `CL_ASSERT_STABLE(cl_xor_evt_stable, xor_evt_valid_o, xor_evt_ready_i, xor_evt_o)
   `CL_ASSERT_STABLE(cl_xor_rebuild_stable, rebuild_valid_o, rebuild_ready_i, {
                     rebuild_head_o, rebuild_beat_o, rebuild_error_o})
   `CL_ASSERT(cl_xor_one_holder, (held[0] && held[1]) |-> (owner_q[0] != owner_q[1]))
   `CL_ASSERT(cl_xor_start_new_owner, start |-> (cmd_match == '0))
-  `CL_ASSERT(cl_xor_start_members, start |-> (xor_cmd_i.members != '0))
+  `CL_ASSERT(cl_xor_start_members, start |-> (cmd_q.members != '0))
   `CL_ASSERT(cl_xor_error_beat_last, (xor_beat_valid_i && xor_beat_i.error) |-> xor_beat_i.last)
   `CL_ASSERT(cl_xor_beat_last_column,
              (xor_beat_valid_i && !xor_beat_i.error) |-> (xor_beat_i.last == beat_last_column))

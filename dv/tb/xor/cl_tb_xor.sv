@@ -566,14 +566,12 @@ module cl_tb_xor;
     codeword_t expected_c;
     codeword_t result;
     bit found;
-    bit third_taken;
     key_t a;
     key_t b;
     key_t c;
     a = 10'h111;
     b = 10'h122;
     c = 10'h133;
-    third_taken = 1'b0;
     write_list(32'h0007_0000, 4, records_a);
     write_list(32'h0007_1000, 3, records_b);
     write_list(32'h0007_2000, 2, records_c);
@@ -599,20 +597,17 @@ module cl_tb_xor;
     end
     rebuild_ready_pct = 0;
     send_cmd(CL_XOR_REBUILD, b, 0, 0, 1'b0, 0);
-    fork
-      begin
-        send_cmd(CL_XOR_START, c, 32'h0007_2000, 2, 1'b0, 32'h1000_0000 + c);
-        third_taken = 1'b1;
-      end
-      begin
-        idle(300);
-        check(!third_taken, "third START waits while two stripes hold the accumulators");
-        rebuild_ready_pct = 70;
-        wait_rebuild(b, result, found);
-        check(found && result == expected_b, "two stripes: second rebuilt");
-      end
-    join
-    check(third_taken, "third START taken once the second stripe is rebuilt");
+
+    // The third START waits in the holding register with ready low
+    send_cmd(CL_XOR_START, c, 32'h0007_2000, 2, 1'b0, 32'h1000_0000 + c);
+    idle(300);
+    check(!cmd_ready && event_count(c) == 0,
+          "third START waits while two stripes hold the accumulators");
+    rebuild_ready_pct = 70;
+    wait_rebuild(b, result, found);
+    check(found && result == expected_b, "two stripes: second rebuilt");
+    for (int unsigned i = 0; i < 20 && !cmd_ready; i++) @(negedge clk);
+    check(cmd_ready, "third START taken once the second stripe is rebuilt");
     send_cmd(CL_XOR_REBUILD, a, 0, 0, 1'b1, 0);
     wait_rebuild(a, result, found);
     check(found && result == expected_a, "two stripes: first rebuilt");
@@ -739,18 +734,21 @@ module cl_tb_xor;
     beat_gap_pct = 20;
   endtask
 
-  // Aborts that meet a START of the same job: one waiting on the channel
-  // while both accumulators are held, and one presented in the abort cycle.
-  // Neither may leave an accumulator held.
+  // Aborts that meet a START of the same job: one waiting in the holding
+  // register while both accumulators are held, one waiting on the channel
+  // behind it whose abort is followed by another, and one presented in the
+  // abort cycle. None may leave an accumulator held.
   task automatic test_abort_start();
     bit [255:0] records[$];
     longint unsigned taken;
     key_t a;
     key_t b;
     key_t x;
+    key_t y;
     a = 10'h201;
     b = 10'h202;
     x = 10'h203;
+    y = 10'h207;
     write_list(32'h000a_0000, 2, records);
     write_list(32'h000a_1000, 2, records);
     write_list(32'h000a_2000, 2, records);
@@ -758,18 +756,21 @@ module cl_tb_xor;
     send_cmd(CL_XOR_START, b, 32'h000a_1000, 2, 1'b0, 0);
     wait_events(a, 2);
     wait_events(b, 2);
+    send_cmd(CL_XOR_START, x, 32'h000a_2000, 2, 1'b0, 0);
     fork
-      send_cmd(CL_XOR_START, x, 32'h000a_2000, 2, 1'b0, 0);
+      send_cmd(CL_XOR_START, y, 32'h000a_2000, 2, 1'b0, 0);
       begin
         idle(20);
-        check(cmd_valid && !cmd_ready, "START of a third job waits");
+        check(cmd_valid && !cmd_ready, "START of a fourth job waits behind the third");
+        send_abort(y);
         send_abort(x);
       end
     join
     send_cmd(CL_XOR_RELEASE, a, 0, 0, 1'b0, 0);
     send_cmd(CL_XOR_RELEASE, b, 0, 0, 1'b0, 0);
     idle(50);
-    check(event_count(x) == 0, "no event for a START taken after its abort");
+    check(event_count(x) == 0, "no event for a held START after its abort");
+    check(event_count(y) == 0, "no event for a START taken after its abort and another");
     void'(event_pop(a));
     void'(event_pop(a));
     void'(event_pop(b));
