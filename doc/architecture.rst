@@ -368,6 +368,17 @@ outcome latched once, an abort completed only after every acknowledge) are
 assertions over shadow state in ``cl_sched_rules``, which is left out when
 assertions are off.
 
+A descriptor is fetched into a holding register in ``cl_sched_in``
+together with the free context it takes, and the pick takes it from there
+one cycle later at the earliest. ``desc_ready_o`` is high while a context is
+free, ``CTRL.ENABLE`` (registered once inside cl_sched) is set and the
+holding register is empty or its descriptor is picked in the same cycle.
+It therefore comes from flops only, and descriptors can still be fetched
+one per cycle. The job counts as active from the fetch. An abort request
+that cl_sched takes in any cycle after the fetch, up to the cycle in which
+the job opens, marks the job pending as it opens, so its tag is aborted like
+that of any open job.
+
 An entry of the soft slot or XOR start queue whose job has ended by the time
 it reaches the head leaves the queue without a slot or lane. Whether the
 head still waits is a 64-way lookup behind the queue's own read, too slow

@@ -441,10 +441,10 @@ quarantined until a withheld response has been staged and its job's decode
 has ended, so that A can be given the freed slot. It is free at the latest
 8 cycles after A's first soft sense request.
 
-A descriptor that waits for a context is fetched once one is free and the
-scheduler has a cycle with no other event to take. With no more traffic
-than in the example, ``DESC_HEAD`` advances within 8 cycles of ``STATUS``
-showing the context free.
+A descriptor that waits for a context is fetched once one is free, and its
+job starts once the scheduler has a cycle with no other event to take. With
+no more traffic than in the example, ``DESC_HEAD`` advances within 8 cycles
+of ``STATUS`` showing the context free.
 
 Abort
 ^^^^^

@@ -129,6 +129,9 @@ module fv_sim_block
   logic          [23:0] abort_watchdog = '0;
   logic                 abort_req_valid = 1'b0;
   logic          [15:0] abort_req_tag = '0;
+  logic                 abort_fetch_held = 1'b0;
+  logic          [15:0] abort_fetch_tag = '0;
+  logic                 abort_fetch_take = 1'b0;
   logic                 abort_open_valid = 1'b0;
   cl_job_t              abort_open_job = '0;
   logic          [15:0] abort_open_tag = '0;
@@ -146,6 +149,9 @@ module fv_sim_block
       .watchdog_i       (abort_watchdog),
       .abort_req_valid_i(abort_req_valid),
       .abort_req_tag_i  (abort_req_tag),
+      .fetch_held_i     (abort_fetch_held),
+      .fetch_tag_i      (abort_fetch_tag),
+      .fetch_take_i     (abort_fetch_take),
       .open_valid_i     (abort_open_valid),
       .open_job_i       (abort_open_job),
       .open_tag_i       (abort_open_tag),
@@ -426,6 +432,9 @@ module fv_sim_block
     abort_watchdog = 24'($urandom_range(0, 3));
     abort_req_valid = ($urandom_range(0, 31) == 0);
     abort_req_tag = 16'($urandom_range(0, 3));
+    abort_fetch_held = ($urandom_range(0, 1) == 0);
+    abort_fetch_tag = 16'($urandom_range(0, 3));
+    abort_fetch_take = ($urandom_range(0, 3) == 0);
     abort_open_valid = ($urandom_range(0, 3) == 0);
     abort_open_job = cl_job_t'($urandom_range(0, 7));
     abort_open_tag = 16'($urandom_range(0, 3));

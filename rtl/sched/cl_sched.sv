@@ -113,6 +113,9 @@ module cl_sched
   cl_jobref_t                         abort_owner;
   logic                               abort_done_request;
   logic                               abort_done_grant;
+  logic                               fetch_held;
+  logic       [CL_ABORT_TAG_BITS-1:0] fetch_tag;
+  logic                               fetch_take;
 
   cl_sched_abort #(
       .AGE_BITS (WATCHDOG_AGE_BITS),
@@ -124,6 +127,9 @@ module cl_sched
       .abort_req_valid_i(abort_req_valid_i),
       .abort_req_ready_o(abort_req_ready_o),
       .abort_req_tag_i  (abort_req_tag_i),
+      .fetch_held_i     (fetch_held),
+      .fetch_tag_i      (fetch_tag),
+      .fetch_take_i     (fetch_take),
       .open_valid_i     (open_valid),
       .open_job_i       (step_owner.job),
       .open_tag_i       (open_tag),
@@ -221,6 +227,9 @@ module cl_sched
       .abort_owner_i       (abort_owner),
       .abort_done_request_i(abort_done_request),
       .abort_done_grant_o  (abort_done_grant),
+      .fetch_held_o        (fetch_held),
+      .fetch_tag_o         (fetch_tag),
+      .fetch_take_o        (fetch_take),
       .abort_valid_i       (abort_o.valid),
       .abort_ack_i         (abort_ack_i)
   );

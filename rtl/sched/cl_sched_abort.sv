@@ -8,7 +8,9 @@
 // limit from then on. Pending jobs enter the event pipeline one at a time.
 // Once the step stage takes the abort, we wait until no output register of
 // cl_sched holds a command of the job, send the abort to the four units and
-// ask for the completion after all four acks.
+// ask for the completion after all four acks. A fetched descriptor that
+// waits in cl_sched_in's holding register is not open yet, so a software abort
+// of its tag is kept with it and marks the job pending as it opens.
 `include "cl_assert.svh"
 
 module cl_sched_abort
@@ -24,6 +26,9 @@ module cl_sched_abort
     input  logic                                  abort_req_valid_i,
     output logic                                  abort_req_ready_o,
     input  logic          [CL_ABORT_TAG_BITS-1:0] abort_req_tag_i,
+    input  logic                                  fetch_held_i,
+    input  logic          [CL_ABORT_TAG_BITS-1:0] fetch_tag_i,
+    input  logic                                  fetch_take_i,
     input  logic                                  open_valid_i,
     input  cl_job_t                               open_job_i,
     input  logic          [CL_ABORT_TAG_BITS-1:0] open_tag_i,
@@ -102,6 +107,28 @@ module cl_sched_abort
     end
   end
 
+  // Fetched jobs not yet open. The held descriptor is picked in one cycle and
+  // opens in the next, and a request taken in either cycle must still hit it.
+  logic request_taken;
+  logic fetch_hit;
+  logic open_hit;
+  logic fetch_abort_q;
+  logic open_abort_q;
+
+  assign request_taken = abort_req_valid_i && abort_req_ready_o;
+  assign fetch_hit = request_taken && fetch_held_i && (fetch_tag_i == abort_req_tag_i);
+  assign open_hit = request_taken && (open_tag_i == abort_req_tag_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_abort_q <= 1'b0;
+      open_abort_q  <= 1'b0;
+    end else begin
+      fetch_abort_q <= (fetch_abort_q || fetch_hit) && !fetch_take_i;
+      open_abort_q  <= (fetch_abort_q || fetch_hit) && fetch_take_i;
+    end
+  end
+
   // One job a cycle against the limit, with the start and old flag read a
   // cycle ahead. A job is past the limit once more than the limit of whole
   // units passed.
@@ -112,8 +139,11 @@ module cl_sched_abort
   always_comb begin
     pending_set = '0;
     timeout_set = '0;
-    if (abort_req_valid_i && abort_req_ready_o) begin
+    if (request_taken) begin
       pending_set = tag_match & ~pending_q;
+    end
+    if (open_valid_i && (open_abort_q || open_hit)) begin
+      pending_set[open_job_i] = 1'b1;
     end
     if (expired && !pending_q[check_job_q] && !pending_set[check_job_q]) begin
       pending_set[check_job_q] = 1'b1;
@@ -258,6 +288,8 @@ module cl_sched_abort
   `CL_ASSERT(cl_sched_abort_done_granted, done_grant_i |-> (state_q == AbortDone))
   `CL_ASSERT(cl_sched_abort_open_closed, open_valid_i |-> !open_q[open_job_i])
   `CL_ASSERT(cl_sched_abort_pending_open, (pending_q & ~open_q) == '0)
+  `CL_ASSERT(cl_sched_abort_fetch_held, fetch_abort_q |-> fetch_held_i)
+  `CL_ASSERT(cl_sched_abort_fetch_take_held, fetch_take_i |-> fetch_held_i)
   `CL_ASSERT_KNOWN(cl_sched_abort_valid_known, abort_o.valid)
   `CL_ASSERT(cl_sched_abort_limit_in_range, 32'(watchdog_i) < (32'd1 << (AGE_BITS - 1)))
   `CL_ASSERT_INIT(cl_sched_abort_age_bits, AGE_BITS >= 2)

@@ -85,6 +85,9 @@ module cl_sched_core
     input  cl_jobref_t                              abort_owner_i,
     input  logic                                    abort_done_request_i,
     output logic                                    abort_done_grant_o,
+    output logic                                    fetch_held_o,
+    output logic            [CL_ABORT_TAG_BITS-1:0] fetch_tag_o,
+    output logic                                    fetch_take_o,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                    abort_valid_i,
     input  cl_abort_ack_t                           abort_ack_i
@@ -121,6 +124,7 @@ module cl_sched_core
   cl_xor_evt_t                          xor_head;
   logic                                 inputs_empty;
   cl_step_act_t                         step_act;
+  logic                                 fetch;
 
   // Free contexts
   logic                                 free_push;
@@ -222,6 +226,9 @@ module cl_sched_core
       .desc_i              (desc_i),
       .free_valid_i        (free_valid),
       .free_owner_i        (free_owner),
+      .fetch_o             (fetch),
+      .held_valid_o        (fetch_held_o),
+      .held_tag_o          (fetch_tag_o),
       .written_valid_i     (written_valid),
       .written_owner_i     (written_owner),
       .abort_done_request_i(abort_done_request_i),
@@ -267,7 +274,7 @@ module cl_sched_core
       .empty_o             (inputs_empty)
   );
 
-  assign free_pop = grant[CL_EVT_DESC];
+  assign free_pop = fetch;
 
   // Context store
   cl_job_ctx_t ctx_rd;
@@ -306,6 +313,7 @@ module cl_sched_core
       .rst_ni           (rst_ni),
       .step_valid_i     (e1_valid_q),
       .step_kind_i      (e1_evt_q.kind),
+      .fetch_i          (fetch),
       .alloc_i          (alloc),
       .free_i           (step_act.free),
       .active_dec_i     (step_act.active_dec),
@@ -456,6 +464,7 @@ module cl_sched_core
   assign abort_grant_o = grant[CL_EVT_ABORT];
   assign abort_take_o = step_act.abort_take;
   assign abort_done_grant_o = grant[CL_EVT_ABORT_DONE];
+  assign fetch_take_o = grant[CL_EVT_DESC];
 
   // A grant the job no longer takes goes back to the pool
   assign soft_return = e1_valid_q && (e1_evt_q.kind == CL_EVT_SOFT_GRANT) && e1_soft_took_q

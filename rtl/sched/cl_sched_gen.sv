@@ -17,6 +17,7 @@ module cl_sched_gen
     input  logic                                rst_ni,
     input  logic                                step_valid_i,
     input  cl_job_evt_e                         step_kind_i,
+    input  logic                                fetch_i,
     input  logic                                alloc_i,
     input  logic                                free_i,
     input  logic                                active_dec_i,
@@ -105,9 +106,10 @@ module cl_sched_gen
 
   assign free_push_o = (free_i && !queued_q[step_job]) || release_context;
 
-  // Job counts. A held context counts as quarantined. One step event moves
-  // the quarantined count by one at most (a last sense that frees a held
-  // context leaves it unchanged), so the late terms only pick the next value.
+  // Job counts. A job counts as active from its fetch, when DESC_HEAD moves,
+  // and a held context counts as quarantined. One step event moves the
+  // quarantined count by one at most (a last sense that frees a held context
+  // leaves it unchanged), so the late terms only pick the next value.
   logic [CL_JOB_COUNT_BITS-1:0] active_q;
   logic [CL_JOB_COUNT_BITS-1:0] quarantined_q;
   logic                         quarantine_up;
@@ -121,7 +123,7 @@ module cl_sched_gen
       active_q <= '0;
       quarantined_q <= '0;
     end else begin
-      active_q <= active_q + CL_JOB_COUNT_BITS'(alloc_i) - CL_JOB_COUNT_BITS'(active_dec_i);
+      active_q <= active_q + CL_JOB_COUNT_BITS'(fetch_i) - CL_JOB_COUNT_BITS'(active_dec_i);
       if (quarantine_up) begin
         quarantined_q <= quarantined_q + 1'b1;
       end else if (quarantine_down) begin

@@ -1,83 +1,89 @@
 // Front of the scheduler's event pipeline
 //
 // Results from the units wait in input buffers of two entries each, closed
-// until the cycle after reset. Every cycle we raise a request for each event
-// kind that can go (results, abort steps, soft grants, queued commands whose
-// output register is free, lane actions, a new descriptor), grant the lowest
-// kind, and register the event and its payload into the step stage.
+// until the cycle after reset, and a new descriptor waits in a holding
+// register with the free context it took at the fetch. Every cycle we raise a
+// request for each event kind that can go (results, abort steps, soft grants,
+// queued commands whose output register is free, lane actions, the held
+// descriptor), grant the lowest kind, and register the event and its payload
+// into the step stage.
 `include "cl_assert.svh"
 
 module cl_sched_in
   import cl_pkg::*;
   import cl_job_pkg::*;
+  import cl_reg_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 up_i,
-    input  logic                                 sense_done_valid_i,
-    output logic                                 sense_done_ready_o,
-    input  cl_sense_done_t                       sense_done_i,
-    input  logic                                 dmem_evt_valid_i,
-    output logic                                 dmem_evt_ready_o,
-    input  cl_dmem_evt_t                         dmem_evt_i,
-    input  logic                                 post_result_valid_i,
-    output logic                                 post_result_ready_o,
-    input  cl_post_result_t                      post_result_i,
-    input  logic                                 valley_rsp_valid_i,
-    output logic                                 valley_rsp_ready_o,
-    input  cl_valley_rsp_t                       valley_rsp_i,
-    input  logic                                 xor_evt_valid_i,
-    output logic                                 xor_evt_ready_o,
-    input  cl_xor_evt_t                          xor_evt_i,
-    input  logic                                 enable_i,
-    input  logic                                 desc_valid_i,
-    output logic                                 desc_ready_o,
-    input  cl_desc_t                             desc_i,
-    input  logic                                 free_valid_i,
-    input  cl_jobref_t                           free_owner_i,
-    input  logic                                 written_valid_i,
-    input  cl_jobref_t                           written_owner_i,
-    input  logic                                 abort_done_request_i,
-    input  cl_jobref_t                           abort_done_owner_i,
-    input  logic                                 abort_request_i,
-    input  cl_jobref_t                           abort_owner_i,
-    input  logic                                 side_room_i,
-    input  logic                                 xor_take_i,
-    input  logic            [     CL_QUEUES-1:0] queue_valid_i,
-    input  cl_jobref_t      [     CL_QUEUES-1:0] queue_head_i,
-    output logic            [     CL_QUEUES-1:0] queue_pop_o,
-    input  logic                                 soft_available_i,
-    input  logic                                 soft_head_known_i,
-    input  logic                                 soft_head_waits_i,
-    input  cl_soft_slot_t                        soft_pick_i,
-    input  logic                                 lane_request_i,
-    input  cl_jobref_t                           lane_owner_i,
-    input  logic                                 lane_free_i,
-    input  logic                                 xor_head_known_i,
-    input  logic                                 xor_head_waits_i,
-    input  logic                                 cpl_busy_i,
-    input  logic                                 dec_busy_i,
-    input  logic                                 valley_busy_i,
-    input  logic                                 sense_busy_i,
-    input  logic                                 xor_cmd_busy_i,
-    output logic            [CL_EVENT_KINDS-1:0] grant_o,
-    output logic                                 read_o,
-    output cl_jobref_t                           read_owner_o,
-    output logic                                 evt_valid_o,
-    output cl_job_evt_t                          evt_o,
-    output cl_desc_t                             desc_o,
-    output cl_sense_done_t                       sense_o,
-    output cl_dmem_evt_t                         dmem_o,
-    output cl_post_result_t                      post_o,
-    output cl_valley_rsp_t                       valley_o,
-    output cl_xor_evt_t                          xor_o,
-    output cl_soft_slot_t                        soft_slot_o,
-    output logic                                 soft_took_o,
-    output cl_xor_evt_t                          xor_head_o,
-    output logic                                 sense_room_o,
-    output logic                                 dec_room_o,
-    output logic                                 cmd_room_o,
-    output logic                                 empty_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    up_i,
+    input  logic                                    sense_done_valid_i,
+    output logic                                    sense_done_ready_o,
+    input  cl_sense_done_t                          sense_done_i,
+    input  logic                                    dmem_evt_valid_i,
+    output logic                                    dmem_evt_ready_o,
+    input  cl_dmem_evt_t                            dmem_evt_i,
+    input  logic                                    post_result_valid_i,
+    output logic                                    post_result_ready_o,
+    input  cl_post_result_t                         post_result_i,
+    input  logic                                    valley_rsp_valid_i,
+    output logic                                    valley_rsp_ready_o,
+    input  cl_valley_rsp_t                          valley_rsp_i,
+    input  logic                                    xor_evt_valid_i,
+    output logic                                    xor_evt_ready_o,
+    input  cl_xor_evt_t                             xor_evt_i,
+    input  logic                                    enable_i,
+    input  logic                                    desc_valid_i,
+    output logic                                    desc_ready_o,
+    input  cl_desc_t                                desc_i,
+    input  logic                                    free_valid_i,
+    input  cl_jobref_t                              free_owner_i,
+    output logic                                    fetch_o,
+    output logic                                    held_valid_o,
+    output logic            [CL_ABORT_TAG_BITS-1:0] held_tag_o,
+    input  logic                                    written_valid_i,
+    input  cl_jobref_t                              written_owner_i,
+    input  logic                                    abort_done_request_i,
+    input  cl_jobref_t                              abort_done_owner_i,
+    input  logic                                    abort_request_i,
+    input  cl_jobref_t                              abort_owner_i,
+    input  logic                                    side_room_i,
+    input  logic                                    xor_take_i,
+    input  logic            [        CL_QUEUES-1:0] queue_valid_i,
+    input  cl_jobref_t      [        CL_QUEUES-1:0] queue_head_i,
+    output logic            [        CL_QUEUES-1:0] queue_pop_o,
+    input  logic                                    soft_available_i,
+    input  logic                                    soft_head_known_i,
+    input  logic                                    soft_head_waits_i,
+    input  cl_soft_slot_t                           soft_pick_i,
+    input  logic                                    lane_request_i,
+    input  cl_jobref_t                              lane_owner_i,
+    input  logic                                    lane_free_i,
+    input  logic                                    xor_head_known_i,
+    input  logic                                    xor_head_waits_i,
+    input  logic                                    cpl_busy_i,
+    input  logic                                    dec_busy_i,
+    input  logic                                    valley_busy_i,
+    input  logic                                    sense_busy_i,
+    input  logic                                    xor_cmd_busy_i,
+    output logic            [   CL_EVENT_KINDS-1:0] grant_o,
+    output logic                                    read_o,
+    output cl_jobref_t                              read_owner_o,
+    output logic                                    evt_valid_o,
+    output cl_job_evt_t                             evt_o,
+    output cl_desc_t                                desc_o,
+    output cl_sense_done_t                          sense_o,
+    output cl_dmem_evt_t                            dmem_o,
+    output cl_post_result_t                         post_o,
+    output cl_valley_rsp_t                          valley_o,
+    output cl_xor_evt_t                             xor_o,
+    output cl_soft_slot_t                           soft_slot_o,
+    output logic                                    soft_took_o,
+    output cl_xor_evt_t                             xor_head_o,
+    output logic                                    sense_room_o,
+    output logic                                    dec_room_o,
+    output logic                                    cmd_room_o,
+    output logic                                    empty_o
 );
 
   localparam int unsigned Depth = 2;
@@ -189,6 +195,39 @@ module cl_sched_in
 
   assign xor_head_o = xor_head;
 
+  // Descriptor holding register
+  logic       enable_q;
+  logic       held_q;
+  cl_desc_t   held_desc_q;
+  cl_jobref_t held_owner_q;
+  logic       desc_take;
+
+  // The fetch pops the free list, so a held descriptor owns its context. The
+  // enable is registered to keep desc_ready_o off every input port.
+  assign desc_take = grant_o[CL_EVT_DESC];
+  assign desc_ready_o = up_i && enable_q && free_valid_i && (!held_q || desc_take);
+  assign fetch_o = desc_valid_i && desc_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      held_q   <= 1'b0;
+    end else begin
+      enable_q <= enable_i;
+      held_q   <= fetch_o || (held_q && !desc_take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_o) begin
+      held_desc_q  <= desc_i;
+      held_owner_q <= free_owner_i;
+    end
+  end
+
+  assign held_valid_o = held_q;
+  assign held_tag_o   = held_desc_q.desc_tag;
+
   // Requests of the event kinds
   logic                             issue_cpl;
   logic                             issue_decode;
@@ -234,7 +273,7 @@ module cl_sched_in
     request[CL_EVT_ISSUE_VALLEY] = queue_valid_i[CL_QUEUE_VALLEY] && !valley_busy_i
         && !issue_valley;
     request[CL_EVT_ISSUE_SENSE] = queue_valid_i[CL_QUEUE_SENSE] && !sense_busy_i && !issue_sense;
-    request[CL_EVT_DESC] = desc_valid_i && up_i && enable_i && free_valid_i && side_room_i;
+    request[CL_EVT_DESC] = held_q && side_room_i;
   end
 
   // Lowest kind first
@@ -264,7 +303,7 @@ module cl_sched_in
       pick = '{kind: CL_EVT_ISSUE_VALLEY, owner: queue_head_i[CL_QUEUE_VALLEY]};
       grant_o[CL_EVT_ISSUE_SENSE]:
       pick = '{kind: CL_EVT_ISSUE_SENSE, owner: queue_head_i[CL_QUEUE_SENSE]};
-      grant_o[CL_EVT_DESC]: pick = '{kind: CL_EVT_DESC, owner: free_owner_i};
+      grant_o[CL_EVT_DESC]: pick = '{kind: CL_EVT_DESC, owner: held_owner_q};
       default: ;
     endcase
   end
@@ -276,7 +315,6 @@ module cl_sched_in
   assign queue_pop_o[CL_QUEUE_CPL] = grant_o[CL_EVT_ISSUE_CPL];
   assign queue_pop_o[CL_QUEUE_DECODE] = grant_o[CL_EVT_ISSUE_DECODE];
   assign queue_pop_o[CL_QUEUE_SENSE] = grant_o[CL_EVT_ISSUE_SENSE];
-  assign desc_ready_o = grant_o[CL_EVT_DESC];
 
   // Event register into the step stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,7 +330,7 @@ module cl_sched_in
   end
 
   always_ff @(posedge clk_i) begin
-    if (grant_o[CL_EVT_DESC]) desc_o <= desc_i;
+    if (grant_o[CL_EVT_DESC]) desc_o <= held_desc_q;
     if (grant_o[CL_EVT_SENSE]) sense_o <= sense_head;
     if (grant_o[CL_EVT_DMEM]) dmem_o <= dmem_head;
     if (grant_o[CL_EVT_POST]) post_o <= post_head;
@@ -302,7 +340,7 @@ module cl_sched_in
   end
 
   assign empty_o = (sense_in_count == '0) && (dmem_in_count == '0) && (post_in_count == '0)
-      && (valley_in_count == '0) && (xor_in_count == '0);
+      && (valley_in_count == '0) && (xor_in_count == '0) && !held_q;
 
   // Event register
   // verilog_format: off
@@ -312,5 +350,11 @@ module cl_sched_in
              written_valid_i |=> ((evt_o.kind == CL_EVT_WRITTEN)
                                   && (evt_o.owner == $past(written_owner_i))))
   // verilog_format: on
+
+  // Descriptor holding register
+  `CL_ASSERT(cl_sched_in_desc_take_held, desc_take |-> held_q)
+  `CL_ASSERT(cl_sched_in_desc_no_ready_while_held, (held_q && !desc_take) |-> !desc_ready_o)
+  `CL_ASSERT_STABLE(cl_sched_in_desc_source_stable, desc_valid_i, desc_ready_o, desc_i)
+  `CL_ASSERT_STABLE(cl_sched_in_desc_held_stable, held_q, desc_take, {held_desc_q, held_owner_q})
 
 endmodule

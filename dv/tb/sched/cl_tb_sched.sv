@@ -77,6 +77,7 @@ module cl_tb_sched;
   logic            [CL_JOB_COUNT_BITS-1:0] quarantined;
   logic                                    idle;
   logic                                    log_valid;
+  logic                                    log_ready;
   cl_log_t                                 log_entry;
 
   cl_sched #(
@@ -139,7 +140,7 @@ module cl_tb_sched;
       .quarantined_o       (quarantined),
       .idle_o              (idle),
       .log_valid_o         (log_valid),
-      .log_ready_i         (1'b1),
+      .log_ready_i         (log_ready),
       .log_o               (log_entry)
   );
 
@@ -952,6 +953,84 @@ module cl_tb_sched;
     for (int unsigned limit = 1; limit <= MaxLimit; limit++) watchdog_enable(limit);
   endtask
 
+  // Descriptors offered back to back, each new one on the falling edge after
+  // the handshake of the one before, and the cycles until the last is taken
+  task automatic stream_desc(cl_step_e step, int unsigned count, output int unsigned cycles);
+    int unsigned sent;
+    int unsigned tag;
+    bit          took;
+    @(negedge clk);
+    tag = new_job(step);
+    desc_valid = 1'b1;
+    desc = make_desc(tag, step, 1'b0);
+    sent = 0;
+    cycles = 0;
+    while ((sent < count) && (cycles < Wait)) begin
+      #4;
+      cycles++;
+      took = desc_ready;
+      if (took) sent++;
+      @(negedge clk);
+      if (took && (sent < count)) begin
+        tag  = new_job(step);
+        desc = make_desc(tag, step, 1'b0);
+      end
+    end
+    desc_valid = 1'b0;
+  endtask
+
+  // Descriptors are fetched one a cycle while nothing else needs the event
+  // pick. With the side outputs full a fetched descriptor waits in the
+  // holding register, counts as active, keeps the next one out and is
+  // aborted by its tag before it starts.
+  task automatic test_desc_hold();
+    int unsigned holder;
+    int unsigned cycles;
+    int unsigned held;
+    int unsigned next;
+    bit          taken;
+    cl_jobref_t  stale;
+
+    @(negedge clk);
+    dec_req_ready = 1'b0;
+    send_desc(CL_STEP_HARD, 1'b0, holder);
+    settle();
+    stream_desc(CL_STEP_HARD, 8, cycles);
+    check(cycles == 8, $sformatf("8 descriptors fetched in %0d cycles", cycles));
+    settle();
+    check(active_jobs == 7'd9, $sformatf("%0d active after the stream", active_jobs));
+    @(negedge clk);
+    dec_req_ready = 1'b1;
+    settle();
+
+    // Three dropped events fill the log output past its side room
+    @(negedge clk);
+    log_ready = 1'b0;
+    stale = '{job: cl_job_t'(CL_JOBS - 1), gen: '1};
+    for (int unsigned n = 0; n < 3; n++) send_sense_done(stale, CL_ROLE_READ);
+    settle();
+    check(log_valid, "dropped events logged");
+
+    offer_desc(CL_STEP_HARD, 1'b0, 2, held, taken);
+    check(taken, "descriptor fetched while the side outputs are full");
+    offer_desc(CL_STEP_HARD, 1'b0, 20, next, taken);
+    check(!taken, "next descriptor kept out while one is held");
+    check(active_jobs == 7'd10, $sformatf("%0d active with one held", active_jobs));
+    check(jobs[held].decodes == 0, "held descriptor not started");
+    send_abort(held);
+    settle();
+
+    @(negedge clk);
+    log_ready = 1'b1;
+    take_desc();
+    wait_done(held);
+    check(jobs[held].status == CL_STATUS_ABORTED, $sformatf(
+          "held job completes ABORTED, status %0d", jobs[held].status));
+    check(jobs[held].decodes == 0, "held job sent no decode");
+    settle();
+    check(jobs[next].decodes == 1, "next job sent its decode");
+  endtask
+
   string test;
 
   initial begin
@@ -971,6 +1050,7 @@ module cl_tb_sched;
     abort_req_tag = '0;
     xor_evt_valid = 1'b0;
     xor_evt = '0;
+    log_ready = 1'b1;
     reset_dut(4);
     while (!idle) @(posedge clk);
 
@@ -984,6 +1064,7 @@ module cl_tb_sched;
       "sense_fill": test_sense_fill();
       "reset_offer": test_reset_offer();
       "watchdog_age": test_watchdog_age();
+      "desc_hold": test_desc_hold();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();

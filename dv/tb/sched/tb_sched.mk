@@ -5,7 +5,7 @@ TB_SCHED_DIR := dv/tb/sched
 TB_SCHED_OUT := $(BUILD)/tb_sched
 TB_SCHED_BIN := $(TB_SCHED_OUT)/obj/cl_tb_sched
 TB_SCHED_TESTS ?= soft_wrap xor_wrap sense_wrap decode_wrap valley_wrap cpl_wrap sense_fill \
-  reset_offer watchdog_age
+  reset_offer watchdog_age desc_hold
 
 # The scheduler does not depend on the circulant size, so the smaller code
 # package is enough
