@@ -1152,6 +1152,15 @@ to. The first error beat gives one LIST_ERROR and ends the list. The events
 of both accumulators share one output register, so an event that cl_sched
 holds back also holds back the events of the other job.
 
+Each record's event first enters a two-entry queue in the reader. The
+queue is ready while it has a free entry, which is a register, so
+``rd_data_ready_o`` never follows ``xor_evt_ready_i`` in the same cycle.
+Two entries keep one record per cycle while cl_sched takes an event every
+cycle, and the queue adds one cycle between a record and its event. An
+event whose accumulator was aborted or failed while it waited in the queue
+is dropped, and an accumulator counts as drained only once the queue holds
+none of its events, so a queued event never reaches the next job.
+
 Accumulator storage
 ^^^^^^^^^^^^^^^^^^^
 
@@ -1213,7 +1222,10 @@ After that the job gets no further event and no rebuild, its member beats
 are dropped, and the accumulator stays held until RELEASE, REBUILD or
 abort. A REBUILD of such an accumulator frees it without a stream. Error
 injection (``CL_MEM_XOR``) flips the next accumulator write, which is
-always a member write, so the check pass finds it.
+always a member write, so the check pass finds it. ``inject_done_o`` comes
+from a register in the cycle after that write. An accumulator write in that
+cycle cannot take the same request, because cl_regs disarms only at the end
+of it.
 
 A word can still go bad in the array after the check pass has read it. The
 stream pass counts it and, since the stream can no longer be stopped, sends
@@ -1227,12 +1239,13 @@ An abort frees the job's accumulator, stops its list read and drops the
 data of the bursts still outstanding. A rebuild stream already started is
 finished, because cl_post drops a codeword of an aborted job only at its
 end. We acknowledge once the accumulator is drained (no list burst, queued
-member column, member write or pass read of it left) and no event of the
-job waits in the output register. An abort of a job that holds no accumulator is acknowledged in
+list event, queued member column, member write or pass read of it left) and
+no event of the job waits in the output register. An abort of a job that holds no accumulator is acknowledged in
 the next cycle.
 
 ``make tb-xor`` (unit testbench, Z = 256 and 512) measures zero stalls for
-four members sent at one column per cycle and a 72-cycle rebuild stream.
+four members sent at one column per cycle, a 72-cycle rebuild stream, and
+zero stalls for a 16-record list burst while events are taken every cycle.
 At Z = 512 each bank is 36 x 576 bits with its check bits, which the
 wrapper puts on 21 fakeram7_64x28 macros, 84 for the four banks (at
 Z = 256, 36 x 288 bits on 14 fakeram7_64x21 macros per bank).

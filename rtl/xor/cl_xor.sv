@@ -7,7 +7,8 @@
 // the job, unless the stream pass is the first to find it, in which case the
 // column goes out with rebuild_error_o and cl_post answers MEMORY. An abort
 // frees the job's accumulator and drains its list reads. Commands wait in a
-// one-entry holding register, so xor_cmd_ready_o comes from registers only.
+// one-entry holding register and list events in a two-entry queue, so
+// xor_cmd_ready_o and rd_data_ready_o come from registers only.
 `include "cl_assert.svh"
 
 module cl_xor

@@ -113,6 +113,10 @@ module cl_xor_acc
   logic        [       Banks-1:0]                 bank_free;
   logic        [        CL_Z-1:0]                 write_data;
 
+  // Error injection
+  logic                                           inject;
+  logic                                           inject_done_q;
+
   // Read-modify-write pipeline
   logic                                           rmw1_valid_q;
   logic                                           rmw2_valid_q;
@@ -314,7 +318,7 @@ module cl_xor_acc
     assign pass_read = pass_issue && (pass_bank == bank_t'(k));
     assign bank_req[k] = write_now[k] || member_read || pass_read;
     assign bank_we[k] = write_now[k];
-    assign bank_inject[k] = (write_now[k] && inject_armed_i) ? {inject_double_i, 1'b1} : 2'b00;
+    assign bank_inject[k] = (write_now[k] && inject) ? {inject_double_i, 1'b1} : 2'b00;
 
     always_comb begin
       if (write_now[k]) begin
@@ -343,7 +347,20 @@ module cl_xor_acc
     );
   end
 
-  assign inject_done_o = inject_armed_i && rmw2_valid_q;
+  // Injection takes the next accumulator write and reports from a register
+  // one cycle later. cl_regs disarms only at the end of the report cycle, so
+  // we keep the write in that cycle from taking the same request again.
+  assign inject = rmw2_valid_q && inject_armed_i && !inject_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_done_q <= 1'b0;
+    end else begin
+      inject_done_q <= inject;
+    end
+  end
+
+  assign inject_done_o = inject_done_q;
 
   // Read events of written columns. Both passes read every column of the
   // rebuild, so each bank counts a faulty word once until it is written
@@ -413,5 +430,24 @@ module cl_xor_acc
   `CL_ASSERT(cl_xor_acc_no_read_after_write,
              (bank_req & ~bank_we & (write_last_q | write_now)) == '0)
   `CL_ASSERT(cl_xor_acc_clear_quiet, (clear_i & rmw_busy_o) == '0)
+  `CL_ASSERT(cl_xor_acc_inject_report, inject_done_o == $past(inject))
+
+`ifndef CL_NO_ASSERT
+  // A request that took its write stays spent until cl_regs shows armed low,
+  // which it does after the disarm and for a cycle after every new request
+  logic inject_spent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_spent_q <= 1'b0;
+    end else if (inject) begin
+      inject_spent_q <= 1'b1;
+    end else if (!inject_armed_i) begin
+      inject_spent_q <= 1'b0;
+    end
+  end
+
+  `CL_ASSERT(cl_xor_acc_inject_once, inject |-> !inject_spent_q)
+`endif
 
 endmodule

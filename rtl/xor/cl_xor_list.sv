@@ -2,7 +2,8 @@
 // list, read as requests of at most 16 records that never cross 4 KB, so a
 // request is exactly one AXI burst and a stopped list only waits for the
 // bursts already issued. Records come back in request order and turn into one
-// MEMBER event each, or one LIST_ERROR at the first error beat.
+// MEMBER event each, or one LIST_ERROR at the first error beat. Events wait
+// in a two-entry queue, so rd_data_ready_o comes from registers only.
 `include "cl_assert.svh"
 
 module cl_xor_list
@@ -43,10 +44,19 @@ module cl_xor_list
   localparam int unsigned MemberBits = 5;
   localparam int unsigned Outstanding = 4;
   localparam int unsigned OutstandingBits = $clog2(Outstanding + 1);
+  localparam int unsigned EvtDepth = 2;
+  localparam int unsigned EvtCountBits = $clog2(EvtDepth + 1);
 
   typedef logic [MemberBits-1:0] member_t;
   typedef logic [OutstandingBits-1:0] outstanding_t;
   typedef logic [PageBeatBits:0] beats_t;
+  typedef logic [EvtCountBits-1:0] evt_count_t;
+
+  // Queued event with its accumulator
+  typedef struct packed {
+    logic [AccBits-1:0] acc;
+    cl_xor_evt_t        evt;
+  } queued_evt_t;
 
   // List state per accumulator
   logic         [           Accs-1:0]       live_q;
@@ -78,6 +88,15 @@ module cl_xor_list
   logic                                     beat_final;
   logic         [           Accs-1:0]       issued;
   logic         [           Accs-1:0]       ended;
+  cl_xor_evt_t                              beat_evt;
+
+  // Event queue
+  queued_evt_t                              evt_push;
+  queued_evt_t                              evt_head;
+  logic                                     evt_room;
+  logic                                     evt_pop;
+  evt_count_t                               evt_count;
+  evt_count_t   [           Accs-1:0]       evt_queued_q;
 
   // Requests: accumulator 0 first, which is enough for lists this short. A
   // request is held in a register until taken, even when its list stops.
@@ -128,25 +147,60 @@ module cl_xor_list
   // Responses: beats of a stopped list are taken and dropped
   assign beat_live = order_valid && live_q[order_head] && !stop_i[order_head];
   assign beat_event = rd_data_valid_i && beat_live;
-  assign rd_data_ready_o = !beat_live || evt_ready_i;
+  assign rd_data_ready_o = !beat_live || evt_room;
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
   assign burst_end = beat_take && rd_data_last_i;
   assign beat_member = received_q[order_head];
   assign beat_final = (beat_member == members_q[order_head] - 1'b1);
 
-  assign evt_valid_o = beat_event;
-  assign evt_acc_o = order_head;
   always_comb begin
-    evt_o = '0;
-    evt_o.kind = rd_data_error_i ? CL_XOR_EVT_LIST_ERROR : CL_XOR_EVT_MEMBER;
-    evt_o.member = beat_member;
-    evt_o.last = beat_final && !rd_data_error_i;
+    beat_evt = '0;
+    beat_evt.kind = rd_data_error_i ? CL_XOR_EVT_LIST_ERROR : CL_XOR_EVT_MEMBER;
+    beat_evt.member = beat_member;
+    beat_evt.last = beat_final && !rd_data_error_i;
     // Word 0 as descriptor word 1, word 1 as descriptor word 2
-    evt_o.die = rd_data_i[5:0];
-    evt_o.page_type = cl_page_type_e'(rd_data_i[7:6]);
-    evt_o.codeword = rd_data_i[9:8];
-    evt_o.block = rd_data_i[47:32];
-    evt_o.page = rd_data_i[59:48];
+    beat_evt.die = rd_data_i[5:0];
+    beat_evt.page_type = cl_page_type_e'(rd_data_i[7:6]);
+    beat_evt.codeword = rd_data_i[9:8];
+    beat_evt.block = rd_data_i[47:32];
+    beat_evt.page = rd_data_i[59:48];
+  end
+
+  // Event queue. Its ready is the registered room alone, and two entries
+  // keep one beat per cycle while events are taken every cycle. An
+  // accumulator with a queued event is not idle, so a queued event never
+  // meets the next job of its accumulator.
+  assign evt_push = '{acc: order_head, evt: beat_evt};
+
+  cl_fifo #(
+      .T    (queued_evt_t),
+      .DEPTH(EvtDepth)
+  ) u_evt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(beat_event),
+      .push_ready_o(evt_room),
+      .push_data_i (evt_push),
+      .pop_valid_o (evt_valid_o),
+      .pop_ready_i (evt_ready_i),
+      .pop_data_o  (evt_head),
+      .count_o     (evt_count)
+  );
+
+  assign evt_pop = evt_valid_o && evt_ready_i;
+  assign evt_acc_o = evt_head.acc;
+  assign evt_o = evt_head.evt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_queued_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < Accs; a++) begin
+        evt_queued_q[a] <= evt_queued_q[a]
+            + evt_count_t'(beat_event && evt_room && (order_head == AccBits'(a)))
+            - evt_count_t'(evt_pop && (evt_head.acc == AccBits'(a)));
+      end
+    end
   end
 
   // List state
@@ -194,7 +248,7 @@ module cl_xor_list
   end
 
   for (genvar a = 0; a < Accs; a++) begin : g_idle
-    assign idle_o[a] = !live_q[a] && (outstanding_q[a] == '0);
+    assign idle_o[a] = !live_q[a] && (outstanding_q[a] == '0) && (evt_queued_q[a] == '0);
   end
 
   // Reserved record bits are not checked
@@ -212,5 +266,9 @@ module cl_xor_list
              rd_req_valid_o |-> ((int'(rd_req_o.addr[11:5]) + int'(rd_req_o.beats)) <= PageBeats))
   `CL_ASSERT(cl_xor_list_response_expected, rd_data_valid_i |-> order_valid)
   `CL_ASSERT(cl_xor_list_order_covers_request, rd_req_valid_o |-> order_valid)
+  `CL_ASSERT_STABLE(cl_xor_list_evt_stable, evt_valid_o, evt_ready_i, {evt_acc_o, evt_o})
+  `CL_ASSERT(cl_xor_list_evt_queued_count,
+             (int'(evt_queued_q[0]) + int'(evt_queued_q[1])) == int'(evt_count))
+  `CL_ASSERT(cl_xor_list_evt_not_idle, evt_valid_o |-> !idle_o[evt_acc_o])
 
 endmodule

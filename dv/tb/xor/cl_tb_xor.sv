@@ -107,6 +107,7 @@ module cl_tb_xor;
   int unsigned rebuild_ready_pct;
   int unsigned rd_req_ready_pct;
   int unsigned beat_gap_pct;
+  int unsigned list_gap_pct;
 
   always @(negedge clk) begin
     evt_ready <= (below(100) < evt_ready_pct);
@@ -122,6 +123,7 @@ module cl_tb_xor;
   // Read client: requests queue up, and each returns after a random delay
   cl_axi_req_t read_q[$];
   int unsigned read_requests;
+  int unsigned list_stalls;
 
   always @(posedge clk) begin
     if (rst_n && rd_req_valid && rd_req_ready) begin
@@ -154,13 +156,14 @@ module cl_tb_xor;
       for (int unsigned b = 0; b < request.beats; b++) begin
         int unsigned index;
         index = (request.addr >> 5) + b;
-        while (below(100) < 20) @(negedge clk);
+        while (below(100) < list_gap_pct) @(negedge clk);
         rd_data_valid = 1'b1;
         rd_data = list_mem.exists(index) ? list_mem[index] : {8{32'hdead_beef}};
         rd_data_last = (b == request.beats - 1);
         rd_data_error = error;
         #0.5;
         while (!rd_data_ready) begin
+          list_stalls++;
           @(negedge clk);
           #0.5;
         end
@@ -494,6 +497,22 @@ module cl_tb_xor;
     evt_ready_pct = 70;
     rebuild_ready_pct = 70;
     beat_gap_pct = 20;
+  endtask
+
+  // A 16-record burst back to back while events are taken every cycle
+  task automatic test_list_rate();
+    int unsigned stalls;
+    evt_ready_pct = 100;
+    rd_req_ready_pct = 100;
+    list_gap_pct = 0;
+    stalls = list_stalls;
+    run_stripe(10'h0a7, 16, 32'h0004_1000, "list at full rate");
+    check(list_stalls == stalls, $sformatf(
+          "list records at one per cycle, %0d stalls", list_stalls - stalls));
+    $display("list rate: %0d stalls in a burst of 16 records", list_stalls - stalls);
+    evt_ready_pct = 70;
+    rd_req_ready_pct = 80;
+    list_gap_pct = 20;
   endtask
 
   task automatic test_list_error();
@@ -1350,6 +1369,7 @@ module cl_tb_xor;
     rebuild_ready_pct = 70;
     rd_req_ready_pct = 80;
     beat_gap_pct = 20;
+    list_gap_pct = 20;
     cmd_valid = 1'b0;
     cmd = '0;
     beat_valid = 1'b0;
@@ -1362,6 +1382,7 @@ module cl_tb_xor;
     if (test == "all" || test == "small") test_small();
     if (test == "all" || test == "31") test_31();
     if (test == "all" || test == "rate") test_full_rate();
+    if (test == "all" || test == "list_rate") test_list_rate();
     if (test == "all" || test == "list_error") test_list_error();
     if (test == "all" || test == "member_error") test_member_error();
     if (test == "all" || test == "two") test_two_and_waiting();

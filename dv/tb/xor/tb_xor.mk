@@ -58,7 +58,7 @@ tb-xor: $(TB_XOR_BIN) $(TB_XOR_K_CHECK)
 	  log=$(TB_XOR_OUT)/run/seed$$seed.log; \
 	  $(TB_XOR_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1 \
 	    || { tail -n 40 $$log; echo "tb-xor: seed $$seed failed"; exit 1; }; \
-	  grep -h "full rate\|random:\|tb_xor:" $$log; \
+	  grep -h "full rate\|list rate\|random:\|tb_xor:" $$log; \
 	done
 	for run in $(TB_XOR_FAIL_RUNS); do \
 	  test=$${run%%:*}; name=$${run#*:}; log=$(TB_XOR_OUT)/run/$$test.log; \
