@@ -59,22 +59,22 @@ paths of each unit.
      - 318.7
    * - cl_soft
      - 1
-     - 121,582
-     - 16,473
+     - 121,393
+     - 16,432
      - 120 fakeregfile_128x64
-     - 47.8
+     - 138.5
    * - cl_sense
      - 1
-     - 67,621
-     - 9,760
+     - 67,671
+     - 9,772
      - 6 fakeregfile_128x64, 1 fakeregfile_64x64
-     - 159.6
+     - 270.0
    * - cl_sched
      - 1
-     - 65,982
-     - 9,177
+     - 66,943
+     - 9,319
      - 8 fakeregfile_64x64
-     - 88.1
+     - 152.2
    * - cl_xor
      - 1
      - 59,044

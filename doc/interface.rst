@@ -472,8 +472,12 @@ request. The unit that owns the named memory then flips data bit 0, and
 bit 1 as well when DOUBLE is set, of the first 64-bit code word of exactly
 one write into that memory, after the check bits were computed. The next
 read of that word sees a corrected single-bit error or, with DOUBLE, an
-uncorrectable one. In the cycle of that write the request is applied: ARM
-clears and ``IRQ_STATUS[5]`` is set.
+uncorrectable one. The request is then applied: ARM clears and
+``IRQ_STATUS[5]`` is set, in the cycle of that write for the LLR banks and
+the output buffers and one or two cycles after it for the other memories,
+whose units report the flip from a register. A report that arrives in the
+cycle right after an accepted ``ERR_INJECT`` write belongs to the request
+that write replaced, so it leaves the new request armed.
 
 The write that takes the flip depends on the memory:
 
