@@ -83,7 +83,8 @@ Tests
    * - top ``errors``
      - sense failures, wrong lengths, unknown tags, SLVERR on staging writes,
        decode input reads and data out, a miscorrection, every kind of bad
-       descriptor, a job with only unbuilt steps
+       descriptor, a job with only unbuilt steps, and every error log entry
+       field by field
    * - top ``ring_full``, ``retry_long_sense``
      - a full completion ring with more jobs finishing; long senses with many
        walks at once and the staged content checked at load time
@@ -193,7 +194,21 @@ Tests
    * - top ``regs``
      - reset values, field masks, range refusals including an LLR table
        write with -8, ring pointer refusals, retry table word staging, the
-       error log
+       error log: each code 11 entry with its address in the order of the
+       writes, ``ERRLOG_COUNT`` read right after every refusal, 71 refusals
+       of which the first 64 are kept and the rest dropped, and the
+       overflow bit set again by a drop after it was cleared
+   * - top ``errlog``
+     - every log source at once: bad descriptors fetched back to back,
+       failed, short and long responses and unknown tags on the sense
+       stream, AXI errors on HARD inputs and data out, a miscorrection,
+       erased pages and refused writes, some timed to the failed responses
+       and error responses at the ports. Double-bit errors in LLR, APP, Q
+       and OUT one after the other beside refusals. A log filled by
+       refusals that every source then logs into, and a nearly full log
+       that every source meets at once. Every entry is checked field by
+       field and in the order of its source, with the count, the drops and
+       the overflow bit
    * - top ``soft``
      - SOFT2 and SOFT3 deliveries on wordlines with retention (170 and
        185 mV) and read-disturb (600 and 700 mV) shifts that HARD and RETRY
@@ -458,12 +473,13 @@ of the bit-exact requirement and ``latency`` measures its target. A column
 takes two 256-bit beats in the loader and in data out only at Z = 512, and
 ``abort``, ``memory`` and ``errors`` stop or fail loads and data out part way
 while ``soft`` loads from the soft slots. ``regs`` reads the size back from
-``BUILD``. The other 24 runs go at Z = 256. Before ``soft_first``,
+``BUILD``. The other 25 runs go at Z = 256. Before ``soft_first``,
 ``stale_generation`` and ``staging_hold`` joined it, the whole list took 651 s
 of CPU time there against 1,614 s at Z = 512 (both builds at ``-O1``, on the
-shared machine). The first two add about 5 s each at Z = 256 and
-``staging_hold`` about 23 s. They run on the coverage build, and a run that
-the coverage list also holds is run only once. ``make tb-top`` still runs the
+shared machine). The first two add about 5 s each at Z = 256,
+``staging_hold`` about 23 s and ``errlog`` about 5 s. They run on the
+coverage build, and a run that the coverage list also holds is run only
+once. ``make tb-top`` still runs the
 whole list at one size (``TB_TOP_Z``).
 
 ``make tb-top-options`` builds the testbench without XOR and without the
@@ -609,6 +625,24 @@ because late results of a stopped job are dropped and logged as they come.
 A sense request of a stopped job that reaches the port after its
 completion fails the test, because its queued senses must have been
 withdrawn.
+
+In ``regs``, ``errors`` and ``errlog`` the log is also checked entry by
+entry. The testbench keeps the entries it expects in streams whose order
+the ports show: refused writes in the order of their responses, the ends
+of failed, wrong-length and unknown-tag responses in stream order, and bad
+descriptors in ring order. An entry read from the log must be the next one
+of its stream, or any entry of the rest, because the order between sources
+is free and the other events of a source (AXI errors, erased pages,
+miscorrections, memory errors) have no order at the ports. A job's context
+comes from its completion and its generation from its sense tags, so the
+generation of a job that never sensed is not compared. Neither is the bank
+of an AXI error on a decode input or data out, the shortened bit of a
+miscorrection, the corrected bits of one that did not end its job, nor the
+status and beat count of a staging write error, whose burst can fail before
+the response has ended. The zero count of an erased page is taken from the
+ones disparity of its completion. The log is read only once its sources
+are quiet, so with more than 64 entries expected it must hold 64 with the
+overflow bit set, and the entries left over are the ones dropped.
 
 The engine start used to time an abort inside an engine is taken from
 cl_top's ``eng_start_valid`` and ``eng_start_ready``, the same nets as the

@@ -222,10 +222,12 @@ package cl_tb_pkg;
 
   // End of one response on the sense stream; request is -1 for an unknown or stale tag
   typedef struct {
-    realtime at;
-    cl_tag_t tag;
-    int      request;
-    bit      stale;
+    realtime          at;
+    cl_tag_t          tag;
+    int               request;
+    bit               stale;
+    cl_sense_status_e status;
+    int               beats;
   } response_end_t;
 
   // One AXI burst at the buffer model
@@ -664,6 +666,58 @@ package cl_tb_pkg;
           address.codeword,
           words[0][21:16]
       );
+    endfunction
+  endclass
+
+  // One error log entry a test expects. Bits outside mask are not shown at the ports. An
+  // entry with a job takes its job field from the job's completion, and its generation from
+  // the job's sense tags when it had any.
+  class tb_log_entry;
+    cl_log_t value;
+    cl_log_t mask;
+    tb_job   job;
+    string   what;
+
+    function new(cl_log_t entry_value, cl_log_t entry_mask, tb_job entry_job, string entry_what);
+      value = entry_value;
+      mask = entry_mask;
+      job = entry_job;
+      what = entry_what;
+    endfunction
+
+    function cl_log_t wanted();
+      cl_log_t result;
+      result = value;
+      if (job != null) begin
+        result.job = cl_job_t'(job.completed_ctx);
+        if (job.generation >= 0) result.gen = cl_gen_t'(job.generation);
+      end
+      return result;
+    endfunction
+
+    function cl_log_t compared();
+      cl_log_t result;
+      result = mask;
+      if (job != null) begin
+        result.job = '1;
+        result.gen = (job.generation >= 0) ? '1 : '0;
+      end
+      return result;
+    endfunction
+
+    function bit accepts(logic [31:0] data);
+      if (!data[31] || (job != null && !job.completed)) return 1'b0;
+      return ((data[30:0] ^ wanted()) & compared()) == '0;
+    endfunction
+
+    function string describe();
+      cl_log_t want;
+      cl_log_t care;
+      want = wanted();
+      care = compared();
+      return $sformatf("%s (code %0d job %s gen %s info 0x%05h mask 0x%05h)", what, want.code,
+                       care.job == '0 ? "any" : $sformatf("%0d", want.job),
+                       care.gen == '0 ? "any" : $sformatf("%0d", want.gen), want.info, care.info);
     endfunction
   endclass
 

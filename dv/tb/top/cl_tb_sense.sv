@@ -385,6 +385,8 @@ module cl_tb_sense
           ending.tag = current.tag;
           ending.request = current.stale ? -1 : current.request;
           ending.stale = current.stale;
+          ending.status = final_status(current.fault);
+          ending.beats = beat;
           end_log.push_back(ending);
         end
       end

@@ -273,6 +273,7 @@
     tb_job job;
     cycle_budget = scaled_budget(50_000);
     reset_dut();
+    log_exact = 1'b1;
     configure(8);
     start_reader();
     tune_retry_vectors();
@@ -813,6 +814,10 @@
     logic [31:0] value;
     reg_write(addr, data);
     refused_writes++;
+    expect_refusal_log(addr);
+    // The refusal holds off the next access until its entry has left the holding register
+    reg_read(CL_REG_ERRLOG_COUNT, value);
+    void'(tb_check_eq(value, log_expected_left(), $sformatf("ERRLOG_COUNT right after %s", what)));
     reg_read(CL_REG_REG_ERROR, value);
     void'(tb_check(value[bit_index], $sformatf("REG_ERROR[%0d] after %s (REG_ERROR 0x%08h)", bit_index, what,
                                                value)));
@@ -827,8 +832,9 @@
     /* verilator no_inline_task */
     logic [31:0] value;
     logic [31:0] build;
-    cycle_budget = scaled_budget(7_000);
+    cycle_budget = scaled_budget(9_000);
     reset_dut();
+    log_exact = 1'b1;
 
     // Reset values
     build = '0;
@@ -1032,6 +1038,7 @@
     reg_write(CL_REG_IRQ_MASK, 32'h1 << CL_IRQ_REG_ERROR_BIT);
     refused_writes++;
     reg_write(CL_REG_ITER_LIMIT, 0);
+    expect_refusal_log(CL_REG_ITER_LIMIT);
     repeat (8) @(posedge clk);
     void'(tb_check_eq(irq, 1, "irq_o with REG_ERROR set and enabled"));
     reg_write(CL_REG_REG_ERROR, '1);
@@ -1039,7 +1046,8 @@
     void'(tb_check_eq(irq, 0, "irq_o after clearing REG_ERROR"));
     regbus::read_check(CL_REG_IRQ_STATUS, 0, 32'h4, "IRQ_STATUS.REG_ERROR after clearing");
 
-    // Every refusal is in the error log, which is level-signalled
+    // Every refusal is in the error log in the order of the writes, with its address, and
+    // the log is level-signalled
     reg_write(CL_REG_IRQ_MASK, 32'h1 << CL_IRQ_ERRLOG_BIT);
     repeat (8) @(posedge clk);
     void'(tb_check_eq(irq, 1, "irq_o with the error log not empty"));
@@ -1048,26 +1056,55 @@
     /* verilator unroll_disable */
     for (int i = 0; i < refused_writes; i++) begin
       reg_read(CL_REG_ERRLOG_DATA, value);
-      void'(tb_check(value[31] && value[3:0] == CL_LOG_REG_REFUSED,
-                     $sformatf("ERRLOG_DATA entry %0d = 0x%08h, expected a valid register refusal", i, value)));
+      take_log_entry(value, $sformatf("register refusal %0d", i));
     end
+    void'(tb_check_eq(log_expected_left(), 0, "refusals not found in the error log"));
     regbus::read_check(CL_REG_ERRLOG_DATA, 0, '1, "ERRLOG_DATA of an empty log");
     repeat (8) @(posedge clk);
     void'(tb_check_eq(irq, 0, "irq_o with the error log empty"));
 
-    // Overflow
+    // Overflow: each refusal goes to another LLR word, so the entries kept show that the
+    // first 64 were written and the rest dropped. A refusal holds off the next access until
+    // its entry is written or dropped, so the read right after it already counts it.
     /* verilator unroll_disable */
     for (int i = 0; i < CL_ERRLOG_ENTRIES + 6; i++) begin
-      reg_write(llr_addr(1, 0, 1), 32'h0008_0000);
+      logic [15:0] addr;
+      addr = llr_addr(i % CL_DIES, i / CL_DIES, 1);
+      reg_write(addr, 32'h0008_0000);
+      expect_refusal_log(addr);
+      reg_read(CL_REG_ERRLOG_COUNT, value);
+      void'(tb_check_eq(value, (i < CL_ERRLOG_ENTRIES) ? i + 1 : 32'h8000_0000 | CL_ERRLOG_ENTRIES,
+                        $sformatf("ERRLOG_COUNT right after refusal %0d of the overflow", i)));
     end
     reg_write(CL_REG_REG_ERROR, '1);
     reg_read(CL_REG_ERRLOG_COUNT, value);
     void'(tb_check_eq(value[6:0], CL_ERRLOG_ENTRIES, "ERRLOG_COUNT when full"));
     void'(tb_check_eq(value[31], 1, "ERRLOG_COUNT overflow"));
+    reg_write(CL_REG_ERRLOG_COUNT, 32'h7FFF_FFFF);
+    regbus::read_check(CL_REG_ERRLOG_COUNT, 32'h8000_0000 | CL_ERRLOG_ENTRIES, '1,
+                       "ERRLOG_COUNT after writing 0 to the overflow bit");
     reg_write(CL_REG_ERRLOG_COUNT, 32'h8000_0000);
     regbus::read_check(CL_REG_ERRLOG_COUNT, CL_ERRLOG_ENTRIES, '1, "ERRLOG_COUNT after clearing the overflow");
+
+    // One more drop sets the bit again
+    begin
+      logic [15:0] addr;
+      addr = llr_addr(7, 2, 2);
+      reg_write(addr, 32'h8000_0000);
+      expect_refusal_log(addr);
+      regbus::read_check(CL_REG_ERRLOG_COUNT, 32'h8000_0000 | CL_ERRLOG_ENTRIES, '1,
+                         "ERRLOG_COUNT right after a refusal into a full log");
+    end
+    reg_write(CL_REG_REG_ERROR, '1);
+    reg_write(CL_REG_ERRLOG_COUNT, 32'h8000_0000);
     /* verilator unroll_disable */
-    for (int i = 0; i < CL_ERRLOG_ENTRIES; i++) reg_read(CL_REG_ERRLOG_DATA, value);
+    for (int i = 0; i < CL_ERRLOG_ENTRIES; i++) begin
+      reg_read(CL_REG_ERRLOG_DATA, value);
+      take_log_entry(value, $sformatf("entry %0d of the full log", i));
+    end
+    void'(tb_check_eq(log_expected_left(), 7, "refusals dropped from the full log"));
+    foreach (log_expected[s]) log_expected[s].delete();
+    regbus::read_check(CL_REG_ERRLOG_DATA, 0, '1, "ERRLOG_DATA once the full log is drained");
     regbus::read_check(CL_REG_ERRLOG_COUNT, 0, '1, "ERRLOG_COUNT after popping every entry");
     regbus::read_check(CL_REG_IRQ_STATUS, 0, '1, "IRQ_STATUS at the end");
     reg_write(CL_REG_IRQ_MASK, 0);
@@ -2338,6 +2375,10 @@
     reg_write(REG_ERR_INJECT, 32'h0);
   endtask
 
+  // Job of the last inject_job call and whether it took the flip
+  tb_job inject_last_job;
+  bit inject_last_taken;
+
   // Run the job alone with ERR_INJECT armed; once its completion is written, ARM tells
   // whether the flip went into this job, and the model is then told of the error. A
   // memory outside the engines takes the flip from the only job that writes it, and an
@@ -2389,6 +2430,8 @@
     end
     reader_hold = 1'b0;
     while (!job.completed) repeat (16) @(posedge clk);
+    inject_last_job = job;
+    inject_last_taken = taken;
   endtask
 
   // One flip into memory mem of engine until a job takes it, at most four jobs

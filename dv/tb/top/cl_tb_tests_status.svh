@@ -435,6 +435,6 @@
       "status_counts": test_status_counts();
       "soft_hold": hold_test(1'b0);
       "xor_hold": hold_test(1'b1);
-      default: $fatal(1, "unknown test %s", name);
+      default: run_log_test(name);
     endcase
   endtask

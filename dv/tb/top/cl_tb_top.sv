@@ -383,6 +383,27 @@ module cl_tb_top;
   int                               log_popped                      [           16];
   bit                               mem_corrected_loose = 1'b0;
   int                               refused_writes = 0;
+  // Error log checked entry by entry (log_exact): the entries each stream of events must
+  // log, in the order the stream offers them, and the bag, whose entries come in any order.
+  // A stream is a subset of one source's events whose offer order the ports show.
+  typedef enum int {
+    LOG_REGS,
+    LOG_SENSE_ENDS,
+    LOG_DESCRIPTORS,
+    LOG_BAG
+  } log_stream_e;
+  localparam int LogStreams = 4;
+  bit                               log_exact = 1'b0;
+  tb_log_entry                      log_expected                    [ LogStreams][$];
+  int                               log_entries_matched;
+  int                               log_entries_dropped;
+  int                               log_matched                     [ LogStreams];
+  // Logged events close together at the ports: sense ends within 4 cycles of the last one,
+  // and refusals answered within 8 cycles of a logged sense end or an AXI error response
+  longint unsigned                  log_sense_end_cycle;
+  longint unsigned                  log_axi_error_cycle;
+  int                               log_sense_ends_close;
+  int                               log_refusals_close;
   int                               sense_failed_base;
   int                               sense_length_base;
   int                               sense_spurious_base;
@@ -671,13 +692,23 @@ module cl_tb_top;
     end
     if (source.job < 0) return;
     job = jobs[source.job];
-    if (request.index < 64 && job.stage_error_mask[request.index])
+    if (request.index < 64 && job.stage_error_mask[request.index]) begin
       u_mem.add_rule(1'b1, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, 1'b0);
+      // The failed burst may come before the response has ended, so only the role of its
+      // info is compared
+      if (log_exact)
+        expect_log_entry(LOG_BAG, CL_LOG_AXI_WRITE, 17'(request.req.tag.role), 17'h3F, null, request.req.tag.job,
+                         request.req.tag.gen, $sformatf("staging write error of tag %h", request.req.tag));
+    end
     // Only a read to be decoded has a decode input read of its staged copy
     if (request.index < 64 && job.load_error_mask[request.index] &&
-        request.req.tag.role == CL_ROLE_READ)
+        request.req.tag.role == CL_ROLE_READ) begin
       u_mem.add_rule(1'b0, 0, lo, lo + JOB_STAGING_BYTES, rng.range(0, CwBursts - 1), 1, rng.chance(
                      50));
+      if (log_exact)
+        expect_log_entry(LOG_BAG, CL_LOG_AXI_READ, '0, ~17'(2 ** CL_BANK_BITS - 1), null, request.req.tag.job,
+                         request.req.tag.gen, $sformatf("staged load error of tag %h", request.req.tag));
+    end
   endtask
 
   // Sense data of a response into scratch_cw
@@ -1211,13 +1242,23 @@ module cl_tb_top;
       handle_sense_request(request);
     end
     while (u_sense.start_log.size() != 0) handle_sense_start(u_sense.start_log.pop_front());
-    while (u_sense.end_log.size() != 0) note_response_end(u_sense.end_log.pop_front());
+    while (u_sense.end_log.size() != 0) begin
+      response_end_t ending;
+      ending = u_sense.end_log.pop_front();
+      note_response_end(ending);
+      expect_sense_log(ending);
+    end
     while (u_mem.burst_log.size() != 0) begin
       axi_burst_t burst;
       burst = u_mem.burst_log.pop_front();
       if (stage_fault_ctx >= 0) plant_stage_fault(burst);
       handle_burst(burst);
     end
+  end
+
+  always @(posedge clk) begin
+    if ((m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) || (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]))
+      log_axi_error_cycle = cycle;
   end
 
   // Decoder start is taken at cl_top's own engine start handshake (a hierarchical reference,
@@ -1238,6 +1279,202 @@ module cl_tb_top;
   always @(posedge clk) begin
     if (rst_n) dec_out_columns += $countones(u_dut.dec_out_valid & u_dut.dec_out_ready);
   end
+
+  // Error log scoreboard
+  function automatic void expect_log_entry(log_stream_e stream, cl_log_code_e code, logic [16:0] info,
+                                           logic [16:0] info_mask, tb_job job, cl_job_t job_field,
+                                           cl_gen_t gen, string what);
+    cl_log_t value;
+    cl_log_t mask;
+    tb_log_entry entry;
+    value.code = code;
+    value.info = info;
+    value.job = job_field;
+    value.gen = gen;
+    mask = '1;
+    mask.info = info_mask;
+    entry = new(value, mask, job, what);
+    log_expected[stream].push_back(entry);
+  endfunction
+
+  // Code 11: the byte address written, job and generation 0
+  function automatic void expect_refusal_log(logic [15:0] addr);
+    if (!log_exact) return;
+    if ((log_sense_end_cycle != 0 && cycle <= log_sense_end_cycle + 8) ||
+        (log_axi_error_cycle != 0 && cycle <= log_axi_error_cycle + 8))
+      log_refusals_close++;
+    expect_log_entry(LOG_REGS, CL_LOG_REG_REFUSED, 17'(addr), '1, null, '0, '0,
+                     $sformatf("refused write to 0x%04h", addr));
+  endfunction
+
+  // Codes 0 to 2 from a response's end: the status of the last beat, the beats, the role,
+  // and the job and generation of the tag. A good response of a job that waits for it logs
+  // nothing.
+  function automatic void expect_sense_log(response_end_t ending);
+    cl_log_code_e code;
+    logic [16:0] info;
+    if (!log_exact) return;
+    if (ending.request < 0) code = CL_LOG_SENSE_TAG;
+    else if (ending.status != CL_SENSE_OK) code = CL_LOG_SENSE_FAIL;
+    else if (ending.beats != int'(CL_SENSE_BEATS)) code = CL_LOG_SENSE_LENGTH;
+    else return;
+    if (log_sense_end_cycle != 0 && cycle <= log_sense_end_cycle + 4) log_sense_ends_close++;
+    log_sense_end_cycle = cycle;
+    info = '0;
+    info[16:15] = 2'(ending.status);
+    info[14:6] = 9'((ending.beats > 511) ? 511 : ending.beats);
+    info[5:0] = ending.tag.role;
+    expect_log_entry(LOG_SENSE_ENDS, code, info, '1, null, ending.tag.job, ending.tag.gen,
+                     $sformatf("response with tag %h, status %0d, %0d beats", ending.tag, ending.status,
+                               ending.beats));
+  endfunction
+
+  // Code 7: one bit per failed descriptor check
+  function automatic logic [16:0] descriptor_checks(logic [31:0] words[8]);
+    logic [16:0] checks;
+    logic [5:0] steps;
+    checks = '0;
+    steps = words[0][21:16];
+    checks[0] = |words[0][31:22] || |words[1][31:10] || |words[2][31:28] || |words[6][31:5] || |words[7];
+    checks[1] = words[1][7:6] == 2'd3;
+    checks[2] = steps == '0;
+    checks[3] = |words[4][4:0];
+    checks[4] = steps[STEP_HARD] && |words[3][4:0];
+    checks[5] = CL_XOR_EN && steps[STEP_XOR] && (|words[5][4:0] || words[6][4:0] == '0);
+    return checks;
+  endfunction
+
+  // Entries of a job's own faults that the ports tie to the job: a bad descriptor, an erased
+  // page with the zero count of its read (from the ones disparity of the completion), an AXI
+  // error on its HARD input (code 4) or on data out (code 3), whose info is a bank, and its
+  // miscorrections. The corrected bits are known only of a miscorrection that ended the
+  // job, and the shortened bit of none.
+  function automatic void expect_job_log(tb_job job);
+    if (!log_exact) return;
+    /* verilator unroll_disable */
+    for (int m = 0; m < job.result[RES_MISCORRECTIONS]; m++) begin
+      bit known;
+      known = job.result[RES_MISCORRECTIONS] == 1 && job.result[RES_REASON] == int'(CL_REASON_MISCORRECTION) &&
+              job.result[RES_STATUS] == int'(CL_STATUS_UNCORRECTABLE);
+      expect_log_entry(LOG_BAG, CL_LOG_MISCORRECTION, 17'(job.result[RES_CORRECTED] & 16'hFFFF),
+                       known ? 17'hFFFF : 17'h0, job, '0, '0, {"miscorrection of ", job.describe()});
+    end
+    if (job.result[RES_STATUS] == int'(CL_STATUS_ERASED))
+      expect_log_entry(LOG_BAG, CL_LOG_ERASED, 17'((int'(CL_N) - job.result[RES_DISPARITY]) / 2), '1, job, '0, '0,
+                       {"erased page of ", job.describe()});
+    if (job.result[RES_STATUS] == int'(CL_STATUS_BAD_DESCRIPTOR)) begin
+      expect_log_entry(LOG_DESCRIPTORS, CL_LOG_BAD_DESCRIPTOR, descriptor_checks(job.words), '1, job, '0, '0,
+                       {"bad descriptor of ", job.describe()});
+      return;
+    end
+    if (job.hard_load_error)
+      expect_log_entry(LOG_BAG, CL_LOG_AXI_READ, '0, ~17'(2 ** CL_BANK_BITS - 1), job, '0, '0,
+                       {"HARD input read error of ", job.describe()});
+    if (job.out_write_error)
+      expect_log_entry(LOG_BAG, CL_LOG_AXI_WRITE, '0, ~17'(2 ** CL_BANK_BITS - 1), job, '0, '0,
+                       {"data-out write error of ", job.describe()});
+  endfunction
+
+  function automatic int log_expected_left();
+    int count;
+    count = 0;
+    foreach (log_expected[s]) count += log_expected[s].size();
+    return count;
+  endfunction
+
+  function automatic string log_heads();
+    string text;
+    text = "";
+    foreach (log_expected[s]) begin
+      if (log_expected[s].size() != 0)
+        text = {text, $sformatf("\n  stream %0d (%0d left): %s", s, log_expected[s].size(),
+                                log_expected[s][0].describe())};
+    end
+    return text;
+  endfunction
+
+  // One ERRLOG_DATA value: the next entry of one stream, or any entry of the bag
+  function automatic void take_log_entry(logic [31:0] data, string where);
+    cl_log_t entry;
+    entry = data[30:0];
+    log_popped[entry.code]++;
+    if (!data[31]) begin
+      tb_fail($sformatf("%s: ERRLOG_DATA 0x%08h not valid", where, data));
+      return;
+    end
+    for (int s = 0; s < LogStreams; s++) begin
+      if (s == int'(LOG_BAG)) begin
+        foreach (log_expected[s][i]) begin
+          if (log_expected[s][i].accepts(data)) begin
+            log_expected[s].delete(i);
+            log_entries_matched++;
+            log_matched[s]++;
+            void'(tb_check(1'b1, where));
+            return;
+          end
+        end
+      end else if (log_expected[s].size() != 0 && log_expected[s][0].accepts(data)) begin
+        void'(log_expected[s].pop_front());
+        log_entries_matched++;
+        log_matched[s]++;
+        void'(tb_check(1'b1, where));
+        return;
+      end
+    end
+    for (int s = 0; s < LogStreams; s++) begin
+      foreach (log_expected[s][i]) begin
+        if (log_expected[s][i].accepts(data)) begin
+          tb_fail($sformatf({"%s: ERRLOG_DATA 0x%08h (code %0d job %0d gen %0d info 0x%05h) is entry %0d of ",
+                             "stream %0d, ahead of its order:%s"}, where, data, entry.code, entry.job, entry.gen,
+                            entry.info, i, s, log_heads()));
+          log_expected[s].delete(i);
+          return;
+        end
+      end
+    end
+    tb_fail($sformatf("%s: ERRLOG_DATA 0x%08h (code %0d job %0d gen %0d info 0x%05h) matches no expected entry:%s",
+                      where, data, entry.code, entry.job, entry.gen, entry.info, log_heads()));
+  endfunction
+
+  // Read the whole log once its sources are quiet and nothing was popped since they
+  // logged. Up to 64 expected entries must all be held and the overflow bit clear; with
+  // more, the log holds 64 and the overflow bit is set, and the entries left over were
+  // dropped. Nothing is written after a drop while nothing is popped, so a stream keeps
+  // only entries ahead of its first dropped one, which the match in order checks.
+  task automatic drain_log_exact(string where);
+    /* verilator no_inline_task */
+    logic [31:0] value;
+    int expected;
+    int held;
+    expected = log_expected_left();
+    reg_read(CL_REG_ERRLOG_COUNT, value);
+    held = int'(value[6:0]);
+    if (expected <= int'(CL_ERRLOG_ENTRIES)) begin
+      void'(tb_check_eq(value[6:0], expected, {where, ": ERRLOG_COUNT entries"}));
+      void'(tb_check_eq(value[31], 0, {where, ": ERRLOG_COUNT overflow without a drop"}));
+    end else begin
+      void'(tb_check_eq(value[6:0], CL_ERRLOG_ENTRIES, {where, ": ERRLOG_COUNT entries of a full log"}));
+      void'(tb_check_eq(value[31], 1, $sformatf("%s: ERRLOG_COUNT overflow with %0d entries dropped", where,
+                                                expected - int'(CL_ERRLOG_ENTRIES))));
+    end
+    /* verilator unroll_disable */
+    for (int i = 0; i < held; i++) begin
+      reg_read(CL_REG_ERRLOG_DATA, value);
+      take_log_entry(value, $sformatf("%s, entry %0d of %0d", where, i, held));
+    end
+    regbus::read_check(CL_REG_ERRLOG_DATA, 0, '1, {where, ": ERRLOG_DATA of an empty log"});
+    regbus::read_check(CL_REG_ERRLOG_COUNT, 0, 32'h7F, {where, ": ERRLOG_COUNT once drained"});
+    if (expected > int'(CL_ERRLOG_ENTRIES)) begin
+      void'(tb_check_eq(log_expected_left(), expected - int'(CL_ERRLOG_ENTRIES),
+                        {where, ": expected entries left over as dropped"}));
+      log_entries_dropped += log_expected_left();
+    end else if (log_expected_left() != 0) begin
+      tb_fail($sformatf("%s: %0d expected entries never logged:%s", where, log_expected_left(), log_heads()));
+    end
+    $display("%s: %0d entries read and matched, %0d dropped", where, held,
+             expected > held ? expected - held : 0);
+    foreach (log_expected[s]) log_expected[s].delete();
+  endtask
 
   // Register helpers
   task automatic reg_write(logic [15:0] addr, logic [31:0] data);
@@ -1393,6 +1630,17 @@ module cl_tb_top;
     log_internal_free = 1'b0;
     mem_corrected_loose = 1'b0;
     refused_writes = 0;
+    log_exact = 1'b0;
+    foreach (log_expected[i]) begin
+      log_expected[i].delete();
+      log_matched[i] = 0;
+    end
+    log_entries_matched = 0;
+    log_entries_dropped = 0;
+    log_sense_end_cycle = 0;
+    log_axi_error_cycle = 0;
+    log_sense_ends_close = 0;
+    log_refusals_close = 0;
     sense_failed_base = u_sense.failed_sent;
     sense_length_base = u_sense.length_errors_sent;
     sense_spurious_base = u_sense.spurious_sent;
@@ -1677,6 +1925,7 @@ module cl_tb_top;
     job.submitted = 1'b1;
     job.submit_cycle = cycle;
     live_count++;
+    expect_job_log(job);
     tb_note($sformatf(
             "launch %s: model %s step %0d reason %0d senses %0d",
             job.describe(),
@@ -2310,7 +2559,9 @@ module cl_tb_top;
     reg_read(CL_REG_DESC_HEAD, value);
     void'(tb_check_eq(value[6:0], desc_tail, "DESC_HEAD once every descriptor was fetched"));
 
-    if (check_log) begin
+    if (check_log && log_exact) begin
+      drain_log_exact("error log at the end");
+    end else if (check_log) begin
       int counts[16];
       int total_expected;
       int total_flexible;
@@ -2468,6 +2719,7 @@ module cl_tb_top;
   `include "cl_tb_tests_cov.svh"
   `include "cl_tb_tests_stress.svh"
   `include "cl_tb_tests_status.svh"
+  `include "cl_tb_tests_log.svh"
 
   // Cycle watchdog
   initial begin
