@@ -326,9 +326,10 @@
       string codes;
       codes = "";
       foreach (log_popped[c]) if (log_popped[c] != 0) codes = {codes, $sformatf(" %0d:%0d", c, log_popped[c])};
-      $display({"errlog: %0d entries matched (by code%s), %0d dropped, %0d refusals, %0d sense ends within 4 ",
-                "cycles of another, %0d refusals within 8 cycles of a sense end or AXI error"}, log_entries_matched,
-               codes, log_entries_dropped, refused_writes, log_sense_ends_close, log_refusals_close);
+      $display("errlog: %0d entries matched (by code%s), %0d dropped, %0d refusals", log_entries_matched, codes,
+               log_entries_dropped, refused_writes);
+      $display("errlog: %0d sense ends within 4 cycles of another, %0d refusals within 8 cycles of a sense end or AXI error",
+               log_sense_ends_close, log_refusals_close);
     end
 
     stop_reader();

@@ -1424,9 +1424,9 @@ module cl_tb_top;
     for (int s = 0; s < LogStreams; s++) begin
       foreach (log_expected[s][i]) begin
         if (log_expected[s][i].accepts(data)) begin
-          tb_fail($sformatf({"%s: ERRLOG_DATA 0x%08h (code %0d job %0d gen %0d info 0x%05h) is entry %0d of ",
-                             "stream %0d, ahead of its order:%s"}, where, data, entry.code, entry.job, entry.gen,
-                            entry.info, i, s, log_heads()));
+          tb_fail({$sformatf("%s: ERRLOG_DATA 0x%08h (code %0d job %0d gen %0d info 0x%05h)", where, data,
+                             entry.code, entry.job, entry.gen, entry.info),
+                   $sformatf(" is entry %0d of stream %0d, ahead of its order:%s", i, s, log_heads())});
           log_expected[s].delete(i);
           return;
         end
