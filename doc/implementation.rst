@@ -77,10 +77,10 @@ paths of each unit.
      - 152.2
    * - cl_xor
      - 1
-     - 59,044
-     - 8,821
+     - 59,900
+     - 8,931
      - 84 fakeram7_64x28
-     - 142.3
+     - 579.2
    * - cl_regs
      - 1
      - 17,598
@@ -112,21 +112,32 @@ paths of each unit.
      - 792 (197,136 um2)
      - +141.5, no failing endpoint
 
-Every row comes from one ``make synth`` of the release tree, whose units were
-synthesized in three parallel groups (``SYN_UNITS`` with ``SYN_STEPS=synth``
-in ``syn/synth.sh``) and then timed by its ``chip`` and ``unit`` steps. Yosys
-took 42 minutes for cl_dmem, the longest unit. After the watchdog's age flag
-went into cl_sched_abort, cl_sched was synthesized again and the whole design
-and cl_sched timed again (``SYN_UNITS=cl_sched SYN_STEPS="synth chip unit"``
-beside the other units' netlists). The cl_regs row comes from ``make synth
-SYNTH_UNITS=cl_regs`` after the error log gained its holding registers, and
-the whole-design row predates that change. The worst path of the whole
-design lies inside cl_soft, from one slot word register to another. The worst
-paths of cl_regs, cl_sense, cl_sched, cl_xor and cl_soft alone end at or start
-from a port (``log_valid_i`` to ``log_ready_o``, ``hist_upd_i`` to
-``hist_req_ready_o``, ``desc_valid_i`` to ``desc_ready_o``, ``xor_cmd_i`` to
-``xor_cmd_ready_o`` and ``soft_claim_i`` to ``inject_done_o``), and each takes
-its 40% budget on both sides of the boundary.
+The whole-design row and the unit rows of cl_ldpc_lanes, cl_ldpc_engine,
+cl_dmem, cl_post, cl_axi, cl_vref and cl_top come from one ``make synth`` of
+an earlier tree, whose units were synthesized in three parallel groups
+(``SYN_UNITS`` with ``SYN_STEPS=synth`` in ``syn/synth.sh``) and then timed by
+its ``chip`` and ``unit`` steps. Yosys took 42 minutes for cl_dmem, the
+longest unit. The RTL of those units is the same in the release tree. The
+rows of cl_regs, cl_sched, cl_sense, cl_soft and cl_xor come from
+``make synth SYNTH_UNITS=<unit>`` on the release tree, after each of them
+gained registers at its boundary, and the whole design was not timed again
+with them. The worst path of the whole design on the earlier tree lay inside
+cl_soft, from one slot word register to another.
+
+In the earlier tree the worst paths of cl_regs, cl_sense, cl_sched, cl_xor
+and cl_soft alone ran from an input straight to an output (``log_valid_i`` to
+``log_ready_o``, ``hist_upd_i`` to ``hist_req_ready_o``, ``desc_valid_i`` to
+``desc_ready_o``, ``xor_cmd_i`` to ``xor_cmd_ready_o`` and ``soft_claim_i``
+to ``inject_done_o``), each with the 40% budget on both sides of the
+boundary, and such a path missed layout in cl_regs by 0.4 ps. Each of these
+units now takes the transfer into a holding register (or registers the
+output), so the ready no longer depends on a valid in the same cycle. A
+check of the synthesized netlists of cl_sched, cl_sense, cl_soft and cl_xor
+(Yosys or OpenSTA, asking for any path from an input port to an output port)
+finds none, and for cl_regs the proof ``fv_regs_log`` shows that no log
+ready depends on a log valid. The worst path of each now starts or ends at a
+register, cl_sense's (270.0 ps) from a plan register to
+``hist_req_ready_o``.
 
 The whole-design run also reports 20,975 maximum-transition violations. On an
 earlier tree, OpenSTA's ``report_check_types -max_slew -violators`` put 18,949
