@@ -240,27 +240,190 @@ count, in clock tree synthesis and in global routing.
 Laid-out builds
 ^^^^^^^^^^^^^^^
 
-The rows below were made by ``make pnr PNR_UNIT=<build>`` and printed by
-``make pnr-report PNR_REPORT_FORMAT=rst``, with the earlier port clock, not
-the one described above. That port clock gave the virtual clocks one pair of
-latencies for both corners, measured at every register and macro clock pin,
-so each hold check took the fast corner's earliest sink and each setup check
-the slow corner's latest. None of these builds has been laid out again with
-the current SDC. The cl_regs row also predates the holding registers of the
-error log. The cell counts are the flow's own
-and include the tap cells. Times are in ps. The insertion delays are the
-earliest and latest clock arrival at a register or macro clock pin of the
-routed tree, and the port clock column gives the latencies the virtual clocks
-took at sign-off (hold, then setup). The run times are wall-clock minutes on
-8 cores shared with another layout and with the tests. Some rows predate the
-last edits of the RTL, which changed formatting, assertions, names of widths,
-one shared function and the lane mapping of cl_soft, now functions in
-``cl_pkg`` that only the cl_soft modules call. The synthesized netlist of
-every changed module is the same as before or proven equivalent to it with
-Yosys (``equiv_status``), and the cl_soft, cl_soft_map and cl_soft_load
-netlists of these builds are byte for byte the same, so the rows hold for
-the release RTL. The watchdog age flag changed cl_sched_abort, whose row
-comes from a run after it.
+The rows below were made by ``make pnr PNR_UNIT=<build>`` with the port
+clock described above and printed by ``make pnr-report
+PNR_REPORT_FORMAT=rst``. The RTL of every build is that of the release tree.
+The cell counts are the flow's own and include the tap cells. Times are in
+ps. The insertion columns give the earliest and latest clock arrival at a
+flip-flop clock pin of the routed tree at each corner. The port clock column
+gives, for hold, the arrival of the two reference pins (the fast corner's
+earliest and latest flip-flop) at each corner, and for setup the latencies
+of the input and output virtual clocks. The run times are wall-clock minutes
+on 4 cores of an 8-core machine shared with a second layout and with the
+tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - macros
+     - die (um)
+     - insertion WC (ps)
+     - insertion BC (ps)
+     - port clock in/out (ps)
+     - setup WC (ps)
+     - hold WC (ps)
+     - setup BC (ps)
+     - hold BC (ps)
+     - routed nets
+     - DRC
+     - run (min)
+     - result
+   * - cl_regs
+     - cl_regs, Z = 512
+     - 29,657
+     - 24
+     - 146.8 x 146.8
+     - 254.9 to 304.4
+     - 153.0 to 185.9
+     - hold WC 260.6/288.9, BC 155.6/178.0; setup 304.4/153.0
+     - 392.4
+     - 80.4
+     - 839.5
+     - 22.0
+     - 29,596
+     - 0
+     - 43
+     - pass
+   * - cl_soft
+     - cl_descr, Z = 256
+     - 8,598
+     - 0
+     - 53.3 x 53.3
+     - 106.8 to 125.6
+     - 59.1 to 71.3
+     - hold WC 106.8/124.8, BC 59.1/70.9; setup 125.6/59.1
+     - 573.0
+     - 67.9
+     - 1005.3
+     - 18.1
+     - 8,327
+     - 0
+     - 11
+     - pass
+   * - cl_ldpc_engine
+     - cl_ldpc_out, Z = 256
+     - 27,954
+     - 0
+     - 165.9 x 165.9
+     - 208.9 to 274.0
+     - 122.8 to 175.9
+     - hold WC 208.9/272.3, BC 122.9/174.7; setup 274.0/122.8
+     - 26.1
+     - 5.7
+     - 152.7
+     - -59.2
+     - 26,133
+     - 0
+     - 37
+     - negative slack
+   * - cl_dmem
+     - cl_dmem_dispatch, Z = 256
+     - 14,372
+     - 2
+     - 76.3 x 76.3
+     - 169.9 to 191.5
+     - 93.7 to 108.7
+     - hold WC 170.9/190.3, BC 95.0/107.8; setup 191.5/93.7
+     - 27.9
+     - 65.5
+     - 184.0
+     - 8.7
+     - 13,936
+     - 0
+     - 23
+     - pass
+   * - cl_ldpc_engine
+     - cl_ldpc_ctrl, Z = 256
+     - 11,078
+     - 0
+     - 57.2 x 57.2
+     - 120.5 to 142.5
+     - 66.1 to 83.0
+     - hold WC 121.0/142.0, BC 67.3/82.6; setup 142.5/66.1
+     - 11.5
+     - 54.3
+     - 190.4
+     - 15.7
+     - 10,441
+     - 0
+     - 22
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_q, cl_ram_ecc_1r1w, Z = 256, DEPTH=64,WIDTH=512
+     - 14,493
+     - 9
+     - 92.1 x 92.1
+     - 191.8 to 225.8
+     - 112.2 to 136.9
+     - hold WC 192.2/214.6, BC 112.7/129.5; setup 225.8/112.2
+     - 786.4
+     - 60.5
+     - 1020.7
+     - 17.0
+     - 14,611
+     - 0
+     - 21
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_sign, cl_ram_ecc_1r1w, Z = 256, DEPTH=277,WIDTH=256
+     - 10,558
+     - 15
+     - 112.6 x 112.6
+     - 174.3 to 203.3
+     - 104.2 to 127.4
+     - hold WC 182.5/203.3, BC 111.0/127.4; setup 203.3/104.2
+     - 685.7
+     - 89.3
+     - 1000.8
+     - 18.1
+     - 10,688
+     - 0
+     - 18
+     - pass
+   * - cl_soft
+     - cl_soft_load, Z = 256
+     - 27,626
+     - 0
+     - 153.1 x 153.1
+     - 206.1 to 266.8
+     - 120.0 to 169.8
+     - hold WC 209.3/266.8, BC 122.5/169.8; setup 266.8/120.0
+     - 145.0
+     - 62.5
+     - 845.2
+     - 16.2
+     - 25,618
+     - 0
+     - 36
+     - pass
+
+cl_regs passes with the holding registers of its error log. Before them it
+missed setup by 0.4 ps at the slow corner in two attempts with the earlier
+port clock, on the combinational path from ``log_valid_i[3]`` through the
+log arbiter to ``log_ready_o[1]``, which had only 420 ps between the two
+port budgets. cl_soft_load missed hold at the slow corner by 2.0 ps with the
+earlier port clock, on an input launched at the fast corner's earliest sink,
+and passes with the current one.
+
+Builds with the earlier port clock
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rows below were made the same way with the earlier port clock, which
+gave the virtual clocks one pair of latencies for both corners, measured at
+every register and macro clock pin. Each hold check then took the fast
+corner's earliest sink and each setup check the slow corner's latest. Here
+the insertion columns include the macro clock pins, the port clock column
+gives the latencies of the virtual clocks (hold, then setup), and the run
+times are on 8 cores shared with another layout and with the tests. Some
+rows predate edits of formatting, assertions and names, after which the
+synthesized netlist of every changed module was the same as before or proven
+equivalent to it with Yosys (``equiv_status``). The RTL of the RAM wrapper
+and cl_post builds is that of the release tree. The cl_xor and cl_soft rows
+come from an earlier tree, before cl_xor gained its command and list event
+holding registers and cl_soft its registered injection report.
 
 .. list-table::
    :header-rows: 1
@@ -313,38 +476,6 @@ comes from a run after it.
      - 0
      - 141
      - negative slack
-   * - cl_regs
-     - cl_regs, Z = 512
-     - 28,493
-     - 24
-     - 146.0 x 146.0
-     - 197.3 to 329.4
-     - 123.7 to 230.6
-     - 123.7 to 329.4
-     - -0.4
-     - 11.0
-     - 225.3
-     - 14.6
-     - 28,490
-     - 0
-     - 172
-     - negative slack
-   * - cl_soft
-     - cl_descr, Z = 256
-     - 8,234
-     - 0
-     - 53.3 x 53.3
-     - 106.8 to 125.3
-     - 59.0 to 71.0
-     - 59.0 to 125.3
-     - 574.6
-     - 22.6
-     - 1004.2
-     - 13.1
-     - 7,963
-     - 0
-     - 19
-     - pass
    * - cl_sched
      - cl_sched_abort, Z = 512
      - 17,259
@@ -360,38 +491,6 @@ comes from a run after it.
      - 16,221
      - 0
      - 48
-     - pass
-   * - cl_dmem
-     - cl_dmem_dispatch, Z = 256
-     - 14,167
-     - 2
-     - 76.3 x 76.3
-     - 170.6 to 192.8
-     - 95.2 to 109.9
-     - 95.2 to 192.8
-     - 88.7
-     - 20.1
-     - 265.9
-     - 12.9
-     - 13,731
-     - 0
-     - 40
-     - pass
-   * - cl_ldpc_engine
-     - cl_ldpc_ctrl, Z = 256
-     - 10,920
-     - 0
-     - 57.2 x 57.2
-     - 120.4 to 142.4
-     - 66.5 to 83.1
-     - 66.5 to 142.4
-     - 80.4
-     - 23.3
-     - 262.0
-     - 13.0
-     - 10,283
-     - 0
-     - 33
      - pass
    * - cl_post
      - cl_post_crc, Z = 256
@@ -442,38 +541,6 @@ comes from a run after it.
      - 87
      - pass
    * - cl_dmem
-     - cl_dmem_emem_q, cl_ram_ecc_1r1w, Z = 256, DEPTH=64,WIDTH=512
-     - 13,777
-     - 9
-     - 92.1 x 92.1
-     - 151.0 to 242.6
-     - 92.7 to 169.9
-     - 92.7 to 242.6
-     - 738.7
-     - 0.0
-     - 976.2
-     - 16.0
-     - 13,895
-     - 0
-     - 37
-     - pass
-   * - cl_dmem
-     - cl_dmem_emem_sign, cl_ram_ecc_1r1w, Z = 256, DEPTH=277,WIDTH=256
-     - 10,048
-     - 15
-     - 112.6 x 112.6
-     - 166.2 to 276.5
-     - 103.5 to 196.2
-     - 103.5 to 276.5
-     - 573.6
-     - 20.7
-     - 904.3
-     - 13.0
-     - 10,178
-     - 0
-     - 38
-     - pass
-   * - cl_dmem
      - cl_dmem_emem_min, cl_ram_ecc_1r1w, Z = 256, DEPTH=114,WIDTH=256
      - 9,194
      - 5
@@ -521,34 +588,6 @@ comes from a run after it.
      - 0
      - 165
      - negative slack
-   * - cl_soft
-     - cl_soft_load, Z = 256
-     - 22,507
-     - 0
-     - 153.1 x 153.1
-     - 205.8 to 265.2
-     - 119.6 to 168.1
-     - 119.6 to 265.2
-     - 476.8
-     - -2.0
-     - 876.0
-     - 18.4
-     - 20,499
-     - 0
-     - 48
-     - negative slack
-
-cl_regs missed setup by 0.4 ps at the slow corner in its second attempt, on
-the combinational path from ``log_valid_i[3]`` through the log arbiter to
-``log_ready_o[1]``. A path from an input straight to an output has 420 ps
-between the two port budgets, and four hold buffers (137 ps) sit on this one,
-put there for the input's paths into registers and for the output's paths
-from them. Hold is met at both corners. Between global and detailed routing
-the tree came about 76 ps earlier at both corners (233.5 to 405.7 ps at the
-slow corner in global routing), which the sign-off measurement follows. The
-first attempt measured the port clock only after clock tree synthesis and
-missed hold by 35.3 ps at the fast corner on ``s_axil_rdata_o``, because the
-routed tree reached its sinks about 90 ps earlier than that measurement.
 
 cl_axi failed three times, twice with the earlier port clock and once with
 the current one, and three times before them with older constraints, each in
@@ -636,7 +675,8 @@ macro gets the clock later than the register, and the routed tree moved
 further than the 20 ps of ``HOLD_SLACK_MARGIN``. The run time in the table is
 that of a restart from detailed placement after the disk of the machine ran
 full (the first 15 minutes are not in it). cl_xor is listed with this best
-figure after three attempts.
+figure after three attempts. It was not laid out again after its command
+and list event holding registers went in, nor with the current port clock.
 
 cl_soft was laid out whole with two of its four slots and 128 of its 256
 lanes (``SLOTS=2,LANES=128``, 35%, 174.5 x 174.5 um). It routed with no
@@ -646,17 +686,14 @@ endpoints start at inputs: the removal check from ``rst_ni`` to
 ``u_load.u_slot_fifo.write_ptr_q[0]`` (-11.2 ps) and ``rd_data_i[54]`` into
 ``u_map.map_raw_q[54]`` (-7.5 ps). The slow corner's hold check launches an
 input at the fast corner's earliest sink (151.1 ps), while the capturing
-registers get the clock 229.7 to 380.6 ps after the edge at the slow corner,
-which is the pessimism of one SDC for both corners (see Method). Hold is met at the fast corner (+15.9 ps). Clock tree synthesis
+registers get the clock 229.7 to 380.6 ps after the edge at the slow corner.
+That is the pessimism of the earlier port clock, which the current one
+removes. Hold is met at the fast corner (+15.9 ps). Clock tree synthesis
 added 6,484 hold buffers and global routing 22. The detailed router peaked
 at 19.2 GB, far above the estimate of 18 GB for 60,000 cells, and took 1 h
 45 min of the 165-minute run. cl_soft is listed with this figure after one
-attempt, because a second did not fit in the time left.
-
-cl_soft_load (8%, 153.1 x 153.1 um) misses hold at the slow corner in the same
-way, by 2.0 ps from ``slot_push_planes_i[126]`` into three entries of
-``u_slot_fifo``, with setup met at both corners and hold at the fast one. It
-is listed with this figure after one attempt.
+attempt. A second attempt, with the current port clock, needs the machine
+nearly to itself for about three hours and has not been made.
 
 Builds from earlier trees
 ^^^^^^^^^^^^^^^^^^^^^^^^^
