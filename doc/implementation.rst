@@ -271,6 +271,22 @@ tests.
      - DRC
      - run (min)
      - result
+   * - cl_vref
+     - cl_vref, Z = 512
+     - 6,907
+     - 21
+     - 73.1 x 73.1
+     - 188.6 to 213.2
+     - 104.2 to 120.2
+     - hold WC 188.9/210.8, BC 104.2/118.6; setup 213.2/104.2
+     - 482.3
+     - 58.8
+     - 919.3
+     - 13.3
+     - 7,047
+     - 0
+     - 10
+     - pass
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -302,6 +318,22 @@ tests.
      - 8,327
      - 0
      - 11
+     - pass
+   * - cl_sched
+     - cl_sched_abort, Z = 512
+     - 17,412
+     - 0
+     - 78.6 x 78.6
+     - 157.1 to 185.7
+     - 88.5 to 108.2
+     - hold WC 159.9/182.2, BC 91.0/105.3; setup 185.7/88.5
+     - 19.0
+     - 83.4
+     - 183.9
+     - 13.8
+     - 16,381
+     - 0
+     - 21
      - pass
    * - cl_ldpc_engine
      - cl_ldpc_out, Z = 256
@@ -408,6 +440,26 @@ port budgets. cl_soft_load missed hold at the slow corner by 2.0 ps with the
 earlier port clock, on an input launched at the fast corner's earliest sink,
 and passes with the current one.
 
+cl_ldpc_out misses hold by 59.2 ps at the fast corner on its only path from
+an input straight to an output, from ``abort_i`` through the owner compare
+to ``decode_abort_o`` (one attempt). The same path has 4.3 ps of setup slack
+at the slow corner, so the hold buffers it needs would break setup. The
+path is an artifact of the sub-module build: inside cl_ldpc_engine
+``decode_abort_o`` goes straight to a register of cl_ldpc_ctrl, so it has
+the whole period less one input budget, not 420 ps between two budgets. A
+second attempt would need the output registered in cl_ldpc_out, which
+delays the abort past the cycle in which the control may report the decode
+done, and that change was not made. cl_ldpc_out is listed with this figure.
+
+cl_dmem_bank (one engine's LLR banks with their 36 macros, 40%) failed in
+its first attempt the way cl_axi does. After clock tree synthesis its
+flip-flops got the clock 466.9 to 589.6 ps after the edge at the slow
+corner and 310.5 to 416.0 ps at the fast one, hold repair added 28,326
+buffers, and detailed placement then failed (DPL-0036). Setup also missed
+by 413.0 ps, before repair, on its only path from an input straight to an
+output (``inject_take`` to ``inject_done_o``), which the setup virtual clocks
+charge with the spread of both corners. A second attempt has not been made.
+
 Builds with the earlier port clock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -421,9 +473,9 @@ times are on 8 cores shared with another layout and with the tests. Some
 rows predate edits of formatting, assertions and names, after which the
 synthesized netlist of every changed module was the same as before or proven
 equivalent to it with Yosys (``equiv_status``). The RTL of the RAM wrapper
-and cl_post builds is that of the release tree. The cl_xor and cl_soft rows
-come from an earlier tree, before cl_xor gained its command and list event
-holding registers and cl_soft its registered injection report.
+and cl_post builds is that of the release tree. The cl_xor and cl_soft rows come from an
+earlier tree, before cl_xor gained its command and list event holding
+registers and cl_soft its registered injection report.
 
 .. list-table::
    :header-rows: 1
@@ -444,22 +496,6 @@ holding registers and cl_soft its registered injection report.
      - DRC
      - run (min)
      - result
-   * - cl_vref
-     - cl_vref, Z = 512
-     - 7,150
-     - 21
-     - 73.1 x 73.1
-     - 135.8 to 294.2
-     - 82.1 to 155.8
-     - 82.1 to 294.2
-     - 401.5
-     - 6.6
-     - 840.0
-     - 16.0
-     - 7,290
-     - 0
-     - 21
-     - pass
    * - cl_xor
      - cl_xor, Z = 256
      - 48,774
@@ -476,22 +512,6 @@ holding registers and cl_soft its registered injection report.
      - 0
      - 141
      - negative slack
-   * - cl_sched
-     - cl_sched_abort, Z = 512
-     - 17,259
-     - 0
-     - 78.5 x 78.5
-     - 160.6 to 185.4
-     - 90.6 to 108.7
-     - 90.6 to 185.4
-     - 144.2
-     - 21.8
-     - 297.0
-     - 19.0
-     - 16,221
-     - 0
-     - 48
-     - pass
    * - cl_post
      - cl_post_crc, Z = 256
      - 3,990
@@ -957,12 +977,12 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - known after reset
      - make command
    * - cl_vref
-     - 6,531 cells, 21 macros
+     - 6,288 cells, 21 macros
      - 3
      - 3
      - ``make gate-xreset UNIT=cl_vref``
    * - cl_descr
-     - 7,665 cells
+     - 8,029 cells
      - 1
      - 1
      - ``make gate-xreset UNIT=cl_descr``
@@ -977,7 +997,7 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 1
      - ``make gate-xreset UNIT=cl_post_crc``
    * - cl_dmem_dispatch
-     - 13,402 cells, 2 macros
+     - 13,607 cells, 2 macros
      - 10, with ``abort_ack_o``, ``bank_loading_o`` and ``bank_decoding_o``
      - 10
      - ``make gate-xreset UNIT=cl_dmem_dispatch``
@@ -987,7 +1007,7 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_app``
    * - cl_dmem_emem_sign
-     - 8,968 cells, 15 macros
+     - 9,478 cells, 15 macros
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_sign``
@@ -1002,7 +1022,7 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_seen``
    * - cl_regs
-     - 26,542 cells, 24 macros
+     - 27,657 cells, 24 macros
      - 11
      - 11
      - ``make gate-xreset UNIT=cl_regs``
@@ -1012,12 +1032,12 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 8
      - ``make gate-xreset UNIT=cl_xor``
    * - cl_dmem_emem_q
-     - 12,845 cells, 9 macros
+     - 13,561 cells, 9 macros
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_q``
    * - cl_ldpc_ctrl
-     - 10,306 cells
+     - 10,464 cells
      - 12, with ``idle_o``, ``done_o``, ``app_read_o``, ``q_pop_o`` and
        ``stall_o``
      - 12
@@ -1028,19 +1048,27 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 9
      - ``make gate-xreset UNIT=cl_soft``
    * - cl_soft_load
-     - 19,706 cells
+     - 24,825 cells
      - 5
      - 5
      - ``make gate-xreset UNIT=cl_soft_load``
    * - cl_sched_abort
-     - 16,266 cells
+     - 16,419 cells
      - 6, with ``request_o``, ``timeout_o``, ``open_o``, ``sent_o`` and
        ``done_request_o``
      - 6
      - ``make gate-xreset UNIT=cl_sched_abort``
+   * - cl_ldpc_out
+     - 24,918 cells
+     - 9, 6 of them named for the build
+     - 9
+     - ``make gate-xreset UNIT=cl_ldpc_out``
 
-cl_regs, cl_xor, cl_soft and cl_soft_load are the routed netlists of their
-builds with small timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
+The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
+cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort and
+cl_ldpc_out come from their layouts with the current port clock, and the
+others from those with the earlier one. cl_xor, cl_soft and cl_ldpc_out are
+the routed netlists of builds with timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
