@@ -457,8 +457,9 @@ flip-flops got the clock 466.9 to 589.6 ps after the edge at the slow
 corner and 310.5 to 416.0 ps at the fast one, hold repair added 28,326
 buffers, and detailed placement then failed (DPL-0036). Setup also missed
 by 413.0 ps, before repair, on its only path from an input straight to an
-output (``inject_take`` to ``inject_done_o``), which the setup virtual clocks
-charge with the spread of both corners. A second attempt has not been made.
+output, which ends at ``inject_done_o``. The setup virtual clocks charge such
+a path with the spread of the flip-flop arrivals over both corners (279.2 ps
+here). A second attempt has not been made.
 
 Builds with the earlier port clock
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
