@@ -454,8 +454,9 @@ done, and that change was not made. cl_ldpc_out is listed with this figure.
 cl_dmem_bank (one engine's LLR banks with their 36 macros, 40%) failed in
 its first attempt the way cl_axi does. After clock tree synthesis its
 flip-flops got the clock 466.9 to 589.6 ps after the edge at the slow
-corner and 310.5 to 416.0 ps at the fast one, hold repair added 28,326
-buffers, and detailed placement then failed (DPL-0036). Setup also missed
+corner and 310.5 to 416.0 ps at the fast one. 4,943 endpoints missed hold,
+hold repair added 28,326 buffers and still left -93.0 ps at a macro's write
+data pin, and detailed placement then failed (DPL-0036). Setup also missed
 by 413.0 ps, before repair, on its only path from an input straight to an
 output, which ends at ``inject_done_o``. The setup virtual clocks charge such
 a path with the spread of the flip-flop arrivals over both corners (279.2 ps

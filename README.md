@@ -156,12 +156,12 @@ Each miss below gives its best figure.
 | issue | reason |
 |---|---|
 | The code has girth 6, not 8. The best code found has 26 closed 6-cycle classes at Z = 512 | Three searches, the last with `dv/code/cl_girth_search.c`, stopped there. 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction |
-| Many builds of `pnr/units.txt` have no layout with the current SDC, and the whole design was never laid out | A layout takes about an hour per 30,000 cells and two run at a time. The builds that have run and their results are in `doc/implementation.rst` (Layout). On the release tree cl_vref, cl_ldpc_ctrl, cl_sched_abort, cl_post_count, cl_post_crc, cl_descr, cl_dmem_dispatch and the RAM wrappers of the APP words, the Q words, the compressed rows, the edge signs and the ECC seen bits pass. cl_regs misses setup by 0.4 ps, cl_xor hold by 1.0 ps, cl_soft hold by 11.2 ps and cl_soft_load hold by 2.0 ps, and cl_axi failed twice (rows below). Two more builds passed on earlier trees with an earlier SDC. Not started: cl_sched whole, cl_dmem_bank, cl_post_buffer, cl_post_syndrome, cl_post_out, cl_sched_queues, cl_sense_jobs16, cl_sense_hist, both cl_ldpc_shifter builds, cl_ldpc_out and cl_soft_map |
-| cl_regs misses setup by 0.4 ps at the slow corner, on the combinational path from `log_valid_i[3]` to `log_ready_o[1]` (`make pnr PNR_UNIT=cl_regs`, two attempts; the first missed hold by 35.3 ps) | A path from an input straight to an output has 420 ps between the port budgets, and four hold buffers (137 ps) sit on this one. Hold is met at both corners |
-| cl_xor misses hold by 1.0 ps at the fast corner, from an accumulator bank's `we_q` to the chip enable of one of its macros (`make pnr PNR_UNIT=cl_xor`, three attempts) | The first two failed before timing: the flow's macro placement left a channel the power grid could not cover (40%) and rows too short to place 2 buffers (30%). The third places the macros by hand in column pairs (`pnr/macro_columns.tcl`) and routes with no violation and setup met, but the routed clock tree moved past the 20 ps hold margin |
-| cl_soft (two slots, 128 lanes) and cl_soft_load miss hold at the slow corner by 11.2 and 2.0 ps, on paths from inputs (`rst_ni` removal and `rd_data_i[54]` in cl_soft, `slot_push_planes_i[126]` in cl_soft_load) into registers (`make pnr PNR_UNIT=cl_soft`, `make pnr PNR_UNIT=cl_soft_load`, one attempt each) | Both come from the single SDC's port clock (the hold row below): the slow corner's hold check launches an input at the fast corner's earliest sink. Setup is met at both corners and hold at the fast one. cl_soft took 165 minutes and its router 19.2 GB, and a second attempt of either did not fit in the time left |
-| cl_axi fails layout. Under the current SDC its best run repaired hold after clock tree synthesis with 9,113 hold buffers, after which detailed placement could not place 178 instances (`make pnr PNR_UNIT=cl_axi`, two attempts, at 25% and 15% core utilization) | The worst hold endpoints before repair are cl_axi's input registers (-270.4 ps at the slow corner). The flow builds one tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner, and an input launched at the earliest sink needs that much delay before a late register. Clock tree settings alone were tried on its placed design and do not fix it (best: 9,483 hold buffers, 359 instances not placed). A port clock taken per corner is the next thing to try |
-| Hold at the slow corner is checked against the fast corner's earliest clock at the ports, and setup at the fast corner against the slow corner's latest | One SDC serves both corners. Inputs are pessimistic at the slow corner, by the difference of the two corners' earliest insertion delay (85 ps in cl_axi), and output hold at the slow corner is optimistic by the same amount |
+| Not every build of `pnr/units.txt` has a passing layout with the current SDC, and the whole design was never laid out | A layout takes about half an hour to an hour per 30,000 cells and two run at a time. The results are in `doc/implementation.rst` (Layout). With the current port clock cl_vref, cl_regs, cl_sched_abort, cl_descr, cl_soft_load, cl_dmem_dispatch, cl_ldpc_ctrl and the RAM wrappers of the Q words and the edge signs pass. cl_ldpc_out misses hold by 59.2 ps and cl_axi failed placement (rows below). With the earlier port clock and the release RTL, cl_post_crc, cl_post_count and the RAM wrappers of the APP words, the compressed rows and the ECC seen bits pass, and two more builds passed on earlier trees with an older SDC. cl_xor (1.0 ps hold) and cl_soft (11.2 ps hold) missed with the earlier port clock on an earlier tree and were not laid out again. Not started: cl_sched whole, cl_post_syndrome, cl_post_out, cl_sense_jobs16, both cl_ldpc_shifter builds and cl_soft_map |
+| cl_xor misses hold by 1.0 ps at the fast corner, from an accumulator bank's `we_q` to the chip enable of one of its macros (`make pnr PNR_UNIT=cl_xor`, three attempts, with the earlier port clock and before the command and list event holding registers) | The first two failed before timing: the flow's macro placement left a channel the power grid could not cover (40%) and rows too short to place 2 buffers (30%). The third places the macros by hand in column pairs (`pnr/macro_columns.tcl`) and routes with no violation and setup met, but the routed clock tree moved past the 20 ps hold margin |
+| cl_soft (two slots, 128 lanes) missed hold at the slow corner by 11.2 ps, on paths from inputs (`rst_ni` removal and `rd_data_i[54]`) into registers (`make pnr PNR_UNIT=cl_soft`, one attempt, with the earlier port clock and before the registered injection report) | The earlier port clock launched an input at the fast corner's earliest sink in the slow corner's hold check, which the current one no longer does (cl_soft_load, which missed by 2.0 ps the same way, now passes). Setup was met at both corners and hold at the fast one. A second attempt needs about three hours and the router's 19.2 GB, so the machine nearly to itself |
+| cl_axi fails layout: hold repair after clock tree synthesis adds 9,113 to 11,307 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_axi`, three attempts, the last with the current port clock at 15% core utilization) | The flow builds one clock tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner. The port clock per corner cut the worst hold before repair from -240.1 to -99.5 ps, but the buffers moved to paths inside the unit, from registers to the macros' write data pins. A balanced macro and register tree or a floorplan with macro rows was not tried |
+| cl_ldpc_out misses hold by 59.2 ps at the fast corner on `abort_i` to `decode_abort_o` (`make pnr PNR_UNIT=cl_ldpc_out`, one attempt) | The only path from an input straight to an output of this sub-module build. It has 4.3 ps of setup slack, so hold buffers would break setup. Inside cl_ldpc_engine the output goes straight to a register of cl_ldpc_ctrl, so the path has a whole period less one input budget there. Registering it would delay the abort past the cycle in which the control may report the decode done, and was not done |
+| Setup at the ports is timed against one pair of virtual clocks for both corners, the latest flip-flop arrival of either corner for inputs and the earliest for outputs | OpenSTA keeps one reference pin for a port's minimum and maximum delay, and the reference pins serve hold. Setup is exact for inputs at the slow corner and on the safe side elsewhere |
 | CI took 85 CPU minutes on the release tree (`.ci/run`, 31 min 58 s of wall time on 4 cores of a machine shared with two layouts, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 24 of the 31 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds, engine testbench and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few whole units have a routed layout at the shipped size, and the gate-level testbench runs in 2-state Verilator. The reset check from X has run on every routed netlist of the release tree and passed (`make gate-xreset`) |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
