@@ -790,13 +790,6 @@ through the flow's synthesis on an earlier tree, with
      - macros
      - what the builds leave out
      - tree
-   * - cl_dmem
-     - ``cl_dmem_bank`` (engine 0), Z = 256
-     - 30,048
-     - 36
-     - the injection binding of cl_dmem_emem, whose whole build (62,353
-       cells, 8,890 port bits) is too large
-     - earlier
    * - cl_post
      - ``cl_post_buffer`` (``QUEUE_COLUMNS=12``), ``cl_post_syndrome`` and
        ``cl_post_out`` (``QUEUE_COLUMNS=16``), Z = 256
@@ -820,9 +813,9 @@ through the flow's synthesis on an earlier tree, with
      - earlier
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
-       size (``LANES=128``, ``GROUPS=2``), and ``cl_ldpc_out``, Z = 256 (the
-       engine's control, ``cl_ldpc_ctrl``, is laid out)
-     - 34,490, 16,670 and 14,540
+       size (``LANES=128``, ``GROUPS=2``), Z = 256 (``cl_ldpc_ctrl`` and
+       ``cl_ldpc_out`` are laid out)
+     - 34,490 and 16,670
      - 0
      - the engine's own logic, which is wiring and one buffer
      - earlier
