@@ -1425,6 +1425,14 @@ run by the target itself, on the shared 8-core machine under a load that
 changed between the two runs, so the same build took 351 s once and 448 s
 the other time.
 
+The table is from the tree on which the list was chosen. On the release
+tree, whose error log, scheduler, history table, soft slots and XOR unit
+gained registers at their boundaries, ``make ci`` measured 98.54% of the
+lines (4,455 of 4,521) and 97.09% of the branches (2,738 of 2,820), with 7
+of 7 cover points and 410 records left out. The whole list was not run
+again on the release tree, so a run outside the list may reach a record
+that the list misses there.
+
 Planted faults
 --------------
 
