@@ -1058,10 +1058,21 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 9, 6 of them named for the build
      - 9
      - ``make gate-xreset UNIT=cl_ldpc_out``
+   * - cl_sched_queues
+     - 20,751 cells
+     - 1
+     - 1
+     - ``make gate-xreset UNIT=cl_sched_queues``
+   * - cl_sense_hist
+     - 1,462 cells, 6 macros
+     - 4
+     - 4
+     - ``make gate-xreset UNIT=cl_sense_hist``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
-cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort and
-cl_ldpc_out come from their layouts with the current port clock, and the
+cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
+cl_ldpc_out, cl_sched_queues and cl_sense_hist come from their layouts with
+the current port clock, and the
 others from those with the earlier one. cl_xor, cl_soft and cl_ldpc_out are
 the routed netlists of builds with timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
