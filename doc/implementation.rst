@@ -798,17 +798,17 @@ through the flow's synthesis on an earlier tree, with
      - cl_post's own source pick, decisions and abort
      - earlier
    * - cl_sched
-     - ``cl_sched_queues`` and the whole unit, Z = 512 (``cl_sched_abort``
-       is laid out)
-     - 21,739 and 65,982 (the last from ``make synth``)
-     - 0 and 8
+     - the whole unit, Z = 512 (``cl_sched_abort`` and ``cl_sched_queues``
+       are laid out)
+     - 66,943 (from ``make synth``)
+     - 8
      - nothing
-     - earlier, and release for the whole unit
+     - release
    * - cl_sense
-     - the whole unit with 16 rows of the job table (``JOBS=16``) and
-       ``cl_sense_hist``, Z = 512
-     - 33,431 and 21,217
-     - 7 and 0
+     - the whole unit with 16 rows of the job table (``JOBS=16``), Z = 512
+       (``cl_sense_hist`` is laid out)
+     - 33,431
+     - 7
      - 48 of the 64 rows of the job table
      - earlier
    * - cl_ldpc_engine
