@@ -440,6 +440,10 @@ port budgets. cl_soft_load missed hold at the slow corner by 2.0 ps with the
 earlier port clock, on an input launched at the fast corner's earliest sink,
 and passes with the current one.
 
+cl_sense_hist failed its first attempt at 40% core utilization in macro
+placement, which found no tiling for the six macros of the history table in
+a die of 68.2 um (MPL-0003), and passed at 20%.
+
 cl_ldpc_out misses hold by 59.2 ps at the fast corner on its only path from
 an input straight to an output, from ``abort_i`` through the owner compare
 to ``decode_abort_o`` (one attempt). The same path has 4.3 ps of setup slack
