@@ -1265,9 +1265,11 @@ reasons in the table. On the release tree all 27 were killed
 What was not run
 ----------------
 
-The whole design has never been laid out, and most builds of
-``pnr/units.txt`` have no layout with the current SDC (see Layout). The
-builds from earlier trees were not laid out again. The top-level runs on the
+The whole design has never been laid out, and some builds of
+``pnr/units.txt`` have no layout with the current SDC or none at all (see
+Layout). The builds from earlier trees were not laid out again. The whole
+design was not synthesized again after the boundary registers of cl_regs,
+cl_sched, cl_sense, cl_soft and cl_xor went in, only those units alone. The top-level runs on the
 RAM macro models (``TB_TOP_MACROS=1``) and the gate-level ``xor`` run were not
 repeated on the release tree.
 
