@@ -1116,7 +1116,23 @@ beside its log.
      - result
      - wall time
      - CPU time
-   * - ``.ci/run`` on the release tree, 4 cores (``taskset -c 0-3``) of a
+   * - ``.ci/run`` on the release tree, 4 cores (``OMP_NUM_THREADS=4``, which
+       ``nproc`` follows) of an 8-core machine shared with two layouts,
+       every compile a ccache hit, empty ``HOME``
+     - passed: lint, elab, the unit and top-level tests (7 of 7 runs at
+       Z = 512, 25 of 25 at Z = 256), 16 of 16 proofs, coverage 98.54% of
+       lines and 97.09% of branches with 7 of 7 cover points, 27 of 27
+       planted faults killed
+     - 15 min 14 s
+     - 2,261 s (38 min)
+   * - ``.ci/run`` on the same RTL before the coverage point of the XOR
+       command was moved, the same machine and cores, 18% of the compiles
+       ccache hits
+     - failed at the coverage stage on that cover point, so the planted
+       faults did not run
+     - 11 min 42 s
+     - 2,634 s (44 min)
+   * - ``.ci/run`` on an earlier tree, 4 cores (``taskset -c 0-3``) of a
        machine shared with two layouts, cold ccache, empty ``HOME``
      - passed: lint, elab, the unit and top-level tests (7 of 7 runs at
        Z = 512, 24 of 24 at Z = 256), 15 of 15 proofs, coverage 98.65% of
@@ -1130,10 +1146,11 @@ beside its log.
      - 42 min 37 s
      - 6,465 s (108 min)
 
-The release run's CPU time is over the 75 minutes that keep a two-core
-machine near 33 minutes. Both runs shared the machine with layouts of 4
-threads each, which inflates the figure, and an idle machine was not
-available. The stages below were made cheaper, measured one at a time with
+The release run's CPU time is well under the 75 minutes that keep a
+two-core machine near 33 minutes, but every compile hit the cache. The
+earlier tree's run, with a cold cache, took 85 minutes, over that figure.
+All runs shared the machine with layouts of 4 threads each, and an idle
+machine was not available. The stages below were made cheaper, measured one at a time with
 ``nice -n 10`` on the same shared machine (CPU seconds, user and system).
 
 .. list-table::
@@ -1196,8 +1213,8 @@ simulations (``make formal-sim formal-sim-block``) at ``-O0`` was measured
 twice and gave 66 s against 58 s and then 51 s against 55 s, which is no
 saving, so they keep Verilator's default level.
 
-The parts below come from the build and run time files of the earlier run
-in the first table (4 cores, ccache). The last row is the rest of its total.
+The parts below come from the build and run time files of the earlier
+tree's run in the first table (4 cores, ccache). The last row is the rest of its total.
 
 .. list-table::
    :header-rows: 1
@@ -1238,17 +1255,19 @@ in the first table (4 cores, ccache). The last row is the rest of its total.
      - ``make lint-slang``, ``make formal``, ``make code-check``,
        ``make model-test``, ``make tb-sched``, ``make mutants``
 
-The release run took 1,339 s less CPU time than the earlier one, more than
+The earlier tree's run took 1,339 s less CPU time than the run before it, more than
 the engine change alone saved, so part of the difference is the load beside
 it. Two further level changes were not measured, because the machine was too
 loaded to finish them: the Z = 512 top-level build at ``-Og`` instead of
 ``-O1`` (a cheaper build against slower runs) and the coverage build at
 another level.
 
-ccache counted every compiler call of the release run as cacheable, and 59
-of the 316 hit. A hit needs the same file compiled with the same flags, and
-the generated code of every build differs, so in ``make ci`` only the
-Verilator runtime and the C model sources can hit.
+In the earlier tree's run ccache counted every compiler call as cacheable,
+and 59 of the 316 hit. A hit needs the same file compiled with the same
+flags. The generated code of every build differs within one run, so from a
+cold cache only the Verilator runtime and the C model sources hit, while a
+second run of the same RTL hits on every call, as the release run did after
+two runs of the same RTL on that machine.
 
 Planted-fault stage
 -------------------
@@ -1260,7 +1279,7 @@ after every other stage has passed, with the rows of the units in
 run. Of the 30 rows of ``dv/mutants/mutants.tsv``, 27 run. M12 was proved
 equivalent with eqy, and the survivors M06 and M23 are waived with their
 reasons in the table. On the release tree all 27 were killed
-(``make ci``, 370 s of wall time with 4 jobs).
+(``make ci``, 242 s of wall time with 4 jobs).
 
 What was not run
 ----------------

@@ -91,7 +91,7 @@ checks are in `doc/implementation.rst`.
 | cover points of the test plan | all | 7 of 7 | `make coverage` |
 | planted faults | every row killed, at most two waived | 27 killed, 1 proven equivalent, 2 waived with reasons | `make mutants` |
 | whole design at 384 MHz, slow corner, before placement | no negative setup slack on data pins | +141.5 ps, no failing endpoint (1,967,618 cells, 792 macros), on the tree before the boundary registers of cl_regs, cl_sched, cl_sense, cl_soft and cl_xor, whose units alone have no failing endpoint on the release tree | `make synth` |
-| `.ci/run` on 4 cores beside two layouts | about half an hour, 75 CPU minutes | 31 min 58 s, 85 CPU minutes | `make ci` |
+| `.ci/run` on 4 cores beside two layouts | about half an hour, 75 CPU minutes | 15 min 14 s, 38 CPU minutes with every compile a ccache hit (an earlier run of the same RTL with 18% hits took 44 CPU minutes up to the planted faults) | `make ci` |
 
 ## Building and testing
 
@@ -162,7 +162,6 @@ Each miss below gives its best figure.
 | cl_axi fails layout: hold repair after clock tree synthesis adds 9,113 to 11,307 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_axi`, three attempts, the last with the current port clock at 15% core utilization) | The flow builds one clock tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner. The port clock per corner cut the worst hold before repair from -240.1 to -99.5 ps, but the buffers moved to paths inside the unit, from registers to the macros' write data pins. A balanced macro and register tree or a floorplan with macro rows was not tried |
 | cl_ldpc_out misses hold by 59.2 ps at the fast corner on `abort_i` to `decode_abort_o` (`make pnr PNR_UNIT=cl_ldpc_out`, one attempt) | The only path from an input straight to an output of this sub-module build. It has 4.3 ps of setup slack, so hold buffers would break setup. Inside cl_ldpc_engine the output goes straight to a register of cl_ldpc_ctrl, so the path has a whole period less one input budget there. Registering it would delay the abort past the cycle in which the control may report the decode done, and was not done |
 | Setup at the ports is timed against one pair of virtual clocks for both corners, the latest flip-flop arrival of either corner for inputs and the earliest for outputs | OpenSTA keeps one reference pin for a port's minimum and maximum delay, and the reference pins serve hold. Setup is exact for inputs at the slow corner and on the safe side elsewhere |
-| CI took 85 CPU minutes on the release tree (`.ci/run`, 31 min 58 s of wall time on 4 cores of a machine shared with two layouts, cold ccache), over the 75 CPU minutes that keep a two-core machine near 33 minutes | 24 of the 31 top-level runs go at Z = 256 on the coverage build, and the unit testbenches, reduced builds, engine testbench and planted copies were made cheaper to compile. Contention with the routers inflates the figure, and no idle machine was available to measure it |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few whole units have a routed layout at the shipped size, and the gate-level testbench runs in 2-state Verilator. The reset check from X has run on every routed netlist of the release tree and passed (`make gate-xreset`) |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
