@@ -162,7 +162,7 @@ Each miss below gives its best figure.
 | cl_axi fails layout: hold repair after clock tree synthesis adds 9,113 to 11,307 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_axi`, three attempts, the last with the current port clock at 15% core utilization) | The flow builds one clock tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner. The port clock per corner cut the worst hold before repair from -240.1 to -99.5 ps, but the buffers moved to paths inside the unit, from registers to the macros' write data pins. A balanced macro and register tree or a floorplan with macro rows was not tried |
 | cl_ldpc_out misses hold by 59.2 ps at the fast corner on `abort_i` to `decode_abort_o` (`make pnr PNR_UNIT=cl_ldpc_out`, one attempt) | The only path from an input straight to an output of this sub-module build. It has 4.3 ps of setup slack, so hold buffers would break setup. Inside cl_ldpc_engine the output goes straight to a register of cl_ldpc_ctrl, so the path has a whole period less one input budget there. Registering it would delay the abort past the cycle in which the control may report the decode done, and was not done |
 | Setup at the ports is timed against one pair of virtual clocks for both corners, the latest flip-flop arrival of either corner for inputs and the earliest for outputs | OpenSTA keeps one reference pin for a port's minimum and maximum delay, and the reference pins serve hold. Setup is exact for inputs at the slow corner and on the safe side elsewhere |
-| Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few whole units have a routed layout at the shipped size, and the gate-level testbench runs in 2-state Verilator. The reset check from X has run on every routed netlist of the release tree and passed (`make gate-xreset`) |
+| Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few whole units have a routed layout at the shipped size, and the gate-level testbench runs in 2-state Verilator. The reset check from X has run on every routed netlist in the layout tables and passed (`make gate-xreset`) |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
 | The soft slot owner check is not reached from the ports | Testbench limit. cl_sense drains a stale soft response before it reaches cl_soft, so only the slot's assertions cover the check |
