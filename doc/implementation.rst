@@ -455,6 +455,13 @@ second attempt would need the output registered in cl_ldpc_out, which
 delays the abort past the cycle in which the control may report the decode
 done, and that change was not made. cl_ldpc_out is listed with this figure.
 
+cl_post_buffer (``QUEUE_COLUMNS=12``, 40%) misses setup by 20.9 ps at the
+slow corner and hold by 5.3 ps at the fast one, both on its path from an
+input straight to an output, ``read_limit_i`` to ``read_done_o`` (one
+attempt). Like the cl_ldpc_out path it is cut by the sub-module build, which
+gives it 420 ps between two port budgets, and the setup virtual clocks
+charge it with the spread of the flip-flop arrivals over both corners.
+
 cl_dmem_bank (one engine's LLR banks with their 36 macros, 40%) failed in
 its first attempt the way cl_axi does. After clock tree synthesis its
 flip-flops got the clock 466.9 to 589.6 ps after the edge at the slow
@@ -795,10 +802,11 @@ through the flow's synthesis on an earlier tree, with
      - what the builds leave out
      - tree
    * - cl_post
-     - ``cl_post_buffer`` (``QUEUE_COLUMNS=12``), ``cl_post_syndrome`` and
-       ``cl_post_out`` (``QUEUE_COLUMNS=16``), Z = 256
-     - 24,304, 40,738 and 32,193
-     - 10, 0 and 10
+     - ``cl_post_syndrome`` and ``cl_post_out`` (``QUEUE_COLUMNS=16``),
+       Z = 256 (``cl_post_buffer``, ``cl_post_crc`` and ``cl_post_count``
+       are laid out)
+     - 40,738 and 32,193
+     - 0 and 10
      - cl_post's own source pick, decisions and abort
      - earlier
    * - cl_sched
@@ -1011,7 +1019,7 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_sign``
    * - cl_dmem_emem_min
-     - 8,552 cells, 5 macros
+     - 8,672 cells, 5 macros
      - 2 (``corrected_o``, ``uncorrected_o``)
      - 2
      - ``make gate-xreset UNIT=cl_dmem_emem_min``
@@ -1072,13 +1080,19 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 4
      - 4
      - ``make gate-xreset UNIT=cl_sense_hist``
+   * - cl_post_buffer
+     - 27,956 cells, 10 macros
+     - 4, 3 of them named for the build
+     - 4
+     - ``make gate-xreset UNIT=cl_post_buffer``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
-cl_ldpc_out, cl_sched_queues and cl_sense_hist come from their layouts with
-the current port clock, and the
-others from those with the earlier one. cl_xor, cl_soft and cl_ldpc_out are
-the routed netlists of builds with timing misses (see Layout). The two outputs of cl_ecc_seen are its inputs gated by a
+cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer and
+cl_dmem_emem_min come from their layouts with the current port clock, and
+the others from those with the earlier one. cl_xor, cl_soft, cl_ldpc_out and
+cl_post_buffer are the routed netlists of builds with timing misses (see
+Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
