@@ -287,6 +287,54 @@ tests.
      - 0
      - 10
      - pass
+   * - cl_post
+     - cl_post_buffer, Z = 256, QUEUE_COLUMNS=12
+     - 29,741
+     - 10
+     - 134.5 x 134.5
+     - 245.9 to 287.6
+     - 146.6 to 173.0
+     - hold WC 251.4/282.8, BC 148.4/171.6; setup 287.6/146.6
+     - -20.9
+     - 70.6
+     - 136.3
+     - -5.3
+     - 28,684
+     - 0
+     - 47
+     - negative slack
+   * - cl_sched
+     - cl_sched_queues, Z = 512
+     - 21,874
+     - 0
+     - 88.6 x 88.6
+     - 176.1 to 201.7
+     - 103.2 to 122.6
+     - hold WC 177.0/201.2, BC 104.6/121.3; setup 201.7/103.2
+     - 455.6
+     - 83.4
+     - 1018.9
+     - 20.5
+     - 20,576
+     - 0
+     - 32
+     - pass
+   * - cl_sense
+     - cl_sense_hist, Z = 512
+     - 2,538
+     - 6
+     - 95.6 x 95.6
+     - 128.1 to 134.7
+     - 70.9 to 73.7
+     - hold WC 128.1/134.7, BC 70.9/73.5; setup 134.7/70.9
+     - 46.6
+     - 66.7
+     - 212.6
+     - 13.1
+     - 1,888
+     - 0
+     - 6
+     - pass
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -383,6 +431,38 @@ tests.
      - 0
      - 22
      - pass
+   * - cl_post
+     - cl_post_crc, Z = 256
+     - 3,989
+     - 0
+     - 38.9 x 38.9
+     - 110.9 to 126.6
+     - 56.9 to 65.8
+     - hold WC 111.3/125.9, BC 57.3/65.1; setup 126.6/56.9
+     - 801.6
+     - 65.2
+     - 1089.7
+     - 16.2
+     - 3,902
+     - 0
+     - 5
+     - pass
+   * - cl_post
+     - cl_post_count, Z = 256
+     - 3,505
+     - 0
+     - 45.8 x 45.8
+     - 85.3 to 102.6
+     - 45.7 to 57.8
+     - hold WC 85.3/100.5, BC 45.8/56.1; setup 102.6/45.7
+     - 998.3
+     - 67.5
+     - 1198.0
+     - 17.8
+     - 3,606
+     - 0
+     - 4
+     - pass
    * - cl_dmem
      - cl_dmem_emem_q, cl_ram_ecc_1r1w, Z = 256, DEPTH=64,WIDTH=512
      - 14,493
@@ -414,6 +494,38 @@ tests.
      - 10,688
      - 0
      - 18
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_min, cl_ram_ecc_1r1w, Z = 256, DEPTH=114,WIDTH=256
+     - 9,314
+     - 5
+     - 72.4 x 72.4
+     - 153.2 to 172.7
+     - 89.4 to 102.9
+     - hold WC 155.4/172.7, BC 91.5/102.9; setup 172.7/89.4
+     - 745.8
+     - 65.3
+     - 1054.4
+     - 18.0
+     - 9,239
+     - 0
+     - 17
+     - pass
+   * - cl_dmem
+     - cl_dmem_emem_seen, cl_ecc_seen, Z = 256, WORDS=72,READ_LATENCY=2
+     - 778
+     - 0
+     - 16.1 x 16.1
+     - 91.4 to 103.1
+     - 45.0 to 51.0
+     - hold WC 91.6/103.1, BC 45.0/51.0; setup 103.1/45.0
+     - 104.0
+     - 67.0
+     - 236.3
+     - 20.6
+     - 688
+     - 0
+     - 3
      - pass
    * - cl_soft
      - cl_soft_load, Z = 256
@@ -486,7 +598,7 @@ times are on 8 cores shared with another layout and with the tests. Some
 rows predate edits of formatting, assertions and names, after which the
 synthesized netlist of every changed module was the same as before or proven
 equivalent to it with Yosys (``equiv_status``). The RTL of the RAM wrapper
-and cl_post builds is that of the release tree. The cl_xor and cl_soft rows come from an
+build is that of the release tree. The cl_xor and cl_soft rows come from an
 earlier tree, before cl_xor gained its command and list event holding
 registers and cl_soft its registered injection report.
 
@@ -525,38 +637,6 @@ registers and cl_soft its registered injection report.
      - 0
      - 141
      - negative slack
-   * - cl_post
-     - cl_post_crc, Z = 256
-     - 3,990
-     - 0
-     - 38.9 x 38.9
-     - 110.8 to 126.5
-     - 55.9 to 65.7
-     - 55.9 to 126.5
-     - 797.3
-     - 10.8
-     - 1087.3
-     - 15.3
-     - 3,903
-     - 0
-     - 12
-     - pass
-   * - cl_post
-     - cl_post_count, Z = 256
-     - 3,489
-     - 0
-     - 45.8 x 45.8
-     - 86.5 to 104.0
-     - 46.6 to 59.4
-     - 46.6 to 104.0
-     - 998.4
-     - 39.1
-     - 1197.7
-     - 13.6
-     - 3,590
-     - 0
-     - 9
-     - pass
    * - cl_dmem
      - cl_dmem_emem_app, cl_ram_ecc_1r1w, Z = 256, DEPTH=72,WIDTH=448
      - 12,323
@@ -572,38 +652,6 @@ registers and cl_soft its registered injection report.
      - 12,363
      - 0
      - 87
-     - pass
-   * - cl_dmem
-     - cl_dmem_emem_min, cl_ram_ecc_1r1w, Z = 256, DEPTH=114,WIDTH=256
-     - 9,194
-     - 5
-     - 72.4 x 72.4
-     - 152.4 to 258.9
-     - 88.9 to 182.6
-     - 88.9 to 258.9
-     - 648.3
-     - 14.5
-     - 961.7
-     - 15.7
-     - 9,119
-     - 0
-     - 35
-     - pass
-   * - cl_dmem
-     - cl_dmem_emem_seen, cl_ecc_seen, Z = 256, WORDS=72,READ_LATENCY=2
-     - 778
-     - 0
-     - 16.1 x 16.1
-     - 91.0 to 102.9
-     - 44.7 to 50.9
-     - 44.7 to 102.9
-     - 162.0
-     - 23.6
-     - 294.4
-     - 20.4
-     - 688
-     - 0
-     - 6
      - pass
    * - cl_soft
      - cl_soft, Z = 256, SLOTS=2,LANES=128
@@ -994,12 +1042,12 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 1
      - ``make gate-xreset UNIT=cl_descr``
    * - cl_post_count
-     - 3,083 cells
+     - 3,099 cells
      - 1 (``done_o``)
      - 1
      - ``make gate-xreset UNIT=cl_post_count``
    * - cl_post_crc
-     - 3,649 cells
+     - 3,648 cells
      - 1 (``done_o``)
      - 1
      - ``make gate-xreset UNIT=cl_post_crc``
@@ -1088,9 +1136,10 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
-cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer and
-cl_dmem_emem_min come from their layouts with the current port clock, and
-the others from those with the earlier one. cl_xor, cl_soft, cl_ldpc_out and
+cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
+cl_post_crc, cl_post_count, cl_dmem_emem_min and cl_dmem_emem_seen come
+from their layouts with the current port clock, and the others from those
+with the earlier one. cl_xor, cl_soft, cl_ldpc_out and
 cl_post_buffer are the routed netlists of builds with timing misses (see
 Layout). The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
