@@ -156,12 +156,14 @@ Each miss below gives its best figure.
 | issue | reason |
 |---|---|
 | The code has girth 6, not 8. The best code found has 26 closed 6-cycle classes at Z = 512 | Three searches, the last with `dv/code/cl_girth_search.c`, stopped there. 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction |
-| Not every build of `pnr/units.txt` has a passing layout with the current SDC, and the whole design was never laid out | A layout takes about half an hour to an hour per 30,000 cells and two run at a time. The results are in `doc/implementation.rst` (Layout). With the current port clock cl_vref, cl_regs, cl_sched_abort, cl_descr, cl_soft_load, cl_dmem_dispatch, cl_ldpc_ctrl and the RAM wrappers of the Q words and the edge signs pass. cl_ldpc_out misses hold by 59.2 ps and cl_axi failed placement (rows below). With the earlier port clock and the release RTL, cl_post_crc, cl_post_count and the RAM wrappers of the APP words, the compressed rows and the ECC seen bits pass, and two more builds passed on earlier trees with an older SDC. cl_xor (1.0 ps hold) and cl_soft (11.2 ps hold) missed with the earlier port clock on an earlier tree and were not laid out again. Not started: cl_sched whole, cl_post_syndrome, cl_post_out, cl_sense_jobs16, both cl_ldpc_shifter builds and cl_soft_map |
+| Not every build of `pnr/units.txt` has a passing layout with the current SDC, and the whole design was never laid out | A layout takes about half an hour to an hour per 30,000 cells and two run at a time. The results are in `doc/implementation.rst` (Layout). With the current port clock cl_vref, cl_regs, cl_sched_abort, cl_sched_queues, cl_sense_hist, cl_descr, cl_soft_load, cl_dmem_dispatch, cl_ldpc_ctrl, cl_post_crc, cl_post_count and the RAM wrappers of the Q words, the compressed rows, the edge signs and the ECC seen bits pass. cl_ldpc_out misses hold by 59.2 ps, cl_post_buffer setup by 20.9 ps and hold by 5.3 ps, and cl_axi and cl_dmem_bank failed placement (rows below). With the earlier port clock and the release RTL, the RAM wrapper of the APP words pass, and two more builds passed on earlier trees with an older SDC. cl_xor (1.0 ps hold) and cl_soft (11.2 ps hold) missed with the earlier port clock on an earlier tree and were not laid out again. Not started: cl_sched whole, cl_post_syndrome, cl_post_out, cl_sense_jobs16, both cl_ldpc_shifter builds and cl_soft_map; cl_ldpc_lanes and cl_sense_ingest passed only on earlier trees |
 | cl_xor misses hold by 1.0 ps at the fast corner, from an accumulator bank's `we_q` to the chip enable of one of its macros (`make pnr PNR_UNIT=cl_xor`, three attempts, with the earlier port clock and before the command and list event holding registers) | The first two failed before timing: the flow's macro placement left a channel the power grid could not cover (40%) and rows too short to place 2 buffers (30%). The third places the macros by hand in column pairs (`pnr/macro_columns.tcl`) and routes with no violation and setup met, but the routed clock tree moved past the 20 ps hold margin |
 | cl_soft (two slots, 128 lanes) missed hold at the slow corner by 11.2 ps, on paths from inputs (`rst_ni` removal and `rd_data_i[54]`) into registers (`make pnr PNR_UNIT=cl_soft`, one attempt, with the earlier port clock and before the registered injection report) | The earlier port clock launched an input at the fast corner's earliest sink in the slow corner's hold check, which the current one no longer does (cl_soft_load, which missed by 2.0 ps the same way, now passes). Setup was met at both corners and hold at the fast one. A second attempt needs about three hours and the router's 19.2 GB, so the machine nearly to itself |
 | cl_axi fails layout: hold repair after clock tree synthesis adds 9,113 to 11,307 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_axi`, three attempts, the last with the current port clock at 15% core utilization) | The flow builds one clock tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner. The port clock per corner cut the worst hold before repair from -240.1 to -99.5 ps, but the buffers moved to paths inside the unit, from registers to the macros' write data pins. A balanced macro and register tree or a floorplan with macro rows was not tried |
 | cl_ldpc_out misses hold by 59.2 ps at the fast corner on `abort_i` to `decode_abort_o` (`make pnr PNR_UNIT=cl_ldpc_out`, one attempt) | The only path from an input straight to an output of this sub-module build. It has 4.3 ps of setup slack, so hold buffers would break setup. Inside cl_ldpc_engine the output goes straight to a register of cl_ldpc_ctrl, so the path has a whole period less one input budget there. Registering it would delay the abort past the cycle in which the control may report the decode done, and was not done |
-| Setup at the ports is timed against one pair of virtual clocks for both corners, the latest flip-flop arrival of either corner for inputs and the earliest for outputs | OpenSTA keeps one reference pin for a port's minimum and maximum delay, and the reference pins serve hold. Setup is exact for inputs at the slow corner and on the safe side elsewhere |
+| cl_post_buffer misses setup by 20.9 ps at the slow corner and hold by 5.3 ps at the fast one, on `read_limit_i` to `read_done_o` (`make pnr PNR_UNIT=cl_post_buffer`, one attempt) | Its only path from an input straight to an output, cut by the sub-module build: inside cl_post_out it runs from a state register to registers. The setup virtual clocks also charge it with the flip-flop spread of both corners |
+| cl_dmem_bank fails layout: hold repair after clock tree synthesis adds 28,326 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_dmem_bank`, one attempt) | As in cl_axi, with 36 macros: 4,943 endpoints missed hold before repair, the worst at a macro's write data pin (-93.0 ps, not repaired). Its flip-flops get the clock 466.9 to 589.6 ps after the edge at the slow corner. Setup also missed by 413.0 ps before repair on its path from an input straight to `inject_done_o`. A second attempt has not been made |
+| Setup at the ports is timed against one pair of virtual clocks for both corners, the latest flip-flop arrival of either corner for inputs and the earliest for outputs | OpenSTA keeps one reference pin for a port's minimum and maximum delay, and the reference pins serve hold. Setup is exact for inputs at the slow corner and on the safe side elsewhere, by up to the spread of the flip-flop arrivals over both corners on a path from an input straight to an output (279.2 ps in cl_dmem_bank) |
 | Gate-level top-level runs use the flow's synthesized netlists, without clock tree or hold buffers, and only cl_vref has run as a routed netlist | Few whole units have a routed layout at the shipped size, and the gate-level testbench runs in 2-state Verilator. The reset check from X has run on every routed netlist in the layout tables and passed (`make gate-xreset`) |
 | The staging monitor does not compare a fill whose first burst got SLVERR while a failed sense of its context is pending | Testbench limit. Such a fill leaves no data to tie to its sense response |
 | The proofs run at reduced sizes, some with stand-ins for queues, RAMs or the step stage | Proof limit. What each proof leaves out is listed in `doc/verification.rst` |
