@@ -242,7 +242,8 @@ Laid-out builds
 
 The rows below were made by ``make pnr PNR_UNIT=<build>`` with the port
 clock described above and printed by ``make pnr-report
-PNR_REPORT_FORMAT=rst``. The RTL of every build is that of the release tree.
+PNR_REPORT_FORMAT=rst``. The RTL of every build is that of the release tree,
+except two assertions of cl_regs, which synthesis leaves out.
 The cell counts are the flow's own and include the tap cells. Times are in
 ps. The insertion columns give the earliest and latest clock arrival at a
 flip-flop clock pin of the routed tree at each corner. The port clock column
