@@ -1180,6 +1180,11 @@ beside its log.
      - result
      - wall time
      - CPU time
+   * - ``.ci/run`` on the release tree, 8 cores of an idle machine, 90% of
+       the compiles ccache hits, empty ``HOME``
+     - passed, with the same results as the run below
+     - 8 min 12 s
+     - 2,006 s (33 min)
    * - ``.ci/run`` on the release tree, 4 cores (``OMP_NUM_THREADS=4``, which
        ``nproc`` follows) of an 8-core machine shared with two layouts,
        every compile a ccache hit, empty ``HOME``
