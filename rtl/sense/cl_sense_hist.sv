@@ -91,7 +91,7 @@ module cl_sense_hist
       if (!rst_ni) begin
         upd_held_q <= 1'b0;
       end else begin
-        upd_held_q <= upd_load || (upd_held_q && !upd_take);
+        upd_held_q <= upd_load;
       end
     end
 
