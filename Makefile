@@ -97,7 +97,10 @@ code-check: setup
 	$(PYTHON) dv/code/cl_code_design.py --z 256 --out-sv rtl/pkg/cl_code_pkg_z256.sv \
 	  --out-c dv/model/cl_code_z256.h --cases dv/tests/cases/codewords_z256.hex --check
 
-test: code-check model-test tb-engine tb-vref tb-xor tb-sched tb-top-ci tb-top-reduced
+# The two C-model performance runs of 10,000 codewords each add about a
+# minute and a half of CPU time
+test: code-check model-test tb-engine tb-vref tb-xor tb-sched tb-top-ci tb-top-reduced \
+  perf-soft perf-hard
 
 # The CI list of the top-level testbench at both sizes. The Z = 256 part runs
 # on the coverage build, which make ci needs anyway, so it costs no build of

@@ -323,7 +323,19 @@ int main(int argc, char **argv)
   printf("time %.1f s wall, %.1f s CPU; decoder %.1f s CPU, %.0f decodes/s on one core\n",
          elapsed, sum.cpu_seconds, sum.decode_seconds, s.count / sum.decode_seconds);
 
+  /* Targets of the run */
+  int missed = 0;
+  if (sum.corrected * 100ull < 99ull * s.count) {
+    printf("MISS: fewer than 99%% of codewords corrected\n");
+    missed = 1;
+  }
+  if (sum.undetected_wrong != 0) {
+    printf("MISS: %u delivered codewords differ from the ones written, target 0\n",
+           sum.undetected_wrong);
+    missed = 1;
+  }
+
   free(work);
   free(tid);
-  return sum.corrected * 100ull >= 99ull * s.count ? 0 : 1;
+  return missed;
 }

@@ -15,6 +15,10 @@ module cl_tb_engine;
   localparam int unsigned FailLimit = 200;
   localparam realtime ClockPeriod = 2.6;
 
+  // Throughput targets of the perf test
+  localparam int unsigned IterationCycleLimit = 350;
+  localparam int unsigned CodewordCycleLimit = 3_700;
+
   // Clock and reset
   `include "cl_tb_clock.svh"
 

@@ -506,6 +506,8 @@ task automatic test_perf();
   real per_iteration_10;
   real per_codeword;
   real worst;
+  bit iteration_met;
+  bit codeword_met;
 
   knobs_full_rate();
 
@@ -529,11 +531,23 @@ task automatic test_perf();
   wait_idle();
   perf_phase(first_job, 10, per_iteration_10, per_codeword);
 
+  // A phase without timed decodes reads as zero and misses its target
   worst = (per_iteration_20 > per_iteration_10) ? per_iteration_20 : per_iteration_10;
-  $display("cycles per iteration: %0.1f (target <= 350) %s", worst,
-           (worst > 0.0 && worst <= 350.0) ? "PASS" : "MISS");
-  $display("cycles per codeword per engine at 10 iterations: %0.1f (target <= 3700) %s",
-           per_codeword, (per_codeword > 0.0 && per_codeword <= 3700.0) ? "PASS" : "MISS");
+  iteration_met = per_iteration_20 > 0.0 && per_iteration_10 > 0.0 &&
+                  worst <= real'(IterationCycleLimit);
+  codeword_met = per_codeword > 0.0 && per_codeword <= real'(CodewordCycleLimit);
+  $display("cycles per iteration: %0.1f (target <= %0d) %s", worst, IterationCycleLimit,
+           iteration_met ? "PASS" : "MISS");
+  $display("cycles per codeword per engine at 10 iterations: %0.1f (target <= %0d) %s",
+           per_codeword, CodewordCycleLimit, codeword_met ? "PASS" : "MISS");
+  if (!iteration_met) begin
+    env.fail($sformatf("cycles per iteration %0.1f at 20 and %0.1f at 10 iterations, limit %0d",
+                       per_iteration_20, per_iteration_10, IterationCycleLimit));
+  end
+  if (!codeword_met) begin
+    env.fail($sformatf("cycles per codeword per engine %0.1f at 10 iterations, limit %0d",
+                       per_codeword, CodewordCycleLimit));
+  end
 endtask
 
 // Cycles from bank start to output start per iteration, and the spacing of
