@@ -147,14 +147,12 @@ module fv_axi_rd_buffer
       if (pick_in) begin
         seen_q <= 1'b1;
         seen_data_q <= beat_data_i;
+        seen_error_q <= beat_error_i;
         seen_last_q <= beat_last && final_q[answered_q];
         seen_burst_q <= answered_q;
         seen_beat_q <= beat_q;
       end
-      if (beat && beat_last && (pick_in || pick_burst)) begin
-        seen_done_q  <= 1'b1;
-        seen_error_q <= error_run_q || beat_error_i;
-      end
+      if (beat && beat_last && (pick_in || pick_burst)) seen_done_q <= 1'b1;
       if (pop && (beats_out_q != '1)) beats_out_q <= beats_out_q + 1'b1;
       wait_q <= ((beats_out_q < complete_q) && !data_valid) ? wait_q + 1'b1 : '0;
     end
@@ -164,13 +162,16 @@ module fv_axi_rd_buffer
   logic out_counted;
   logic out_complete;
   logic pick_match;
+  logic error_match;
+  logic burst_match;
   logic in_time;
   assign live = (beats_in_q < count_t'(15));
   assign out_counted = (beats_out_q <= beats_in_q);
   assign out_complete = !data_valid || (beats_out_q < complete_q);
   assign pick_match   = !(pop && (beats_out_q == count_t'(pick_q)))
-      || (seen_done_q && (data[3:0] == seen_data_q) && (data_error == seen_error_q)
-          && (data_last == seen_last_q));
+      || (seen_done_q && (data[3:0] == seen_data_q) && (data_last == seen_last_q));
+  assign error_match = !(pop && (beats_out_q == count_t'(pick_q))) || (data_error == seen_error_q);
+  assign burst_match = !(beat && beat_last) || (burst_error == (error_run_q || beat_error_i));
   assign in_time = (wait_q < 3'(WaitLimit));
 
 `ifdef FORMAL
@@ -179,6 +180,8 @@ module fv_axi_rd_buffer
       assert (out_counted);
       assert (out_complete);
       assert (pick_match);
+      assert (error_match);
+      assert (burst_match);
       assert (in_time);
     end
   end
@@ -248,13 +251,11 @@ module fv_axi_rd_buffer
         assert (seen_beat_q <= len_q[seen_burst_q]);
         assert (seen_last_q == ((seen_beat_q == len_q[seen_burst_q]) && final_q[seen_burst_q]));
         assert (u_buffer.u_ram.g_flop.mem_q[2'(pick_q)][3:0] == seen_data_q);
+        assert (u_buffer.beat_error_q[2'(pick_q)] == seen_error_q);
         assert ((seen_burst_q - drain) < records);
         assert (count_t'(pick_q) - reads == ahead);
       end
-      if (seen_done_q && (count_t'(pick_q) >= reads)) begin
-        assert (u_buffer.record_error_q[seen_burst_q[0]] == seen_error_q);
-        assert ((seen_burst_q - drain) < ready);
-      end
+      if (seen_done_q && (count_t'(pick_q) >= reads)) assert ((seen_burst_q - drain) < ready);
       if (u_buffer.in_flight_q && (count_t'(pick_q) == reads - 1'b1)) begin
         assert (u_buffer.ram_rdata[3:0] == seen_data_q);
         assert (u_buffer.in_flight_error_q == seen_error_q);
@@ -274,10 +275,12 @@ module fv_axi_rd_buffer
   `FV_ASSERT(fv_axi_rd_buffer_counted, live |-> out_counted)
   `FV_ASSERT(fv_axi_rd_buffer_complete, live |-> out_complete)
   `FV_ASSERT(fv_axi_rd_buffer_order, live |-> pick_match)
+  `FV_ASSERT(fv_axi_rd_buffer_error_own_beat, live |-> error_match)
+  `FV_ASSERT(fv_axi_rd_buffer_burst_error, burst_match)
   `FV_ASSERT(fv_axi_rd_buffer_in_time, live |-> in_time)
 `endif
 
-  wire unused_burst_error;
-  assign unused_burst_error = burst_error ^ (^data[CL_AXI_DATA_BITS-1:4]);
+  wire unused_data;
+  assign unused_data = ^data[CL_AXI_DATA_BITS-1:4];
 
 endmodule

@@ -1,11 +1,11 @@
 // Read buffer of one client
 //
 // Space for a burst is reserved when its address is issued, so the R channel
-// never waits. Bursts are recorded in issue order, and a burst is handed to
-// the client only once its last beat is in, because its error flag goes on
-// every beat. Beats leave the RAM through a two-entry output queue, which
-// keeps one beat per cycle going under back-pressure although the RAM output
-// is only valid in the cycle after a read.
+// never waits. Bursts are recorded in issue order and a burst is handed to the
+// client once its last beat is in, each beat with its own error flag. Beats
+// leave the RAM through a two-entry output queue, which keeps one beat per
+// cycle going under back-pressure although the RAM output is only valid in
+// the cycle after a read.
 `include "cl_assert.svh"
 
 module cl_axi_rd_buffer
@@ -58,11 +58,11 @@ module cl_axi_rd_buffer
   beat_ptr_t                                                          read_ptr_q;
   free_t                                                              free_q;
   cl_beat_t                                                           ram_rdata;
+  logic        [                BEATS-1:0]                            beat_error_q;
 
   // Burst records: written at issue, completed at the last beat, drained
   logic        [              RECORDS-1:0][CL_AXI_BURST_LEN_BITS-1:0] record_len_q;
   logic        [              RECORDS-1:0]                            record_last_q;
-  logic        [              RECORDS-1:0]                            record_error_q;
   record_ptr_t                                                        issue_ptr_q;
   record_ptr_t                                                        response_ptr_q;
   record_ptr_t                                                        drain_ptr_q;
@@ -127,7 +127,7 @@ module cl_axi_rd_buffer
       error_seen_q <= 1'b0;
       response_beat_q <= '0;
       drain_beat_q <= '0;
-      record_error_q <= '0;
+      beat_error_q <= '0;
       in_flight_q <= 1'b0;
       in_flight_last_q <= 1'b0;
       in_flight_error_q <= 1'b0;
@@ -138,8 +138,8 @@ module cl_axi_rd_buffer
 
       if (beat_valid_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
+        beat_error_q[write_ptr_q[BeatPtrBits-1:0]] <= beat_error_i;
         if (beat_last_i) begin
-          record_error_q[response_ptr_q[RecordBits-1:0]] <= error_seen_q || beat_error_i;
           response_ptr_q <= response_ptr_q + 1'b1;
           error_seen_q <= 1'b0;
           response_beat_q <= '0;
@@ -153,7 +153,7 @@ module cl_axi_rd_buffer
       if (read_beat) begin
         read_ptr_q <= read_ptr_q + 1'b1;
         in_flight_last_q <= drain_end && record_last_q[drain_index];
-        in_flight_error_q <= record_error_q[drain_index];
+        in_flight_error_q <= beat_error_q[read_ptr_q[BeatPtrBits-1:0]];
         if (drain_end) begin
           drain_ptr_q  <= drain_ptr_q + 1'b1;
           drain_beat_q <= '0;
@@ -199,6 +199,23 @@ module cl_axi_rd_buffer
   assign held = free_t'(write_ptr_q - read_ptr_q);
   assign response_len = record_len_q[response_ptr_q[RecordBits-1:0]];
 
+  // Beats written and not yet taken by the client, and the error beats among
+  // them. A flag copied to other beats of its burst, or lost, makes the error
+  // beats outnumber the beats stored sooner or later.
+  int unsigned              stored;
+  logic        [FreeBits:0] error_beats_q;
+
+  assign stored = 32'(held) + 32'(in_flight_q) + 32'(out_count);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_beats_q <= '0;
+    end else begin
+      error_beats_q <= error_beats_q + (FreeBits + 1)'(beat_valid_i && beat_error_i)
+                     - (FreeBits + 1)'(out_pop && data_error_o);
+    end
+  end
+
   `CL_ASSERT_INIT(cl_axi_rd_buffer_power_of_two,
                   (BEATS == (1 << BeatPtrBits)) && (RECORDS == (1 << RecordBits)))
   `CL_ASSERT(cl_axi_rd_buffer_free_range, free_q <= free_t'(BEATS))
@@ -211,6 +228,7 @@ module cl_axi_rd_buffer
   `CL_ASSERT(cl_axi_rd_buffer_records, (issue_ptr_q - drain_ptr_q) <= record_ptr_t'(RECORDS))
   `CL_ASSERT(cl_axi_rd_buffer_out_room, in_flight_q |-> out_push_ready)
   `CL_ASSERT(cl_axi_rd_buffer_read_fetched, read_beat |-> fetch)
+  `CL_ASSERT(cl_axi_rd_buffer_error_own_beat, 32'(error_beats_q) <= stored)
 `else
   wire unused_out_ready;
   assign unused_out_ready = out_push_ready;

@@ -116,7 +116,9 @@ module cl_tb_xor;
   end
 
   // Stripe lists in memory: one 256-bit word per 32-byte record, and the
-  // record addresses whose read returns SLVERR
+  // record addresses whose read returns SLVERR. The read buffer hands each
+  // beat over with its own error flag, so only those records come back
+  // flagged.
   bit [255:0] list_mem[int unsigned];
   bit list_bad[int unsigned];
 
@@ -144,15 +146,10 @@ module cl_tb_xor;
     rd_data_error = 1'b0;
     forever begin
       cl_axi_req_t request;
-      bit error;
       @(negedge clk);
       if (read_q.size() == 0) continue;
       request = read_q.pop_front();
       repeat (below(12)) @(negedge clk);
-      error = 1'b0;
-      for (int unsigned b = 0; b < request.beats; b++) begin
-        if (list_bad.exists((request.addr >> 5) + b)) error = 1'b1;
-      end
       for (int unsigned b = 0; b < request.beats; b++) begin
         int unsigned index;
         index = (request.addr >> 5) + b;
@@ -160,7 +157,7 @@ module cl_tb_xor;
         rd_data_valid = 1'b1;
         rd_data = list_mem.exists(index) ? list_mem[index] : {8{32'hdead_beef}};
         rd_data_last = (b == request.beats - 1);
-        rd_data_error = error;
+        rd_data_error = list_bad.exists(index);
         #0.5;
         while (!rd_data_ready) begin
           list_stalls++;
@@ -515,28 +512,41 @@ module cl_tb_xor;
     list_gap_pct = 20;
   endtask
 
-  task automatic test_list_error();
+  // A list with SLVERR on record bad: the members before it are listed, those
+  // of the failing burst too, and then one LIST_ERROR names that record
+  task automatic list_error_stripe(key_t owner, int unsigned list_addr, int unsigned members,
+                                   int unsigned bad, string name);
     bit [255:0] records[$];
     cl_xor_evt_t e;
-    key_t owner;
-    owner = 10'h0a7;
-    write_list(32'h0005_0000, 20, records);
-    list_bad[(32'h0005_0000>>5)+17] = 1'b1;
-    send_cmd(CL_XOR_START, owner, 32'h0005_0000, 20, 1'b0, 0);
-    wait_events(owner, 17);
+    write_list(list_addr, members, records);
+    list_bad[(list_addr>>5)+bad] = 1'b1;
+    send_cmd(CL_XOR_START, owner, list_addr, members, 1'b0, 0);
+    wait_events(owner, bad + 1);
     idle(200);
-    check(event_count(owner) == 17, $sformatf(
-          "list error: %0d events, 16 members and one error", event_count(owner)));
-    for (int unsigned m = 0; m < 16 && event_count(owner) > 0; m++) begin
+    check(event_count(owner) == bad + 1, $sformatf(
+          "%s: %0d events, %0d members and one error", name, event_count(owner), bad));
+    for (int unsigned m = 0; m < bad && event_count(owner) > 0; m++) begin
       e = event_pop(owner);
-      check(e.kind == CL_XOR_EVT_MEMBER && e.member == m && !e.last,
-            "list error: member acks_before");
+      check(
+          e.kind == CL_XOR_EVT_MEMBER && e.member == m && !e.last
+            && e.block == records[m][47:32] && e.page == records[m][59:48],
+          $sformatf("%s: member %0d", name, m));
     end
     if (event_count(owner) > 0) begin
       e = event_pop(owner);
-      check(e.kind == CL_XOR_EVT_LIST_ERROR, "list error: LIST_ERROR event");
+      check(e.kind == CL_XOR_EVT_LIST_ERROR && e.member == bad, $sformatf(
+            "%s: LIST_ERROR for member %0d, got kind %0d member %0d", name, bad, e.kind, e.member));
     end
     send_cmd(CL_XOR_RELEASE, owner, 0, 0, 1'b0, 0);
+  endtask
+
+  task automatic test_list_error();
+    // One burst of 8 records with the error on beat 5
+    list_error_stripe(10'h0a7, 32'h0005_0000, 8, 5, "list error in one burst");
+    // Bursts of 16 and 4 records with the error on the second burst's beat 1
+    list_error_stripe(10'h0a8, 32'h0005_1000, 20, 17, "list error in the second burst");
+    // Error on the first record
+    list_error_stripe(10'h0a9, 32'h0005_3000, 4, 0, "list error on the first record");
     run_stripe(10'h0b8, 5, 32'h0005_2000, "after a list error");
   endtask
 
@@ -1223,16 +1233,18 @@ module cl_tb_xor;
     end
     if (ending == END_LIST_ERROR) begin
       cl_xor_evt_t e;
-      wait_events(owner, 1);
+      wait_events(owner, stop_at + 1);
       idle(300);
-      while (event_count(
-          owner
-      ) > 1) begin
+      check(event_count(owner) == stop_at + 1, $sformatf(
+            "%s: %0d events for an error on record %0d", name, event_count(owner), stop_at));
+      for (int unsigned m = 0; m < stop_at && event_count(owner) > 1; m++) begin
         e = event_pop(owner);
-        check(e.kind == CL_XOR_EVT_MEMBER, $sformatf("%s: member before the error", name));
+        check(e.kind == CL_XOR_EVT_MEMBER && e.member == m, $sformatf(
+              "%s: member %0d before the error", name, m));
       end
       e = event_pop(owner);
-      check(e.kind == CL_XOR_EVT_LIST_ERROR, $sformatf("%s: LIST_ERROR last", name));
+      check(e.kind == CL_XOR_EVT_LIST_ERROR && e.member == stop_at, $sformatf(
+            "%s: LIST_ERROR last, for member %0d", name, stop_at));
       locked_cmd(CL_XOR_RELEASE, owner, 0, 0, 1'b0, 0);
       return;
     end
