@@ -558,16 +558,20 @@ Senses already requested stay outstanding. Their responses are claimed,
 tapped, staged and reported as usual, and cl_sched keeps the context in
 quarantine until the last one is in.
 
-The command queue cannot be searched, so cl_sense counts out the entries it
-held when the abort came. The acknowledge (``abort_ack_o``, one cycle) is
-raised when that count is out, no plan stage holds a command of the job, no
-request of the job is left in the request queue (a shown head has been
-taken by the channel), cl_sched has taken every withdrawn result, and no
-staging burst of the job is between its request and its write response. Bursts open when the abort came are counted out in
-the same way. Bursts that the job opens later, for a response already
-streaming in, are counted on their own and end after the earlier ones,
-because write responses come back in order. With empty queues and no burst
-open, the acknowledge comes 2 cycles after the request.
+The acknowledge (``abort_ack_o``, one cycle) never waits for
+``sense_req_ready_i``. It is raised once cl_sched has taken every result
+withdrawn so far and no staging burst of the job is between its request and
+its write response. A head of the job that ``sense_req_valid_o`` shows is
+not waited for, and neither are senses of the job that still wait in the
+command queue or the plan behind a stalled channel. Those senses are
+withdrawn later and never requested, and cl_sched's count of outstanding
+senses keeps the context in quarantine until the shown head has been
+answered and every sense left behind has been withdrawn. Staging bursts open
+when the abort came are counted out, because open bursts cannot be searched
+by job. Bursts that the job opens later, for a response already streaming
+in, are counted on their own and end after the earlier ones, because write
+responses come back in order. With empty queues and no burst open, the
+acknowledge comes 2 cycles after the request.
 
 Soft slots and the slot loader
 ------------------------------

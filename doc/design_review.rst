@@ -311,9 +311,9 @@ testbench (``dv/tb/top``, run by ``make tb-top``). Model tests run under
        that waited for the same kind of slot or lane ahead of it has sent
        its first soft sense request of the step (for a lane, the first read
        of its stripe list) or has had its completion written. The cycle of
-       the release inside that bound is left free, and the context stays
-       quarantined while every slot or lane belongs to a job that waits for
-       a sense response.
+       the release inside that bound is left free, and with a waiting job
+       ahead of it the context stays quarantined while every slot or lane
+       belongs to a job that waits for a sense response.
      - ``soft_hold`` (top) runs the case above with the other 57 contexts
        quarantined by withheld senses. It checks ``STATUS`` and that no
        descriptor is fetched for 5000 cycles while the four slots stay

@@ -81,11 +81,13 @@ Register interface
 ------------------
 
 Registers are 32 bits wide at word addresses. Only full-word writes
-(``wstrb`` = 1111) take effect; a partial write and an access to an unmapped
-address complete with SLVERR and change nothing. Fields not listed read as
-zero. A write to a read-only register is ignored with OKAY, and a
-write-only register reads zero. Accesses are served one at a time, reads
-and writes alternate when both wait.
+(``wstrb`` = 1111) take effect. A partial write and an access to an unmapped
+address complete with SLVERR and change nothing. They set no ``REG_ERROR``
+bit and log nothing. A write refused by a range or ownership check (a
+``REG_ERROR`` bit) completes with OKAY. Fields not listed read as zero. A
+write to a read-only register is ignored with OKAY, and a write-only
+register reads zero. Accesses are served one at a time, reads and writes
+alternate when both wait.
 
 .. list-table::
    :header-rows: 1
@@ -242,7 +244,8 @@ and writes alternate when both wait.
      - ``DECODES``
      - RO
      - 0
-     - decodes finished by the engines
+     - decodes ended by the engines, those stopped by a double-bit error
+       included, but not those stopped by an abort
    * - 0x094
      - ``STALL_CYCLES``
      - RO
@@ -403,22 +406,24 @@ counts add up to at most 64.
    * - none
      - no queue entry or sense refers to the context
      - at the write
-   * - a sense request of the job was taken by the port and its response
-       has not been staged
+   * - a sense request of the job is shown on the port or was taken by
+       it, and its response has not been staged
      - a late response would carry the tag of the context's next job
-     - once the last such response has been staged, which is after its
-       last beat and after the write responses of all its staging bursts
-   * - a sense, decode or valley search request of the job still waits to
-       be sent
+     - once the request has been taken and the last such response has been
+       staged, which is after its last beat and after the write responses
+       of all its staging bursts
+   * - a sense, decode or valley search request of the job is still queued
+       inside the block
      - the queued request carries the context's tag
-     - once the requests queued before it have been sent, or dropped
-       because their jobs ended
+     - at the write, or once the requests queued before it have been sent,
+       or dropped because their jobs ended
    * - the job waits for a soft slot or an XOR lane
      - the same, for the slot or lane queue
      - no later than 8 cycles after every job that waited for the same
        kind of slot or lane ahead of it has sent its first soft sense
        request of the step (for a lane, the first read of its stripe
-       list) or has had its completion written
+       list) or has had its completion written. A job aborted at the head
+       of the queue is free within 8 cycles of its completion write
 
 ``STATUS`` shows a fetch or a completion write at most 2 cycles after the
 ring pointer changes, and the end of a sense hold at most 8 cycles after
@@ -431,15 +436,16 @@ that comes before one counts none that it did not show.
 The end of a slot or lane hold is bounded but not fixed. We free the held
 context a few cycles after the last job ahead of it has been given its slot
 or lane, which the ports do not show, so the release can come a few cycles
-before or after that job's first request. A testbench therefore checks that
-the context stays quarantined while every slot (or lane) belongs to a job
-that still waits for a sense response, and that it is free by the bound,
-and accepts any cycle in between. For example, the four slots are held by
-SOFT2 jobs whose responses are withheld, SOFT2 jobs A, B and C wait in that
-order, and B is aborted. B's completion is written, and B's context stays
-quarantined until a withheld response has been staged and its job's decode
-has ended, so that A can be given the freed slot. It is free at the latest
-8 cycles after A's first soft sense request.
+before or after that job's first request. For a job with a waiting job
+ahead of it, a testbench therefore checks that the context stays
+quarantined while every slot (or lane) belongs to a job that still waits
+for a sense response, and that it is free by the bound, and accepts any
+cycle in between. For example, the four slots are held by SOFT2 jobs whose
+responses are withheld, SOFT2 jobs A, B and C wait in that order, and B is
+aborted. B's completion is written, and B's context stays quarantined until
+a withheld response has been staged and its job's decode has ended, so that
+A can be given the freed slot. It is free at the latest 8 cycles after A's
+first soft sense request.
 
 A descriptor that waits for a context is fetched once one is free, and its
 job starts once the scheduler has a cycle with no other event to take. With
@@ -632,7 +638,7 @@ has left the holding register, so a read of ``ERRLOG_COUNT`` or
    * - 4
      - AXI read error on the stripe member list
      - cl_sched
-     - [4:0] the member whose record could not be read
+     - [4:0] the member whose record the failed beat carried
    * - 5
      - miscorrection: zero syndrome and a bad CRC
      - cl_post
@@ -670,7 +676,8 @@ has left the holding register, so a read of ``ERRLOG_COUNT`` or
      - cl_post
      - iterations of the decode
    * - 12
-     - internal error: an event of an ended job that cl_sched drops
+     - internal error: an event of an ended job that cl_sched drops, one
+       entry per dropped event, so an aborted job can log several
      - cl_sched
      - [16] 1, [3:0] the kind of the event
 
@@ -803,9 +810,11 @@ Sense interface
 A sense request (``cl_sense_req_t``) carries a 16-bit tag {job[5:0],
 role[5:0], generation[3:0]}, the die, block, page, page type, codeword index
 and seven signed 8-bit offsets, one per TLC read level (level l is read
-voltage V(l+1)). The role names the sense within its job: 0 a read to be
-decoded, 1 to 5 the soft senses (center, -1, +1, -2, +2 steps), 8 + 7l + p
-valley sweep position p of the page's l-th level, 32 + m XOR member m.
+voltage V(l+1)). The lower page reads levels 0 and 4, the middle page 1, 3
+and 5, and the upper page 2 and 6. The role names the sense within its
+job: 0 a read to be decoded, 1 to 5 the soft senses (center, -1, +1, -2, +2
+steps), 8 + 7l + p valley sweep position p of the page's l-th level, 32 + m
+XOR member m.
 
 .. list-table::
    :header-rows: 1
@@ -884,8 +893,10 @@ Stripe list. Read client 1 reads the list of an XOR job from the
 descriptor's list address, one 32-byte beat per member, in bursts of at
 most 16 beats. Bits [31:0] of a record are laid out as descriptor word 1
 (die, page type, codeword index) and bits [63:32] as descriptor word 2
-(block, page). The other bits are ignored. A read error on any beat fails
-the step with reason STRIPE, and no member after the failed beat is sensed.
+(block, page). The other bits are ignored. A read error on a beat fails the
+step with reason STRIPE when it reaches the scheduler, unless a member
+failure has already failed the step. Members whose records came before the
+failed beat may be sensed, and no member from the failed beat on is sensed.
 The list of a 31-member stripe is two bursts, or three when it crosses a
 4 KB boundary.
 
@@ -895,26 +906,37 @@ Aborts, timeouts and memory errors
 An abort, from the ``ABORT`` register or from the watchdog, is seen at the
 ports as follows:
 
-* No new sense request, staging write, decode input read, list read or data
-  out burst is issued for the job once the scheduler has taken the abort.
+* Once the scheduler has taken the abort, no new sense request, decode
+  input read, list read or data out burst is issued for the job, and
+  staging writes go out only for the responses of senses already issued.
+  The ports do not show when the abort is taken, so requests and bursts of
+  the job can appear until its completion is written. After it, only a
+  sense request already shown on the port and those staging writes can
+  appear.
+* No abort waits for ``sense_req_ready_i``. While the port stays low, the
+  completion of an aborted or timed-out job is written anyway, and later
+  aborts and expiries are carried out and complete as well. The completion
+  does wait for a decode inside an engine to stop and for room in the
+  completion ring. Bursts already issued end normally, and every decode
+  input read, list read and data out burst of the job has had its last
+  response when the completion is written.
 * Sense requests already issued stay outstanding. Their responses must
-  still be sent, and the block accepts and stages them as usual. The
-  context stays quarantined (``STATUS``) until the last of them has been
-  staged, and only then takes a new descriptor. A request that is
-  already shown on the port (``sense_req_valid_o`` high) when the abort
-  arrives stays valid until it is taken, because a valid is never
-  withdrawn, and it then counts as issued. It is taken before the
-  completion is written.
-* A job aborted while it waits for a soft slot or an XOR lane, or while
-  its sense request, decode request or valley search request waits to be
-  sent, also keeps its context quarantined after the completion is
-  written. The context is freed once the requests queued before it have
-  been sent (or dropped because their jobs ended) and its turn has
-  passed, within the bound given under Job counts. While ``sense_req_ready_i`` stays low, every job aborted with
-  its sense request queued holds one more context, and descriptors are
-  held back once all 64 are taken.
-* Bursts already issued end normally, and the completion is written only
-  after every burst of the job has had its last response.
+  still be sent, and the block accepts and stages them as usual, before or
+  after the completion is written. A request that is already shown on the
+  port (``sense_req_valid_o`` high) when the abort arrives stays valid
+  until it is taken, because a valid is never withdrawn. It counts as
+  issued, so the completion can be written before it is taken. The context
+  stays quarantined (``STATUS``) until every issued request has been taken
+  and its response staged, and only then takes a new descriptor.
+* A sense request of the job that the port has not shown is withdrawn and
+  never sent. Its context is either free at the completion write or stays
+  quarantined until the requests queued before it have been sent or
+  dropped because their jobs ended. A decode or valley search request
+  still queued, and a place in the soft slot or XOR lane queue, hold the
+  context in the same way, within the bounds given under Job counts. While
+  ``sense_req_ready_i`` stays low, each job aborted with a sense request
+  still queued can hold one more context, and descriptors are held back
+  once all 64 are taken.
 * Data out stops before its next burst, so the output address of an
   aborted job can hold any number of whole bursts of the payload. Software
   must ignore it, because the completion says ABORTED or TIMEOUT.
@@ -972,6 +994,10 @@ Ordering where requests meet
    * - history write by software and update by a successful retry, same
        entry and cycle
      - the hardware update is kept
+   * - software write of a ``HISTORY`` entry and the update of a job that
+       completes DELIVERED from a retry read of that entry
+     - order free until ``CPL_TAIL`` shows that job's completion, because
+       the update is written no later than the completion enters the ring
    * - history read by a job starting its walk and an update by another job
      - order free
    * - history read by software and an update of the same entry at about
@@ -1003,8 +1029,8 @@ Ordering where requests meet
      - the job completes ABORTED, although the output address may hold
        the whole payload; the outcome is decided only when the scheduler
        takes the result
-   * - decode result, load event or XOR event of a job that reaches the
-       scheduler after its abort was taken
+   * - decode result, load event, valley result or XOR event of a job that
+       reaches the scheduler after its abort was taken
      - dropped as stale, because the job no longer waits for it, and
        logged as code 12; it changes no field of the completion
    * - sense response of an aborted job

@@ -123,10 +123,10 @@ reason SENSE (AXI for a staging write error), and the search is not run.
 All sweep senses are issued at once, and the search starts only when every
 one of them has ended.
 
-For example, a middle page reads levels 1, 3 and 5. With sweep step 2 and
-c = (0, -4, 0, 6, 0, 2, 0), the sweep is 21 senses, the first seven moving
-level 1 through -10, -8, ..., 2. If the smallest smoothed bin of level 1 is
-k = -1, its best offset is -4 - 2 + 1 = -5.
+For example, with sweep step 2 and c = (0, -4, 0, 6, 0, 2, 0), the sweep of
+a middle page is 21 senses, the first seven moving level 1 through -10, -8,
+..., 2. If the smallest smoothed bin of level 1 is k = -1, its best offset
+is -4 - 2 + 1 = -5.
 
 SOFT2 and SOFT3
 ---------------
@@ -161,21 +161,21 @@ index in the layout of descriptor words 1 and 2. The step starts by taking
 one of the two XOR accumulators in cl_xor, so a third stripe job waits for
 one to be released. cl_xor clears the accumulator, reads the list through
 read client 1 and returns the records in list order. Each member is sensed
-with role 32 + m and zero offsets into a free staging slot, staged, decoded
-with the hard table and its own seed and page type and, when cl_post finds
-a zero syndrome, accumulated (descrambled) into the job's accumulator. A
-member with a zero syndrome is accumulated even when its CRC is bad, and
-that is not counted as a miscorrection, because the CRC check of the rebuilt
-target decides. Member decodes are never delivered.
+with role 32 + m and zero offsets into a free staging slot and staged. It is
+decoded with the hard table of its own die and page type, and its own seed,
+and when cl_post finds a zero syndrome it is accumulated (descrambled) into
+the job's accumulator. A member with a zero syndrome is accumulated even when
+its CRC is bad, and that is not counted as a miscorrection, because the CRC
+check of the rebuilt target decides. Member decodes are never delivered.
 
 Members are sensed as soon as their records arrive, up to seven of a job at
 a time (one per free staging slot), but they are decoded one at a time in
-list order. The first failure in list order therefore decides the reason,
-whatever order the senses return in: a failed sense of member 5 fails the
-step only once members 0 to 4 have been accumulated. On a failure no
-further member is sensed, the staging slots of members that will not be
-decoded are given back, and the accumulator is released once the member in
-decode has its result and cl_xor has returned the whole list.
+list order. Among member failures, the first in list order therefore
+decides the reason, whatever order the senses return in: a failed sense of
+member 5 fails the step only once members 0 to 4 have been accumulated. On
+a failure no further member is sensed, the staging slots of members that
+will not be decoded are given back, and the accumulator is released once
+the member in decode has its result and cl_xor has returned the whole list.
 
 The step fails with reason SENSE when a member's sense fails, AXI on a
 member's staging write or load error, STRIPE when a member does not decode
@@ -238,14 +238,13 @@ When several senses of one step fail, the first in role order decides the
 reason.
 
 An abort, from software or the watchdog, takes effect wherever the job is:
-queued senses are withdrawn, a load is cancelled, a loaded or queued bank is
-withdrawn, an engine holding the job stops at its next layer boundary and
-frees its bank, and cl_post and cl_xor discard its data. The completion is
-written once each of these units has acknowledged and the job's AXI bursts
-have drained. Senses already issued are not waited for, but they keep the
-context quarantined until they return. So does a place in a queue (for a
-sense, decode or valley search command to be sent, a soft slot or an XOR
-lane) until the queue has moved past it. Once the outcome is decided
+sense requests that the port has not shown are withdrawn, a load is
+cancelled, a loaded or queued bank is withdrawn, an engine holding the job
+stops the decode and frees its bank, and cl_post and cl_xor discard its
+data. The completion is written once each of these units has let the job
+go, without waiting for the senses already issued. Those senses, and some
+queued requests, keep the context quarantined after the completion (see
+Job counts and Aborts in :doc:`interface`). Once the outcome is decided
 (delivered, erased, a delivery error, or every step failed) the watchdog
 stops and an abort is a no-op, so a job waiting for room in a full
 completion ring keeps its outcome. Which of an abort and a result comes
@@ -263,8 +262,9 @@ any limit. A job that has already run past the limit when ``WATCHDOG`` is
 turned on or changed times out within one unit, however long it has been
 open. An expiry is logged (code 10, info the step). The completion of an
 aborted or timed-out job has status ABORTED or TIMEOUT, the step it had
-reached and the reason of its last failure so far (none when no step has
-failed). Every other field is as it stood when the abort was taken.
+reached and the reason of its last failure so far, a failed decode inside
+a RETRY walk included (none when nothing has failed). Every other field is
+as it stood when the abort was taken.
 
 Memory errors
 -------------
