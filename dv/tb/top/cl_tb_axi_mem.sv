@@ -74,6 +74,15 @@ module cl_tb_axi_mem
     bit              armed;
   } data_rule_t;
 
+  // A read error placed on one beat: the first read burst of client `id` that carries the beat
+  // at `addr` answers that beat with `resp` and its other beats OKAY
+  typedef struct {
+    int              id;
+    longint unsigned addr;
+    logic [1:0]      resp;
+    bit              armed;
+  } beat_rule_t;
+
   // Knobs, set by the test
   int                      aw_ready_pct = 70;
   int                      w_ready_pct = 80;
@@ -96,6 +105,7 @@ module cl_tb_axi_mem
   logic            [255:0] mem                     [longint unsigned];
   error_rule_t             rules                   [  $];
   data_rule_t              data_rules              [  $];
+  beat_rule_t              beat_rules              [  $];
   axi_burst_t              aw_q                    [  $];
   wbeat_t                  w_pending               [  $];
   axi_burst_t              b_q                     [Ids]              [$];
@@ -217,16 +227,33 @@ module cl_tb_axi_mem
     data_rules.push_back(rule);
   endfunction
 
+  function automatic void add_read_beat_rule(int id, longint unsigned addr, logic [1:0] resp);
+    beat_rule_t rule;
+    rule.id = id;
+    rule.addr = addr;
+    rule.resp = resp;
+    rule.armed = 1'b1;
+    beat_rules.push_back(rule);
+  endfunction
+
+  function automatic bit read_beat_rule_armed(longint unsigned addr);
+    foreach (beat_rules[i]) if (beat_rules[i].armed && beat_rules[i].addr == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Rules of a window that will not be used any more (a stopped job's staging slots)
   function automatic void drop_rules(longint unsigned lo, longint unsigned hi);
     foreach (rules[i]) if (rules[i].lo < hi && rules[i].hi > lo) rules[i].count = 0;
     foreach (data_rules[i])
     if (data_rules[i].lo < hi && data_rules[i].hi > lo) data_rules[i].armed = 1'b0;
+    foreach (beat_rules[i])
+    if (beat_rules[i].addr >= lo && beat_rules[i].addr < hi) beat_rules[i].armed = 1'b0;
   endfunction
 
   function automatic void clear_rules();
     rules.delete();
     data_rules.delete();
+    beat_rules.delete();
   endfunction
 
   function automatic int rules_pending();
@@ -234,7 +261,23 @@ module cl_tb_axi_mem
     pending = 0;
     foreach (rules[i]) if (rules[i].count != 0) pending++;
     foreach (data_rules[i]) if (data_rules[i].armed) pending++;
+    foreach (beat_rules[i]) if (beat_rules[i].armed) pending++;
     return pending;
+  endfunction
+
+  function automatic bit match_beat_fail(ref axi_burst_t burst);
+    foreach (beat_rules[i]) begin
+      if (!beat_rules[i].armed || beat_rules[i].id != burst.id) continue;
+      if (beat_rules[i].addr < burst.addr ||
+          beat_rules[i].addr >= burst.addr + longint'((burst.len + 1) * BeatBytes))
+        continue;
+      beat_rules[i].armed = 1'b0;
+      burst.fail = 1'b1;
+      burst.decerr = beat_rules[i].resp == RESP_DECERR;
+      burst.fail_beat = int'((beat_rules[i].addr - burst.addr) / BeatBytes);
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit match_data_fail(int id, longint unsigned addr, logic [255:0] data);
@@ -533,6 +576,7 @@ module cl_tb_axi_mem
         burst.fail = match_fail(1'b0, burst.id, burst.addr, burst.len, one_beat);
         burst.decerr = burst.fail && rng.chance(decerr_pct);
         burst.fail_beat = (burst.fail && one_beat) ? rng.range(0, burst.len) : -1;
+        if (!burst.fail) void'(match_beat_fail(burst));
         burst.beat = 0;
         burst.start = cycle;
         burst.due = cycle + longint'(rng.range(0, r_delay_max));

@@ -2753,6 +2753,8 @@
       "abort": test_abort();
       "watchdog": test_watchdog();
       "memory": test_memory();
+      "abort_port": test_abort_port();
+      "list_error": test_list_error();
       default: run_cov_test(name);
     endcase
   endtask

@@ -2720,6 +2720,7 @@ module cl_tb_top;
   `include "cl_tb_tests_stress.svh"
   `include "cl_tb_tests_status.svh"
   `include "cl_tb_tests_log.svh"
+  `include "cl_tb_tests_abort_port.svh"
 
   // Cycle watchdog
   initial begin
