@@ -2755,6 +2755,7 @@
       "memory": test_memory();
       "abort_port": test_abort_port();
       "list_error": test_list_error();
+      "stall_abort": test_stall_abort();
       default: run_cov_test(name);
     endcase
   endtask

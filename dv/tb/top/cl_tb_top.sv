@@ -2721,6 +2721,7 @@ module cl_tb_top;
   `include "cl_tb_tests_status.svh"
   `include "cl_tb_tests_log.svh"
   `include "cl_tb_tests_abort_port.svh"
+  `include "cl_tb_tests_stall.svh"
 
   // Cycle watchdog
   initial begin

@@ -38,7 +38,7 @@ TB_TOP_SV := \
   $(TB_TOP_DIR)/cl_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_tests_cov.svh \
   $(TB_TOP_DIR)/cl_tb_tests_stress.svh $(TB_TOP_DIR)/cl_tb_tests_status.svh $(TB_TOP_DIR)/cl_tb_tests_log.svh \
-  $(TB_TOP_DIR)/cl_tb_tests_abort_port.svh \
+  $(TB_TOP_DIR)/cl_tb_tests_abort_port.svh $(TB_TOP_DIR)/cl_tb_tests_stall.svh \
   $(TB_TOP_DIR)/cl_tb_dpi.c $(TB_TOP_MODELS)
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
@@ -64,7 +64,7 @@ TB_TOP_TESTS_Z512 += latency:1
 TB_TOP_TESTS_Z512 += regs:1
 
 # The rest, at Z = 256
-TB_TOP_TESTS_Z256 := random:2 random_stops:3 watchdog:1 retry_long_sense:1 xor:1 valley:1 \
+TB_TOP_TESTS_Z256 := random:2 random_stops:3 watchdog:1 stall_abort:1 retry_long_sense:1 xor:1 valley:1 \
   abort_edges:1 reset_edges:1 hard_retry:1 abort_slots:1 ring_full:1 reset_mid:1 soft_slots:1 \
   soft_errors:1 soft_hold:1 xor_hold:1 soft_wrong:1 erased:1 staging_hold:1 staging_failed_sense:1 \
   staging_failed_sense_clean:1 soft_first:1 stale_generation:1 errlog:1 smoke:1
