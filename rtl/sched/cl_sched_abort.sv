@@ -6,11 +6,12 @@
 // cycle, marks a job that has run past the limit. The age count wraps, so a
 // job whose age reaches half its range is flagged old and counts as past any
 // limit from then on. Pending jobs enter the event pipeline one at a time.
-// Once the step stage takes the abort, we wait until no output register of
-// cl_sched holds a command of the job, send the abort to the four units and
-// ask for the completion after all four acks. A fetched descriptor that
-// waits in cl_sched_in's holding register is not open yet, so a software abort
-// of its tag is kept with it and marks the job pending as it opens.
+// Once the step stage takes the abort, we wait until neither the decode nor
+// the XOR command register of cl_sched holds a command of the job, send the
+// abort to the four units and ask for the completion after all four acks.
+// No step waits on the sense channel. A fetched descriptor that waits in
+// cl_sched_in's holding register is not open yet, so a software abort of its
+// tag is kept with it and marks the job pending as it opens.
 `include "cl_assert.svh"
 
 module cl_sched_abort

@@ -452,9 +452,11 @@ module cl_sched_core
   assign queue_push_o[CL_QUEUE_CPL] = step_act.cpl_push;
   assign queue_push_o[CL_QUEUE_XOR] = step_act.xor_start_push;
 
-  // The abort goes out only once no output register holds a command of the job
+  // The abort waits for the decode and XOR command registers, whose units
+  // never wait on the sense channel. A command left in the sense register
+  // reaches cl_sense after the abort, which withdraws its senses, and the
+  // context has counted them outstanding since the load.
   assign abort_hold_o = (dec_req_valid_o && (dec_req_o.ctx.owner == abort_owner_i))
-      || (sense_cmd_valid_o && (sense_cmd_o.owner == abort_owner_i))
       || (xor_cmd_valid_o && (xor_cmd_o.owner == abort_owner_i));
 
   // Job opening and abort steps for cl_sched_abort
@@ -530,14 +532,28 @@ module cl_sched_core
   `CL_ASSERT(cl_sched_one_slot_free, !(step_act.slot_free && xor_slot_free))
   `CL_ASSERT(cl_sched_one_log, !(step_log && xor_log))
 
-  // Nothing new reaches the units for a job whose abort went out
+  // No decode reaches cl_dmem for a job whose abort went out, and no sense
+  // command of a job is loaded once its abort is taken
+`ifndef CL_NO_ASSERT
+  logic stopping_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stopping_q <= 1'b0;
+    end else if (step_act.abort_take) begin
+      stopping_q <= 1'b1;
+    end else if (grant[CL_EVT_ABORT_DONE]) begin
+      stopping_q <= 1'b0;
+    end
+  end
+`endif
+
   // verilog_format: off
   `CL_ASSERT(cl_sched_no_decode_after_abort,
              (abort_sent_i && dec_req_valid_o && dec_req_ready_i)
              |-> (dec_req_o.ctx.owner != abort_owner_i))
-  `CL_ASSERT(cl_sched_no_sense_after_abort,
-             (abort_sent_i && sense_cmd_valid_o && sense_cmd_ready_i)
-             |-> (sense_cmd_o.owner != abort_owner_i))
+  `CL_ASSERT(cl_sched_no_sense_load_after_abort,
+             (stopping_q && sense_load) |-> (sense_load_data.owner != abort_owner_i))
   // verilog_format: on
 
 `ifndef CL_NO_ASSERT

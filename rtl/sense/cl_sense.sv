@@ -5,9 +5,11 @@
 // read to be decoded and queues the requests for the channel. Responses are
 // claimed by tag, tapped to cl_vref and cl_soft, staged in the buffer and
 // reported back as sense results once their writes are answered and their
-// ones counts are back. An abort withdraws the job's senses that have not
-// been requested yet, each answered with a failed result, and is acknowledged
-// once none is left and none of the job's staging bursts is open.
+// ones counts are back. An abort marks the job's commands, in the block or
+// still offered by cl_sched, so that their senses leave the plan as withdrawn
+// results, and withdraws the job's queued requests the channel has not been
+// shown. We acknowledge it once those requests are withdrawn and the job's
+// staging bursts have ended, without waiting for the channel.
 `include "cl_assert.svh"
 
 module cl_sense
@@ -144,6 +146,46 @@ module cl_sense
   assign cmd_push = sense_cmd_valid_i && sense_cmd_ready_o;
   assign cmd_pop = cmd_valid && cmd_ready;
 
+  // Kill marks of the queued commands and of the one cl_sched offers. While
+  // an abort runs, each of its owner's commands is marked where it stands,
+  // and the mark moves with the command to the plan. The queue's entries
+  // cannot be searched, so their owners are kept beside it.
+  localparam int unsigned CommandPtrBits = $clog2(CommandDepth);
+
+  logic                            abort_active_q;
+  cl_jobref_t                      abort_owner_q;
+  cl_jobref_t [  CommandDepth-1:0] cmd_owner_q;
+  logic       [  CommandDepth-1:0] cmd_kill_q;
+  logic       [CommandPtrBits-1:0] cmd_read_q;
+  logic       [CommandPtrBits-1:0] cmd_write_q;
+  logic                            offer_kill_q;
+  logic                            offer_kill;
+  logic                            cmd_kill;
+
+  assign offer_kill = offer_kill_q || (abort_active_q && (sense_cmd_i.owner == abort_owner_q));
+  assign cmd_kill   = cmd_kill_q[cmd_read_q] || (abort_active_q && (cmd.owner == abort_owner_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_owner_q  <= '0;
+      cmd_kill_q   <= '0;
+      cmd_read_q   <= '0;
+      cmd_write_q  <= '0;
+      offer_kill_q <= 1'b0;
+    end else begin
+      offer_kill_q <= sense_cmd_valid_i && !cmd_push && offer_kill;
+      for (int unsigned i = 0; i < CommandDepth; i++) begin
+        if (abort_active_q && (cmd_owner_q[i] == abort_owner_q)) cmd_kill_q[i] <= 1'b1;
+      end
+      if (cmd_pop) cmd_read_q <= cmd_read_q + 1'b1;
+      if (cmd_push) begin
+        cmd_owner_q[cmd_write_q] <= sense_cmd_i.owner;
+        cmd_kill_q[cmd_write_q] <= offer_kill;
+        cmd_write_q <= cmd_write_q + 1'b1;
+      end
+    end
+  end
+
   // History table
   logic                                    lookup_valid;
   logic                                    lookup_ready;
@@ -186,12 +228,9 @@ module cl_sense
   logic          [CL_RETRY_INDEX_BITS-1:0] issue_entry;
   cl_offsets_t                             issue_center;
   logic                                    issue;
-  logic                                    abort_active_q;
-  cl_jobref_t                              abort_owner_q;
   logic                                    plan_withdraw_valid;
   logic                                    plan_withdraw_ready;
   logic                                    plan_withdraw;
-  logic                                    plan_holds;
 
   cl_sense_plan u_plan (
       .clk_i               (clk_i),
@@ -200,6 +239,7 @@ module cl_sense
       .cmd_valid_i         (cmd_valid),
       .cmd_ready_o         (cmd_ready),
       .cmd_i               (cmd),
+      .cmd_kill_i          (cmd_kill),
       .lookup_valid_o      (lookup_valid),
       .lookup_ready_i      (lookup_ready),
       .lookup_group_o      (lookup_group),
@@ -224,8 +264,7 @@ module cl_sense
       .abort_active_i      (abort_active_q),
       .abort_owner_i       (abort_owner_q),
       .withdraw_valid_o    (plan_withdraw_valid),
-      .withdraw_ready_i    (plan_withdraw_ready),
-      .abort_holds_o       (plan_holds)
+      .withdraw_ready_i    (plan_withdraw_ready)
   );
 
   assign issue = issue_valid && issue_ready;
@@ -233,8 +272,9 @@ module cl_sense
 
   // Request queue to the channel. Its entries are flops, so an abort finds
   // the job's requests anywhere in it, and a withdrawn entry is dropped when
-  // it reaches the head. A head already shown on the port stays there,
-  // because a valid is never taken back.
+  // it reaches the head. A head already shown on the port stays there until
+  // taken, because a valid is never taken back, and its sense is answered
+  // like any other request's.
   localparam int unsigned RequestPtrBits = $clog2(RequestDepth);
 
   request_t [    RequestDepth-1:0] request_q;
@@ -248,7 +288,6 @@ module cl_sense
   logic     [    RequestDepth-1:0] withdraw_candidate;
   logic     [    RequestDepth-1:0] withdraw_pick;
   logic                            queue_withdraw;
-  logic                            queue_holds;
   request_t                        withdraw_entry;
   logic                            withdrawn_push_ready;
 
@@ -270,15 +309,6 @@ module cl_sense
 
   assign queue_withdraw = (withdraw_candidate != '0) && withdrawn_push_ready;
 
-  // A shown head of the job is waited for, so the job's last request leaves
-  // before the acknowledge
-  always_comb begin
-    queue_holds = 1'b0;
-    for (int unsigned i = 0; i < RequestDepth; i++) begin
-      queue_holds |= abort_active_q && request_live_q[i] &&
-          owned_by(request_q[i].req.tag.job, request_q[i].req.tag.gen, abort_owner_q);
-    end
-  end
   assign sense_req_valid_o = request_valid && request_live_q[request_read_q]
       && !withdraw_candidate[request_read_q];
   assign sense_req_o = request_q[request_read_q].req;
@@ -482,26 +512,26 @@ module cl_sense
     end
   end
 
-  // Abort. What is in the command queue when the abort comes is counted out,
-  // since its entries cannot be searched, and so are the staging bursts open
-  // at that time. Bursts the job opens later are counted on their own, and
-  // they end after the earlier ones because responses return in order.
-  logic [CommandCountBits-1:0] cmd_left_q;
-  logic [  BurstCountBits-1:0] bursts_q;
-  logic [  BurstCountBits-1:0] bursts_before_q;
-  logic [  BurstCountBits-1:0] bursts_after_q;
-  logic                        abort_done;
-  logic                        abort_ack_q;
+  // Abort. Every command of the job is marked in its first cycle, so the
+  // acknowledge waits only for the job's unshown requests to be withdrawn and
+  // for the staging bursts. The bursts open when the abort comes are all
+  // counted out, since their owners are not kept. Bursts the job opens later
+  // are counted on their own, and they end after the earlier ones because
+  // responses return in order.
+  logic [BurstCountBits-1:0] bursts_q;
+  logic [BurstCountBits-1:0] bursts_before_q;
+  logic [BurstCountBits-1:0] bursts_after_q;
+  logic                      abort_done;
+  logic                      abort_ack_q;
 
-  assign abort_done = abort_active_q && (cmd_left_q == '0) && !plan_holds && !queue_holds
-      && !withdrawn_valid && (bursts_before_q == '0) && (bursts_after_q == '0);
+  assign abort_done = abort_active_q && (withdraw_candidate == '0) && (bursts_before_q == '0)
+      && (bursts_after_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abort_active_q <= 1'b0;
       abort_owner_q <= '0;
       abort_ack_q <= 1'b0;
-      cmd_left_q <= '0;
       bursts_q <= '0;
       bursts_before_q <= '0;
       bursts_after_q <= '0;
@@ -509,14 +539,12 @@ module cl_sense
       bursts_q <= bursts_q + BurstCountBits'(burst_open) - BurstCountBits'(burst_end);
       abort_ack_q <= abort_done;
       if (abort_i.valid) begin
-        abort_active_q <= 1'b1;
-        abort_owner_q <= abort_i.owner;
-        cmd_left_q <= cmd_count + CommandCountBits'(cmd_push) - CommandCountBits'(cmd_pop);
+        abort_active_q  <= 1'b1;
+        abort_owner_q   <= abort_i.owner;
         bursts_before_q <= bursts_q + BurstCountBits'(burst_open) - BurstCountBits'(burst_end);
-        bursts_after_q <= '0;
+        bursts_after_q  <= '0;
       end else if (abort_active_q) begin
         if (abort_done) abort_active_q <= 1'b0;
-        if (cmd_pop && (cmd_left_q != '0)) cmd_left_q <= cmd_left_q - 1'b1;
         if (burst_end && (bursts_before_q != '0)) bursts_before_q <= bursts_before_q - 1'b1;
         bursts_after_q <= bursts_after_q
             + BurstCountBits'(burst_open && (burst_open_owner == abort_owner_q))
@@ -565,6 +593,136 @@ module cl_sense
 
   `CL_ASSERT(cl_sense_abort_one_at_a_time, abort_i.valid |-> !abort_open_q)
   `CL_ASSERT(cl_sense_abort_ack_once, abort_ack_o |-> (abort_open_q && !abort_active_q))
+
+  // Senses owed to cl_sched per job, from the push of their command to their
+  // result, counted from the command itself rather than from the plan
+  typedef logic [CL_ROLE_BITS:0] owed_t;
+
+  function automatic owed_t command_senses(cl_step_e step, cl_role_t role,
+                                           cl_page_type_e page_type);
+    if ((step == CL_STEP_VALLEY) && (role == CL_ROLE_VALLEY_BASE)) begin
+      return (page_type == CL_PAGE_MIDDLE) ? owed_t'(3 * CL_SWEEP_POSITIONS)
+                                           : owed_t'(2 * CL_SWEEP_POSITIONS);
+    end
+    if (step == CL_STEP_SOFT2) return owed_t'(3);
+    if (step == CL_STEP_SOFT3) begin
+      return (role == CL_ROLE_SOFT_CENTER) ? owed_t'(CL_SOFT_SENSES) : owed_t'(2);
+    end
+    return owed_t'(1);
+  endfunction
+
+  owed_t   [CL_JOBS-1:0] owed_q;
+  cl_gen_t [CL_JOBS-1:0] pushed_gen_q;
+  owed_t                 pushed_senses;
+  logic                  reported;
+  cl_job_t               pushed_job;
+  cl_job_t               reported_job;
+
+  assign pushed_senses = cmd_push ? command_senses(
+      sense_cmd_i.step, sense_cmd_i.role, sense_cmd_i.page_type
+  ) : '0;
+  assign reported = sense_done_valid_o && sense_done_ready_i;
+  assign pushed_job = sense_cmd_i.owner.job;
+  assign reported_job = sense_done_o.owner.job;
+
+  // Aborted owners. A mark lasts while the job owes senses or cl_sched offers
+  // one of its commands, which covers every command it can still send.
+  logic       [CL_JOBS-1:0] marked_q;
+  cl_gen_t    [CL_JOBS-1:0] marked_gen_q;
+  cl_jobref_t [CL_JOBS-1:0] marked_owner;
+  logic       [CL_JOBS-1:0] offered;
+
+  function automatic logic marked(cl_job_t job, cl_gen_t gen);
+    return marked_q[job] && (marked_gen_q[job] == gen);
+  endfunction
+
+  always_comb begin
+    for (int unsigned j = 0; j < CL_JOBS; j++) begin
+      marked_owner[j] = '{job: cl_job_t'(j), gen: marked_gen_q[j]};
+      offered[j] = sense_cmd_valid_i && (sense_cmd_i.owner == marked_owner[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      pushed_gen_q <= '0;
+      marked_q <= '0;
+      marked_gen_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < CL_JOBS; j++) begin
+        owed_q[j] <= owed_q[j] + ((pushed_job == cl_job_t'(j)) ? pushed_senses : '0)
+            - owed_t'(reported && (reported_job == cl_job_t'(j)));
+        if ((owed_q[j] == '0) && !offered[j]) marked_q[j] <= 1'b0;
+        if (abort_i.valid && (abort_i.owner.job == cl_job_t'(j))) begin
+          marked_q[j] <= 1'b1;
+          marked_gen_q[j] <= abort_i.owner.gen;
+        end
+      end
+      if (cmd_push) pushed_gen_q[pushed_job] <= sense_cmd_i.owner.gen;
+    end
+  end
+
+  // verilog_format: off
+  `CL_ASSERT(cl_sense_done_owed, sense_done_valid_o |-> (owed_q[reported_job] != '0))
+  `CL_ASSERT(cl_sense_owed_before_reuse,
+             cmd_push |-> ((owed_q[pushed_job] == '0)
+                           || (pushed_gen_q[pushed_job] == sense_cmd_i.owner.gen)))
+
+  // Nothing of an aborted job goes to the channel from the cycle after its
+  // abort, except a request shown before it
+  `CL_ASSERT(cl_sense_abort_marked_no_issue,
+             issue |-> !marked(issue_req.tag.job, issue_req.tag.gen))
+  `CL_ASSERT(cl_sense_abort_marked_not_shown,
+             (sense_req_valid_o && !presented_q)
+             |-> !marked(sense_req_o.tag.job, sense_req_o.tag.gen))
+  `CL_ASSERT(cl_sense_abort_withdrawn_marked,
+             (withdrawn_push && withdrawn_push_ready)
+             |-> marked(withdrawn_push_data.owner.job, withdrawn_push_data.owner.gen))
+  // verilog_format: on
+
+  // A withdrawn sense is never lost: a request leaves the queue on the port or
+  // as a withdrawn result, and every withdrawal enters the withdrawn queue
+  logic [RequestCountBits-1:0] live_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_count_q <= '0;
+    end else begin
+      live_count_q <= live_count_q + RequestCountBits'(issue)
+          - RequestCountBits'(sense_req_valid_o && sense_req_ready_i)
+          - RequestCountBits'(queue_withdraw);
+    end
+  end
+
+  `CL_ASSERT(cl_sense_request_kept, $countones(request_live_q) == 32'(live_count_q))
+  `CL_ASSERT(cl_sense_withdrawn_kept,
+             (queue_withdraw || plan_withdraw) |-> (withdrawn_push && withdrawn_push_ready))
+  `CL_ASSERT(cl_sense_withdraw_one_source, !(queue_withdraw && plan_withdraw))
+
+  // The acknowledge never waits for the channel. Once the staging bursts
+  // have ended, every cycle with room in the withdrawn queue withdraws a
+  // request, so the acknowledge follows within RequestDepth such cycles
+  // whatever sense_req_ready_i does.
+  logic [RequestCountBits:0] abort_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_wait_q <= '0;
+    end else if (abort_i.valid) begin
+      abort_wait_q <= '0;
+    end else if (abort_active_q && !abort_done && withdrawn_push_ready
+                 && (bursts_before_q == '0) && (bursts_after_q == '0)) begin
+      abort_wait_q <= abort_wait_q + 1'b1;
+    end
+  end
+
+  `CL_ASSERT(cl_sense_abort_ack_bound, 32'(abort_wait_q) <= RequestDepth)
+
+  // Owners kept beside the command queue
+  `CL_ASSERT(cl_sense_cmd_owner_kept, cmd_valid |-> (cmd_owner_q[cmd_read_q] == cmd.owner))
+  `CL_ASSERT(cl_sense_cmd_pointers, (cmd_write_q - cmd_read_q) == CommandPtrBits'(cmd_count))
+  `CL_ASSERT(cl_sense_cmd_count, cmd_valid == (cmd_count != '0))
 `endif
 
   // Abort
@@ -572,9 +730,6 @@ module cl_sense
   `CL_ASSERT(cl_sense_abort_no_request,
              (sense_req_valid_o && !presented_q && abort_active_q) |-> !owned_by(
              sense_req_o.tag.job, sense_req_o.tag.gen, abort_owner_q))
-  `CL_ASSERT(cl_sense_abort_withdrawn_owner,
-             (withdrawn_push && abort_active_q) |-> (withdrawn_push_data.owner == abort_owner_q))
-  `CL_ASSERT(cl_sense_abort_withdraw_in_abort, withdrawn_push |-> abort_active_q)
   `CL_ASSERT(cl_sense_abort_no_issue, (issue && abort_active_q) |-> !owned_by(
                                       issue_req.tag.job, issue_req.tag.gen, abort_owner_q))
   `CL_ASSERT(cl_sense_abort_bursts_range,
@@ -596,5 +751,6 @@ module cl_sense
                          || hist_upd_ready_o || hist_req_ready_o))
   // verilog_format: on
   `CL_ASSERT(cl_sense_meta_write_known, issue |-> !$isunknown({issue_entry, issue_req.tag.job}))
+  `CL_ASSERT_INIT(cl_sense_cmd_depth, (1 << CommandPtrBits) == CommandDepth)
 
 endmodule

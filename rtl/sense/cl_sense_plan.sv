@@ -6,8 +6,8 @@
 // arithmetic, retry table lookup and issue. The issue stage expands a valley
 // sweep or soft command into one request per cycle, each with its own role
 // and offsets, and a read to be decoded takes a free staging slot of its job.
-// While an abort runs, the job's senses leave the issue stage as withdrawn
-// instead of going to the request queue, a staged one with its slot.
+// A command of an aborted job carries a kill mark, and each of its senses
+// leaves the issue stage as withdrawn, a staged one with its slot.
 `include "cl_assert.svh"
 
 module cl_sense_plan
@@ -21,6 +21,7 @@ module cl_sense_plan
     input  logic                                    cmd_valid_i,
     output logic                                    cmd_ready_o,
     input  cl_sense_cmd_t                           cmd_i,
+    input  logic                                    cmd_kill_i,
     output logic                                    lookup_valid_o,
     input  logic                                    lookup_ready_i,
     output logic          [      CL_GROUP_BITS-1:0] lookup_group_o,
@@ -45,8 +46,7 @@ module cl_sense_plan
     input  logic                                    abort_active_i,
     input  cl_jobref_t                              abort_owner_i,
     output logic                                    withdraw_valid_o,
-    input  logic                                    withdraw_ready_i,
-    output logic                                    abort_holds_o
+    input  logic                                    withdraw_ready_i
 );
 
   localparam int unsigned SumBits = 7;
@@ -216,10 +216,12 @@ module cl_sense_plan
   // Stage registers
   logic                         b_valid_q;
   cl_sense_cmd_t                b_cmd_q;
+  logic                         b_kill_q;
   logic                         b_fresh_q;
   entry_t                       b_hist_q;
   logic                         c_valid_q;
   cl_sense_cmd_t                c_cmd_q;
+  logic                         c_kill_q;
   logic          [ SumBits-1:0] c_partial_q;
   logic          [SplitBit-1:0] c_low_q;
   logic          [ SumBits-1:0] c_divisor_q;
@@ -227,6 +229,7 @@ module cl_sense_plan
   entry_t                       c_entry;
   logic                         d_valid_q;
   cl_sense_cmd_t                d_cmd_q;
+  logic                         d_kill_q;
   entry_t                       d_entry_q;
   logic                         d_fresh_q;
   cl_offsets_t                  d_offsets_q;
@@ -238,6 +241,8 @@ module cl_sense_plan
   position_t                    d_position_q;
   entry_t        [ CL_JOBS-1:0] start_q;
 
+  logic                         b_kill;
+  logic                         c_kill;
   logic                         d_staged;
   logic                         d_withdraw;
   logic                         d_final;
@@ -262,11 +267,20 @@ module cl_sense_plan
   delta_t                       d_delta;
   cl_offsets_t                  d_offsets;
 
+  // Kill marks. While an abort runs, every command of its owner in stages B
+  // to D is marked, and a command that moves takes its mark along.
+  function automatic logic aborted(cl_jobref_t owner);
+    return abort_active_i && (owner == abort_owner_i);
+  endfunction
+
+  assign b_kill = b_valid_q && (b_kill_q || aborted(b_cmd_q.owner));
+  assign c_kill = c_valid_q && (c_kill_q || aborted(c_cmd_q.owner));
+
   // Stage flow
   assign d_staged = !d_sweep_q && !d_soft_q && ((d_cmd_q.role == CL_ROLE_READ) || is_member(
       d_cmd_q.step, d_cmd_q.role
   ));
-  assign d_withdraw = abort_active_i && (d_cmd_q.owner == abort_owner_i);
+  assign d_withdraw = d_kill_q || aborted(d_cmd_q.owner);
   assign d_final = (d_role_q == d_last_role_q);
   assign issue_valid_o = d_valid_q && !d_withdraw && (!d_staged || slot_available_i);
   assign withdraw_valid_o = d_valid_q && d_withdraw && (!d_staged || slot_available_i);
@@ -371,19 +385,16 @@ module cl_sense_plan
   assign issue_entry_o = (d_cmd_q.step == CL_STEP_RETRY) ? d_entry_q : '0;
   assign issue_center_o = d_center;
 
-  // Commands of the aborted job still in stages B to D
-  assign abort_holds_o = abort_active_i
-      && ((b_valid_q && (b_cmd_q.owner == abort_owner_i))
-          || (c_valid_q && (c_cmd_q.owner == abort_owner_i))
-          || (d_valid_q && (d_cmd_q.owner == abort_owner_i)));
-
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_fresh_q <= 1'b0;
+      b_kill_q <= 1'b0;
       c_valid_q <= 1'b0;
+      c_kill_q <= 1'b0;
       d_valid_q <= 1'b0;
+      d_kill_q <= 1'b0;
       d_fresh_q <= 1'b0;
       d_sweep_q <= 1'b0;
       d_soft_q <= 1'b0;
@@ -397,6 +408,9 @@ module cl_sense_plan
       if (c_free) c_valid_q <= b_move;
       if (d_free) d_valid_q <= c_move;
       d_fresh_q <= retry_rd_en_o;
+      b_kill_q  <= a_move ? cmd_kill_i : b_kill;
+      c_kill_q  <= b_move ? b_kill : c_kill;
+      d_kill_q  <= c_move ? c_kill : (d_valid_q && d_withdraw);
 
       // Expansion counters
       if (c_move) begin

@@ -305,6 +305,23 @@ module cl_tb_sched;
     sense_done_valid = 1'b0;
   endtask
 
+  // The withdrawn result cl_sense gives a sense of an aborted job, with the
+  // slot it took for a staged read
+  task automatic send_withdrawn(int unsigned tag, cl_slot_t slot);
+    @(negedge clk);
+    sense_done_valid = 1'b1;
+    sense_done = '0;
+    sense_done.owner = jobs[tag].owner;
+    sense_done.role = jobs[tag].first_role;
+    sense_done.slot = slot;
+    sense_done.ok = 1'b0;
+    sense_done.reason = CL_REASON_NONE;
+    wait_ready(sense_done_ready);
+    @(negedge clk);
+    sense_done_valid = 1'b0;
+    jobs[tag].senses = 0;
+  endtask
+
   // Every sense of the job's commands so far comes back good
   task automatic return_senses(int unsigned tag);
     for (int r = 0; r < jobs[tag].senses; r++) begin
@@ -394,6 +411,42 @@ module cl_tb_sched;
       end
     end
   end
+
+  // Log entries, and the cycles of each abort from its pick to the abort on
+  // the unit port and to its completion request
+  cl_log_t         logged            [$];
+  longint unsigned abort_grant_cycle;
+  int unsigned     abort_out_max;
+  int unsigned     abort_done_max;
+  int unsigned     aborts_done;
+  logic            done_request_q;
+
+  initial begin
+    abort_out_max  = 0;
+    abort_done_max = 0;
+    aborts_done    = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && log_valid && log_ready) logged.push_back(log_entry);
+    done_request_q <= rst_n && u_dut.abort_done_request;
+    if (rst_n && u_dut.abort_grant) abort_grant_cycle = cycle;
+    if (rst_n && abort.valid && (cycle - abort_grant_cycle > abort_out_max)) begin
+      abort_out_max = cycle - abort_grant_cycle;
+    end
+    if (rst_n && u_dut.abort_done_request && !done_request_q) begin
+      aborts_done++;
+      if (cycle - abort_grant_cycle > abort_done_max) abort_done_max = cycle - abort_grant_cycle;
+    end
+  end
+
+  task automatic report_aborts(string what);
+    $display(
+        "tb_sched: %s, %0d aborts, at most %0d cycles from the pick to the abort out and %0d to the completion request",
+        what, aborts_done, abort_out_max, abort_done_max);
+    check(abort_done_max <= AbortCycles, $sformatf(
+          "aborts done within %0d cycles of their pick, at most %0d", AbortCycles, abort_done_max));
+  endtask
 
   // Every unit acknowledges an abort two cycles after it goes out
   logic [1:0] abort_seen;
@@ -1031,6 +1084,142 @@ module cl_tb_sched;
     check(jobs[next].decodes == 1, "next job sent its decode");
   endtask
 
+  // cl_sense is full while the channel stalls. A job aborted with its read
+  // still offered completes with the port blocked, and so does a later abort.
+  // The read goes out once the port moves, counts as issued, and its
+  // withdrawn result frees the context.
+  task automatic test_sense_abort();
+    int unsigned shown;
+    int unsigned queued;
+    int unsigned third;
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b0;
+    send_desc(CL_STEP_RETRY, 1'b0, shown);
+    send_desc(CL_STEP_RETRY, 1'b0, queued);
+    send_desc(CL_STEP_RETRY, 1'b0, third);
+    settle();
+    check(holder_waits(QUEUE_SENSE, shown), "first job's read waits on the port");
+
+    repeat (500) @(posedge clk);
+    send_abort(shown);
+    wait_done(shown);
+    check(jobs[shown].status == CL_STATUS_ABORTED, "job with its read offered completes ABORTED");
+    check(holder_waits(QUEUE_SENSE, shown), "its read stays offered");
+    repeat (200) @(posedge clk);
+    send_abort(queued);
+    wait_done(queued);
+    check(jobs[queued].status == CL_STATUS_ABORTED, "queued job completes ABORTED");
+    settle();
+    check_quarantined(2, "both aborted contexts kept while the port is blocked");
+    check(holder_waits(QUEUE_SENSE, shown), "read still offered");
+    report_aborts("port blocked");
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    settle();
+    check(jobs[shown].commands == 1, "aborted job's read sent once the port moved");
+    check_quarantined(1, "offered read outstanding");
+    send_withdrawn(shown, '0);
+    settle();
+    check_quarantined(0, "withdrawn result frees the context");
+    check(jobs[queued].commands == 0, "queued job sent no read");
+    check(jobs[third].commands == 1, "third job sent its read");
+  endtask
+
+  // The watchdog with the port blocked: once the job with its read offered is
+  // aborted, the other one times out within a unit of the watchdog coming on
+  task automatic test_sense_timeout();
+    int unsigned     shown;
+    int unsigned     waiting;
+    longint unsigned when;
+    bit              logged_timeout;
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b0;
+    send_desc(CL_STEP_RETRY, 1'b0, shown);
+    send_desc(CL_STEP_RETRY, 1'b0, waiting);
+    settle();
+    check(holder_waits(QUEUE_SENSE, shown), "first job's read waits on the port");
+    send_abort(shown);
+    wait_done(shown);
+    check(jobs[shown].status == CL_STATUS_ABORTED, "job with its read offered completes ABORTED");
+
+    repeat (2 * UnitCycles) @(posedge clk);
+    logged.delete();
+    set_watchdog(1, when);
+    wait_done(waiting);
+    check(jobs[waiting].status == CL_STATUS_TIMEOUT, "waiting job completes TIMEOUT");
+    check(done_cycle[waiting] - when <= longint'(UnitCycles + CL_JOBS + AbortCycles), $sformatf(
+          "timeout %0d cycles after the watchdog came on", done_cycle[waiting] - when));
+    logged_timeout = 1'b0;
+    foreach (logged[i]) begin
+      if ((logged[i].code == CL_LOG_TIMEOUT) && (logged[i].job == jobs[waiting].context_index)) begin
+        logged_timeout = 1'b1;
+      end
+    end
+    check(logged_timeout, "timeout logged");
+    check(holder_waits(QUEUE_SENSE, shown), "aborted job's read still offered");
+    set_watchdog(0, when);
+    report_aborts("port blocked, watchdog");
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    settle();
+    check(jobs[shown].commands == 1, "aborted job's read sent once the port moved");
+    send_withdrawn(shown, '0);
+    settle();
+    check_quarantined(0, "withdrawn result frees the context");
+  endtask
+
+  // Every context taken by a job waiting on the blocked port, the one whose
+  // read is offered aborted first. Every abort completes behind it, and
+  // descriptors are held back until the port moves.
+  task automatic test_sense_abort_all();
+    int unsigned tags    [$];
+    int unsigned blocked;
+    int unsigned waited;
+    bit          taken;
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b0;
+    for (int unsigned n = 0; n < CL_JOBS; n++) begin
+      int unsigned tag;
+      send_desc(CL_STEP_RETRY, 1'b0, tag);
+      tags.push_back(tag);
+    end
+    settle();
+    check(holder_waits(QUEUE_SENSE, tags[0]), "first job's read waits on the port");
+    foreach (tags[i]) begin
+      send_abort(tags[i]);
+      wait_done(tags[i]);
+      check(jobs[tags[i]].status == CL_STATUS_ABORTED, $sformatf(
+            "job %0d completes ABORTED", tags[i]));
+    end
+    settle();
+    check_quarantined(CL_JOBS, "every aborted context kept");
+    check(active_jobs == 7'd0, $sformatf("%0d active", active_jobs));
+    offer_desc(CL_STEP_RETRY, 1'b0, 100, blocked, taken);
+    check(!taken, "descriptor held back");
+    report_aborts("port blocked, every context aborted");
+
+    @(negedge clk);
+    sense_cmd_ready = 1'b1;
+    take_desc();
+    waited = 0;
+    while ((quarantined > 1) && (waited < Wait)) begin
+      @(posedge clk);
+      waited++;
+    end
+    settle();
+    check_quarantined(1, "the first job's read outstanding once the queue moved");
+    check(jobs[tags[0]].commands == 1, "first job's read sent once the port moved");
+    send_withdrawn(tags[0], '0);
+    settle();
+    check_quarantined(0, "no context quarantined once the port moved");
+    check(sensed.size() == 2, $sformatf("%0d reads sent", sensed.size()));
+  endtask
+
   string test;
 
   initial begin
@@ -1065,6 +1254,9 @@ module cl_tb_sched;
       "reset_offer": test_reset_offer();
       "watchdog_age": test_watchdog_age();
       "desc_hold": test_desc_hold();
+      "sense_abort": test_sense_abort();
+      "sense_timeout": test_sense_timeout();
+      "sense_abort_all": test_sense_abort_all();
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();

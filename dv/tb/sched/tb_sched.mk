@@ -5,7 +5,7 @@ TB_SCHED_DIR := dv/tb/sched
 TB_SCHED_OUT := $(BUILD)/tb_sched
 TB_SCHED_BIN := $(TB_SCHED_OUT)/obj/cl_tb_sched
 TB_SCHED_TESTS ?= soft_wrap xor_wrap sense_wrap decode_wrap valley_wrap cpl_wrap sense_fill \
-  reset_offer watchdog_age desc_hold
+  reset_offer watchdog_age desc_hold sense_abort sense_timeout sense_abort_all
 
 # The scheduler does not depend on the circulant size, so the smaller code
 # package is enough
