@@ -544,6 +544,67 @@ tests.
      - 0
      - 36
      - pass
+   * - cl_ldpc_engine
+     - cl_ldpc_shifter, Z = 256, LANES=128,GROUPS=2
+     - 22,904
+     - 0
+     - 148.6 x 148.6
+     - 174.8 to 225.8
+     - 103.6 to 142.1
+     - hold WC 175.2/202.5, BC 104.5/126.5; setup 225.8/103.6
+     - 1040.8
+     - 58.5
+     - 1176.9
+     - 6.0
+     - 21,270
+     - 0
+     - 32
+     - pass
+   * - cl_sense
+     - cl_sense_ingest, Z = 512
+     - 14,483
+     - 0
+     - 83.9 x 83.9
+     - 143.1 to 172.6
+     - 79.3 to 98.8
+     - hold WC 143.2/171.9, BC 79.6/98.1; setup 172.6/79.3
+     - 18.3
+     - 64.3
+     - 174.4
+     - -3.1
+     - 13,682
+     - 0
+     - 18
+     - negative slack
+   * - cl_axi
+     - cl_axi_rd_buffer, Z = 512
+     - 7,758
+     - 4
+     - 72.7 x 72.7
+     - 150.9 to 179.5
+     - 86.7 to 107.9
+     - hold WC 150.9/177.8, BC 86.7/106.6; setup 179.5/86.7
+     - 54.1
+     - 83.1
+     - 203.2
+     - 12.1
+     - 7,572
+     - 0
+     - 13
+     - pass
+
+cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
+half size and cl_sense_ingest were laid out last, and their RTL is that of
+the release tree. The abort handling of the release tree changed cl_sense,
+cl_sense_plan and cl_sched_core, which no passing layout build covers (the
+cl_sense_jobs16 and whole cl_sched builds were not run on it), and only the
+header comment of cl_sched_abort. cl_sense_ingest misses hold by 3.1 ps at the fast corner on
+``enable_i`` to ``claim_valid_o``, a path from an input straight to an
+output that the sub-module build cuts (inside cl_sense it runs from the
+reset release register to the job table). It passed on an earlier tree with
+an older SDC and was tried once with the current one. The layout of
+cl_post_syndrome was stopped in detailed routing when the machine ran out of
+memory beside other builds, and has no result.
 
 cl_regs passes with the holding registers of its error log. Before them it
 missed setup by 0.4 ps at the slow corner in two attempts with the earlier

@@ -2245,6 +2245,8 @@
     int stopped_count;
     bit shown;
     logic [31:0] value;
+    longint unsigned key;
+    longint unsigned deadline;
     cycle_budget = scaled_budget(400_000);
     reset_dut();
     configure(20);
@@ -2256,8 +2258,8 @@
     log_internal_free = 1'b1;
     reg_write(CL_REG_WATCHDOG, 32'd1);
 
-    // Queued behind a sense port that takes nothing. A request already shown on the port
-    // when the job expires must still be taken, so the port opens once the expiry is due.
+    // Queued behind a sense port that takes nothing. The expiry does not wait for the port,
+    // and a request already shown stays on it and is taken once the port opens.
     u_sense.req_ready_pct = 0;
     new_job(job, MaskRetry, CW_NORMAL, 1'b1);
     expect_stop(job, CL_STATUS_TIMEOUT, ABORT_AT_SENSE, 0);
@@ -2267,12 +2269,25 @@
     shown = sense_req_valid;
     progress(shown ? "watchdog with the job queued: expiry due, its sense request on the port" :
                  "watchdog with the job queued: expiry due, no sense request on the port");
-    if (shown)
-      void'(tb_check(!job.completed, "no completion while the shown sense request waits"));
-    u_sense.req_ready_pct = 60;
-    await_job(job, 8 * WatchdogUnit, "watchdog with the job queued");
-    if (!shown)
+    if (shown) begin
+      await_job(job, 4 * WatchdogUnit, "watchdog with the job queued, port closed");
+      void'(tb_check(sense_req_valid, "shown sense request still on the port after the TIMEOUT"));
+
+      // The shown request counts as issued, so the scoreboard takes it once after the completion
+      key = addr_key(job.address);
+      live_by_addr[key] = job.index;
+      stopped_by_addr.delete(key);
+      u_sense.req_ready_pct = 60;
+      deadline = cycle + 2_000;
+      while (job.senses_seen == 0 && cycle < deadline) @(posedge clk);
+      void'(tb_check_eq(job.senses_seen, 1, "shown request of a job expired while queued, taken"));
+      live_by_addr.delete(key);
+      stopped_by_addr[key] = job.index;
+    end else begin
+      u_sense.req_ready_pct = 60;
+      await_job(job, 8 * WatchdogUnit, "watchdog with the job queued");
       void'(tb_check_eq(job.senses_seen, 0, "sense requests of a job expired while queued"));
+    end
 
     // The sticky TIMEOUT bit drives irq_o through its mask and clears on W1C
     reg_read(CL_REG_IRQ_STATUS, value);
