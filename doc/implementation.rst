@@ -65,14 +65,14 @@ paths of each unit.
      - 138.5
    * - cl_sense
      - 1
-     - 67,671
-     - 9,772
+     - 67,838
+     - 9,795
      - 6 fakeregfile_128x64, 1 fakeregfile_64x64
-     - 270.0
+     - 266.7
    * - cl_sched
      - 1
-     - 66,943
-     - 9,319
+     - 66,926
+     - 9,318
      - 8 fakeregfile_64x64
      - 152.2
    * - cl_xor
@@ -89,10 +89,10 @@ paths of each unit.
      - 214.6
    * - cl_axi
      - 1
-     - 16,243
-     - 2,481
+     - 16,626
+     - 2,534
      - 12 fakeregfile_32x46, 8 fakeregfile_64x64
-     - 463.3
+     - 467.4
    * - cl_vref
      - 1
      - 4,961
@@ -113,13 +113,15 @@ paths of each unit.
      - +141.5, no failing endpoint
 
 The whole-design row and the unit rows of cl_ldpc_lanes, cl_ldpc_engine,
-cl_dmem, cl_post, cl_axi, cl_vref and cl_top come from one ``make synth`` of
+cl_dmem, cl_post, cl_vref and cl_top come from one ``make synth`` of
 an earlier tree, whose units were synthesized in three parallel groups
 (``SYN_UNITS`` with ``SYN_STEPS=synth`` in ``syn/synth.sh``) and then timed by
 its ``chip`` and ``unit`` steps. Yosys took 42 minutes for cl_dmem, the
 longest unit. The RTL of those units is the same in the release tree. The
-rows of cl_regs, cl_sched, cl_sense, cl_soft and cl_xor come from
-``make synth SYNTH_UNITS=<unit>`` on the release tree, after each of them
+rows of cl_sched, cl_sense and cl_axi come from ``make synth
+SYNTH_UNITS="cl_sense cl_sched cl_axi"`` on the release tree, and those of
+cl_regs, cl_soft and cl_xor from ``make synth SYNTH_UNITS=<unit>`` on the
+tree before its abort handling and read error flags, after each of them
 gained registers at its boundary, and the whole design was not timed again
 with them. The worst path of the whole design on the earlier tree lay inside
 cl_soft, from one slot word register to another.
@@ -136,8 +138,8 @@ check of the synthesized netlists of cl_sched, cl_sense, cl_soft and cl_xor
 (Yosys or OpenSTA, asking for any path from an input port to an output port)
 finds none, and for cl_regs the proof ``fv_regs_log`` shows that no log
 ready depends on a log valid. The worst path of each now starts or ends at a
-register, cl_sense's (270.0 ps) from a plan register to
-``hist_req_ready_o``.
+register, cl_sense's (266.7 ps on the release tree) from ``cfg_i`` into the
+request queue.
 
 The whole-design run also reports 20,975 maximum-transition violations. On an
 earlier tree, OpenSTA's ``report_check_types -max_slew -violators`` put 18,949
