@@ -139,6 +139,31 @@ Tests
        20-iteration decodes and inside an engine, twice each, with the
        other 61 contexts quarantined. The job posted right after each
        abort must take the aborted context and complete as the model says
+   * - top ``abort_port``
+     - aborts and expiries with ``sense_req_ready_i`` held low, RETRY-only
+       jobs and a retry limit of 1: the job whose request is shown aborted
+       and then a queued one, the shown job aborted and the other expired,
+       one ``ABORT`` that matches 64 jobs, the last of ten posted jobs
+       aborted, and a job queued behind a shown request aborted (2 active
+       and 0 quarantined after its completion). Each completion must come
+       within 2,000 cycles for every abort ahead of it while the port stays
+       low, the shown request must be taken once the port opens, its
+       context must stay quarantined until that response is staged, and no
+       request may be shown first after its job's completion
+   * - top ``list_error``
+     - a stripe list with SLVERR and then DECERR on beat 5 of 8 records, and
+       SLVERR on member 17 of 20 (two bursts). The code 4 entry must name
+       the member of the failed record, the job must complete with reason
+       STRIPE, and no member from the failed beat on may be sensed
+   * - top ``stall_abort``
+     - random stalls of the sense request port of 3,000 to 12,000 cycles
+       meeting random ``ABORT`` writes and low ``WATCHDOG`` settings over
+       the HARD, RETRY, VALLEY, soft and XOR mix with the testbench's
+       faults, and 64 jobs of one tag aborted at once. Every abort or
+       expiry of a job waiting for a sense must complete while the port is
+       low, within 2,000 cycles for each open job, no request may be shown
+       first after its job's completion, and every episode must drain to
+       no active and no quarantined context
    * - top ``stale_generation``
      - six RETRY jobs wait for a withheld read while copies of each job's
        tag go out with the previous, the next and a far generation, and
@@ -473,7 +498,7 @@ of the bit-exact requirement and ``latency`` measures its target. A column
 takes two 256-bit beats in the loader and in data out only at Z = 512, and
 ``abort``, ``memory`` and ``errors`` stop or fail loads and data out part way
 while ``soft`` loads from the soft slots. ``regs`` reads the size back from
-``BUILD``. The other 25 runs go at Z = 256. Before ``soft_first``,
+``BUILD``. The other 28 runs go at Z = 256. Before ``soft_first``,
 ``stale_generation`` and ``staging_hold`` joined it, the whole list took 651 s
 of CPU time there against 1,614 s at Z = 512 (both builds at ``-O1``, on the
 shared machine). The first two add about 5 s each at Z = 256,
