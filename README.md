@@ -86,12 +86,12 @@ checks are in `doc/implementation.rst`.
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,543 | `make tb-top-ci` (`latency` run) |
 | proofs (listed in `doc/verification.rst`) | every one proven | 16 of 16, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.54% | `make coverage` |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.09% | `make coverage` |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.55% | `make coverage` |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.11% | `make coverage` |
 | cover points of the test plan | all | 7 of 7 | `make coverage` |
 | planted faults | every row killed, at most two waived | 27 killed, 1 proven equivalent, 2 waived with reasons | `make mutants` |
 | whole design at 384 MHz, slow corner, before placement | no negative setup slack on data pins | +141.5 ps, no failing endpoint (1,967,618 cells, 792 macros), on the tree before the boundary registers of cl_regs, cl_sched, cl_sense, cl_soft and cl_xor, whose units alone have no failing endpoint on the release tree | `make synth` |
-| `.ci/run` | about half an hour, 75 CPU minutes | 8 min 12 s and 33 CPU minutes on 8 idle cores with 90% of the compiles ccache hits; 15 min 14 s and 38 CPU minutes on 4 cores beside two layouts | `make ci` |
+| `.ci/run` | about half an hour, 75 CPU minutes | 10 min 4 s and 46 CPU minutes on 8 cores beside a layout and other builds, 47% of the compiles ccache hits (empty cache at start) | `make ci` |
 
 ## Building and testing
 
