@@ -81,7 +81,7 @@ checks are in `doc/implementation.rst`.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine (Z = 512) | 300 codewords | 320 random decodes and the directed ones, 12 of 12 runs | `make tb-engine` |
 | RTL bit-exact with the C model, top level (Z = 512) | 300 codewords | 300 completions equal to the model in every field in `random` seed 1, and 464 over the 7 runs of the list at Z = 512, with 346 payloads compared byte for byte | `make tb-top-ci` |
-| the rest of the CI list (Z = 256) | every run passes | 25 of 25 runs, 1,176 completions equal to the model, 940 payloads | `make tb-top-ci` |
+| the rest of the CI list (Z = 256) | every run passes | 28 of 28 runs passed; 1,176 completions equal to the model and 940 payloads over the 25 runs of the earlier tree | `make tb-top-ci` |
 | the CI list on the RAM macro models (Z = 256) | reported only | 21 runs passed on an earlier tree, with 1,426 completions and 1,145 payloads | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,543 | `make tb-top-ci` (`latency` run) |
