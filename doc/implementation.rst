@@ -384,7 +384,7 @@ tests.
      - 13.8
      - 16,381
      - 0
-     - 21
+     - 26
      - pass
    * - cl_ldpc_engine
      - cl_ldpc_out, Z = 256

@@ -279,9 +279,14 @@ Tests
      - stripes of 2, 3, 31 and 32 codewords (1, 2, 30 and 31 members, so K
        is added for 2 and 30), a rebuild after a failed HARD, a last member
        that does not decode (STRIPE), fails to sense (SENSE), hits a staging
-       write error or a load error (AXI), SLVERR on the stripe list (STRIPE),
-       and three stripes started at once so that one waits for an
-       accumulator. A member's staging error fails the write burst that
+       write error or a load error (AXI), and three stripes started at once
+       so that one waits for an accumulator. Read errors on the stripe list
+       (STRIPE) fail one beat or every beat of a burst, in any burst of the
+       list: a 5-member list, a 31-member list that starts five records
+       below a 4 KB boundary (bursts of 5, 16 and 10 records), and a
+       20-member list whose member 1 also fails to sense, which gives
+       SENSE or STRIPE as either failure reaches the scheduler first. A
+       member's staging error fails the write burst that
        carries a chosen beat of that member's own data, and its load error
        is placed on the staging slot that member was staged into, because
        members are sensed ahead in any order and share their job's slots
@@ -630,6 +635,24 @@ In a stripe the member decode that takes an LLR flip depends on the engine
 it runs on, so that case is checked for status, step XOR and reason MEMORY
 only.
 
+A stripe list read error is placed at launch on one record, and the
+reader's split of the list (at most 16 records a burst, never across a
+4 KB boundary) lets the draw pick any burst. Either that beat alone fails,
+with SLVERR or DECERR, or every beat of its burst does, and then the record
+is the burst's first. The block may take the error before it senses any
+member listed ahead of the record or after it has decoded all of them, so
+the model runs those members as usual and its senses are the most the block
+may issue. No member from the failed record on may be sensed, and the
+others must be among the model's. The testbench also runs the model with
+the error moved to each earlier record. Because members are decoded in list
+order, the completion's fields and reason must be those of one of these
+runs, or of the planned run, and every member that run senses must have
+been sensed. For example, with the error on member 26 of a 31-member list
+and 25 members sensed, the completion may be that of the run with the error
+on member 20 (20 members decoded, reason STRIPE). Only the planned run can
+give the reason of a member failure ahead of the record. The code 4 entry
+must name the member of the failed record when the log is read.
+
 The error log must hold one code 9 entry per double-bit error, one code 10
 entry per TIMEOUT and no code 8 entry, since corrected errors are counted
 and not logged. In ``random_stops`` a double-bit flip that no completed job shows was
@@ -649,7 +672,10 @@ Code 12 entries are not counted in the tests with stops,
 because late results of a stopped job are dropped and logged as they come.
 A sense request of a stopped job that reaches the port after its
 completion fails the test, because its queued senses must have been
-withdrawn.
+withdrawn. The completion write is dated by the rise of ``irq_o`` when
+``IRQ_MASK`` holds CPL alone and the ring was empty. Otherwise no port
+shows it, and the ``CPL_TAIL`` read that first showed the entry is taken
+instead, so a request first shown between the write and that read passes.
 
 In ``regs``, ``errors`` and ``errlog`` the log is also checked entry by
 entry. The testbench keeps the entries it expects in streams whose order

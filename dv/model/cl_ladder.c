@@ -542,19 +542,31 @@ static int faults_xor_memory(const job_t *job)
 }
 
 /* Member reads of the stripe, decoded and descrambled into decoded[];
-   returns 0 when a member fails the step */
+   returns 0 when a member fails the step.
+
+   A list read error is given as list_error = 1 + the member whose record the
+   failed beat carried. The block may take the error before it senses any of
+   the members listed ahead of that record, or after it has sensed, decoded
+   and accumulated all of them. We run those members as usual, so the senses
+   and decodes of the result are the most the block may issue, and any prefix
+   of them is allowed. The reason is that of the first member failure among
+   them, which the block gives only when that failure reaches it before the
+   list error, and STRIPE otherwise. */
 static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*decoded)[CL_CW_BYTES])
 {
   static const int8_t zero_offsets[CL_LEVELS] = {0};
   const cl_ladder_faults_t *faults = job->faults;
   cl_ladder_result_t *res = job->result;
   uint8_t raw[CL_CW_BYTES], keystream[CL_CW_BYTES];
+  unsigned listed = job->desc->stripe_members;
 
-  if (faults->list_error || !members) {
+  if (!members) {
     job->reason = CL_REASON_STRIPE;
     return 0;
   }
-  for (unsigned m = 0; m < job->desc->stripe_members; m++) {
+  if (faults->list_error && (unsigned)(faults->list_error - 1) < listed)
+    listed = (unsigned)(faults->list_error - 1);
+  for (unsigned m = 0; m < listed; m++) {
     const cl_page_addr_t *addr = &members[m];
     uint32_t bit = 1u << m;
     cl_post_check_t check;
@@ -592,6 +604,10 @@ static int read_members(job_t *job, const cl_page_addr_t *members, uint8_t (*dec
       memory_event(job);
       return 0;
     }
+  }
+  if (faults->list_error) {
+    job->reason = CL_REASON_STRIPE;
+    return 0;
   }
   return 1;
 }

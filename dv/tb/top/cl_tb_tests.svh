@@ -1719,6 +1719,7 @@
     /* verilator no_inline_task */
     int counts[4];
     tb_job job;
+    longint unsigned list_addr;
     cycle_budget = scaled_budget(245_000);
     reset_dut();
     configure(8);
@@ -1756,11 +1757,37 @@
     launch(job);
     require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_AXI, "xor member load error");
 
-    // SLVERR on the stripe list
+    // Read errors on the stripe list, placed by launch in any burst. The members listed
+    // ahead of the failed record may be sensed and decoded first.
     xor_job(job, MaskXor, 1'b0, 5);
     job.list_error = 1'b1;
     launch(job);
     require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE, "xor list read error");
+
+    // A list of 31 records from five records below a 4 KB boundary, read in bursts of 5, 16
+    // and 10 records
+    xor_job(job, MaskXor, 1'b0, 31);
+    list_addr = (next_buffer_addr + 4095) / 4096 * 4096 + 4096 - 5 * 32;
+    /* verilator unroll_disable */
+    for (int m = 0; m < 31; m++)
+      u_mem.write_beat(list_addr + 32 * m, u_mem.read_beat(longint'(job.list_addr) + 32 * m));
+    next_buffer_addr = list_addr + 31 * 32;
+    job.list_addr = 32'(list_addr);
+    job.words[5] = job.list_addr;
+    job.list_error = 1'b1;
+    launch(job);
+    require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE,
+                   "xor list read error in a list of three bursts");
+
+    // A member sense failure ahead of a failed record gives SENSE when it reaches the
+    // scheduler first, and members after it may already be sensed
+    xor_job(job, MaskXor, 1'b0, 20);
+    job.member_sense_fail[1] = 1'b1;
+    job.list_error = 1'b1;
+    job.members_ahead = 1'b1;
+    launch(job);
+    require(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR,
+            "xor list read error behind a member sense failure");
     wait_done("xor failures");
 
     // Two stripes at once and a third waiting for an accumulator
@@ -2238,6 +2265,33 @@
              reused);
   endtask
 
+  // The port opens and the shown request is taken. A job whose completion came first is let
+  // back into the scoreboard for that one request, which counts as issued. The staging
+  // counts of its context are kept for check_shown_hold.
+  task automatic take_shown(tb_job job, string what);
+    /* verilator no_inline_task */
+    longint unsigned key;
+    longint unsigned deadline;
+    bit readmit;
+    port_hold_beats = port_staged_beats[job.ctx_index];
+    port_hold_ends = port_sense_ends[job.ctx_index];
+    key = addr_key(job.address);
+    readmit = job.completed && job.senses_seen == 0;
+    if (readmit) begin
+      live_by_addr[key] = job.index;
+      stopped_by_addr.delete(key);
+    end
+    open_port();
+    deadline = cycle + AbortBound;
+    while (job.senses_seen == 0 && cycle < deadline) @(posedge clk);
+    void'(tb_check_eq(job.senses_seen, 1, {what, ": requests of ", job.describe(),
+                                           " taken once the port opened"}));
+    if (readmit) begin
+      live_by_addr.delete(key);
+      stopped_by_addr[key] = job.index;
+    end
+  endtask
+
   task automatic test_watchdog();
     /* verilator no_inline_task */
     tb_job job;
@@ -2245,8 +2299,6 @@
     int stopped_count;
     bit shown;
     logic [31:0] value;
-    longint unsigned key;
-    longint unsigned deadline;
     cycle_budget = scaled_budget(400_000);
     reset_dut();
     configure(20);
@@ -2270,21 +2322,13 @@
     progress(shown ? "watchdog with the job queued: expiry due, its sense request on the port" :
                  "watchdog with the job queued: expiry due, no sense request on the port");
     if (shown) begin
+      job.ctx_index  = int'(sense_req.tag.job);
+      job.generation = int'(sense_req.tag.gen);
       await_job(job, 4 * WatchdogUnit, "watchdog with the job queued, port closed");
       void'(tb_check(sense_req_valid, "shown sense request still on the port after the TIMEOUT"));
-
-      // The shown request counts as issued, so the scoreboard takes it once after the completion
-      key = addr_key(job.address);
-      live_by_addr[key] = job.index;
-      stopped_by_addr.delete(key);
-      u_sense.req_ready_pct = 60;
-      deadline = cycle + 2_000;
-      while (job.senses_seen == 0 && cycle < deadline) @(posedge clk);
-      void'(tb_check_eq(job.senses_seen, 1, "shown request of a job expired while queued, taken"));
-      live_by_addr.delete(key);
-      stopped_by_addr[key] = job.index;
+      take_shown(job, "watchdog with the job queued");
     end else begin
-      u_sense.req_ready_pct = 60;
+      open_port();
       await_job(job, 8 * WatchdogUnit, "watchdog with the job queued");
       void'(tb_check_eq(job.senses_seen, 0, "sense requests of a job expired while queued"));
     end

@@ -192,6 +192,7 @@
     written_before = status_written;
     read_written(from, upto);
     for (int n = written_before; n < status_written; n++) port_written_at[n] = upto;
+    note_tail(status_written);
   endtask
 
   // Completion entries up to CPL_TAIL, read with the ring reader stopped. A job whose
@@ -285,32 +286,6 @@
                    "%s: %s, aborted with its request not shown, had it shown on the port", what,
                    job.describe())));
   endfunction
-
-  // The port opens and the shown request is taken. A job whose completion came first is let
-  // back into the scoreboard for that one request, which counts as issued.
-  task automatic take_shown(tb_job job, string what);
-    /* verilator no_inline_task */
-    longint unsigned key;
-    longint unsigned deadline;
-    bit readmit;
-    port_hold_beats = port_staged_beats[job.ctx_index];
-    port_hold_ends = port_sense_ends[job.ctx_index];
-    key = addr_key(job.address);
-    readmit = job.completed && job.senses_seen == 0;
-    if (readmit) begin
-      live_by_addr[key] = job.index;
-      stopped_by_addr.delete(key);
-    end
-    open_port();
-    deadline = cycle + AbortBound;
-    while (job.senses_seen == 0 && cycle < deadline) @(posedge clk);
-    void'(tb_check_eq(job.senses_seen, 1, {what, ": requests of ", job.describe(),
-                                           " taken once the port opened"}));
-    if (readmit) begin
-      live_by_addr.delete(key);
-      stopped_by_addr[key] = job.index;
-    end
-  endtask
 
   // After the job's completion its context stays quarantined until the response to its
   // shown request has been staged. With exclusive set no other context may be held by then,
@@ -680,8 +655,8 @@
     job.words[5] = job.list_addr;
   endtask
 
-  // The list beat of member failed answers resp, the others OKAY. The entry must name that
-  // member and no member after it may be sensed; the members before it may be.
+  // The list beat of member failed answers resp, the others OKAY. The scoreboard checks the
+  // completion against the model's runs with the error on that record or an earlier one.
   task automatic list_error_case(int count, int failed, logic [1:0] resp, string what);
     /* verilator no_inline_task */
     tb_job job;
@@ -690,35 +665,21 @@
     xor_job(job, MaskXor, 1'b0, count);
     place_list(job);
     job.list_error = 1'b1;
-    job.members_ahead = 1'b1;
     beat_addr = longint'(job.list_addr) + 32 * longint'(failed);
-
-    // Posted with fetching off, so the beat rule replaces launch's whole-burst one before
-    // the block reads the list
-    reg_write(CL_REG_CTRL, 32'h0);
+    list_pinned_member = failed;
+    list_pinned_decerr = resp == RESP_DECERR;
     launch(job);
     require_reason(job, CL_STATUS_UNCORRECTABLE, CL_STEP_XOR, CL_REASON_STRIPE, what);
-    // Members before the failed beat may be sensed and decoded before the error reaches the
-    // scheduler, so the decode fields of the completion are not fixed. Status, step, reason,
-    // restarts and miscorrections are compared, and at most those members and the failed one
-    // may be sensed.
-    job.aborted_check = 1'b1;
-    job.result[RES_SENSES] = failed + 1;
-    u_mem.drop_rules(longint'(job.list_addr), longint'(job.list_addr) + 32 * longint'(count));
-    u_mem.add_read_beat_rule(int'(CL_RD_CLIENT_XOR), beat_addr, resp);
-    reg_write(CL_REG_CTRL, 32'h1);
     await_job(job, 40_000, what);
     while (!u_sense.stream_idle() || u_sense.outstanding() != 0) repeat (64) @(posedge clk);
     repeat (500) @(posedge clk);
     void'(tb_check(!u_mem.read_beat_rule_armed(beat_addr), $sformatf(
                    "%s: no list read carried the beat of member %0d", what, failed)));
     /* verilator unroll_disable */
-    for (int m = failed + 1; m < count; m++)
+    for (int m = failed; m < count; m++)
       void'(tb_check(!job.member_seen[m],
-                     $sformatf("%s: member %0d, after the failed beat, was sensed", what, m)));
-    // Members sensed ahead of the failure may have been decoded
-    expect_decodes_slack += job.senses_seen;
-    progress($sformatf("%s: %0d members sensed ahead of the failure", what, job.senses_seen));
+                     $sformatf("%s: member %0d, from the failed beat on, was sensed", what, m)));
+    progress($sformatf("%s: %0d members sensed ahead of the failure", what, $countones(job.member_seen)));
 
     pop_log();
     found = 0;

@@ -248,6 +248,7 @@
 
       reg_read(CL_REG_CPL_TAIL, value);
       seen_at = cycle;
+      note_tail(int'(value[6:0]));
       while (stall_tail_seen != int'(value[6:0])) begin
         stall_seen_at[stall_observed] = seen_at;
         stall_observed++;

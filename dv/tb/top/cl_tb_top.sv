@@ -264,6 +264,32 @@ module cl_tb_top;
   int late_requests = 0;
   int member_index[longint unsigned];
   int list_owner[longint unsigned];
+
+  // Stripe list read errors placed at launch, by job index: the member whose record the
+  // first failed beat carries, its burst, whether every beat of the burst fails or that one
+  // with SLVERR or DECERR, the index of a burst rule, and the model's runs with the error
+  // moved to each earlier record (RES_FIELDS words a run, the planned run last). Those are
+  // the completions the block may give when it takes the error before all the members
+  // listed ahead of it have been decoded.
+  int list_member[int];
+  int list_burst[int];
+  bit list_whole[int];
+  bit list_decerr[int];
+  int list_rule[int];
+  int list_prefix[int][$];
+  // A test may fix the record and response of the next list error launched (one beat)
+  int list_pinned_member = -1;
+  bit list_pinned_decerr;
+
+  // Code 4 entries that failed list reads of completed jobs must have logged
+  typedef struct {
+    int    ctx;
+    int    gen;
+    int    member;
+    string who;
+  } list_log_t;
+  list_log_t list_logs[$];
+
   int out_owner[longint unsigned];
   int hard_owner[longint unsigned];
   int slot_owner[int];
@@ -491,15 +517,86 @@ module cl_tb_top;
     return 32'(addr);
   endfunction
 
+  // Completion writes as the ports date them, by ring position (CPL_TAIL value). With
+  // IRQ_MASK at CPL alone, irq_o rises one cycle after a write into an empty ring, and that
+  // entry sits at cpl_head. A write into a ring that holds entries shows at no port, so it
+  // is dated by the CPL_TAIL read that first showed it, which is only an upper bound.
+  longint unsigned cpl_written_by[int];
+  logic            irq_q;
+  logic      [5:0] irq_mask_seen;
+  longint unsigned irq_mask_changed;
+  logic     [15:0] axil_write_addr[$];
+  logic     [31:0] axil_write_data[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_mask_seen = '0;
+      irq_mask_changed = cycle;
+      axil_write_addr.delete();
+      axil_write_data.delete();
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) axil_write_addr.push_back(s_axil_awaddr);
+      if (s_axil_wvalid && s_axil_wready)
+        axil_write_data.push_back((s_axil_wstrb == 4'hF) ? s_axil_wdata : 'x);
+      if (s_axil_bvalid && s_axil_bready && axil_write_addr.size() != 0 &&
+          axil_write_data.size() != 0) begin
+        logic [15:0] addr;
+        logic [31:0] data;
+        addr = axil_write_addr.pop_front();
+        data = axil_write_data.pop_front();
+        if (addr == CL_REG_IRQ_MASK && s_axil_bresp == RESP_OKAY) begin
+          irq_mask_seen = data[5:0];
+          irq_mask_changed = cycle;
+        end
+      end
+    end
+  end
+
+  // No IRQ_MASK write open or answered in the last few cycles
+  function automatic bit irq_mask_quiet();
+    foreach (axil_write_addr[i]) if (axil_write_addr[i] == CL_REG_IRQ_MASK) return 1'b0;
+    return cycle > irq_mask_changed + 4;
+  endfunction
+
+  function automatic void note_written(int position, longint unsigned when);
+    if (!cpl_written_by.exists(position & 127) || cpl_written_by[position & 127] > when)
+      cpl_written_by[position & 127] = when;
+  endfunction
+
+  // A CPL_TAIL read that returned by now: every entry from cpl_head up to it was written.
+  // Dates of positions outside that range are left from entries read elsewhere.
+  function automatic void note_tail(int tail);
+    foreach (cpl_written_by[p])
+      if (((p - cpl_head) & 127) >= ((tail - cpl_head) & 127)) cpl_written_by.delete(p);
+    for (int p = cpl_head; p != (tail & 127); p = (p + 1) & 127) note_written(p, cycle);
+  endfunction
+
   // Cycle at which the request on the port was first shown. A request shown before its job's
-  // completion counts as issued and may be taken after it.
+  // completion was written counts as issued and may be taken after it. The irq_o rise is
+  // sampled in the same process, so both cycles are counted alike.
   longint unsigned request_shown_cycle;
   logic            request_held_q;
 
   always @(posedge clk) begin
     if (sense_req_valid && !request_held_q) request_shown_cycle <= cycle;
     request_held_q <= sense_req_valid && !sense_req_ready;
+    if (!rst_n) irq_q <= 1'b0;
+    else irq_q <= irq;
+    if (rst_n && irq && !irq_q && irq_mask_quiet() && irq_mask_seen == 6'(1 << CL_IRQ_CPL_BIT)) begin
+      cpl_written_by.delete();
+      note_written(cpl_head, cycle);
+    end
   end
+
+  // The write cycle of the entry at cpl_head, which is being read now, and no later than now
+  function automatic longint unsigned take_written();
+    longint unsigned when;
+    when = cycle;
+    if (cpl_written_by.exists(cpl_head) && cpl_written_by[cpl_head] < when)
+      when = cpl_written_by[cpl_head];
+    cpl_written_by.delete(cpl_head);
+    return when;
+  endfunction
 
   function automatic bit shown_before_completion(sense_request_t request);
     longint unsigned key;
@@ -652,6 +749,15 @@ module cl_tb_top;
         $sformatf(
             "%s member %0d sensed, the model does not read it", job.describe(), member)
     ));
+    if (list_error_checked(job))
+      void'(tb_check(
+          member < list_member[job.index],
+          $sformatf(
+              "%s member %0d sensed, from the failed list beat on (member %0d)",
+              job.describe(),
+              member,
+              list_member[job.index])
+      ));
   endtask
 
   // A response starts streaming: arm staging and load faults for its walk position
@@ -1395,6 +1501,9 @@ module cl_tb_top;
     if (job.hard_load_error)
       expect_log_entry(LOG_BAG, CL_LOG_AXI_READ, '0, ~17'(2 ** CL_BANK_BITS - 1), job, '0, '0,
                        {"HARD input read error of ", job.describe()});
+    if (list_member.exists(job.index))
+      expect_log_entry(LOG_BAG, CL_LOG_AXI_READ, 17'(list_member[job.index]), 17'h1F, job, '0,
+                       '0, {"stripe list read error of ", job.describe()});
     if (job.out_write_error)
       expect_log_entry(LOG_BAG, CL_LOG_AXI_WRITE, '0, ~17'(2 ** CL_BANK_BITS - 1), job, '0, '0,
                        {"data-out write error of ", job.describe()});
@@ -1607,6 +1716,15 @@ module cl_tb_top;
     member_owner.delete();
     member_index.delete();
     list_owner.delete();
+    list_member.delete();
+    list_burst.delete();
+    list_whole.delete();
+    list_decerr.delete();
+    list_rule.delete();
+    list_prefix.delete();
+    list_logs.delete();
+    list_pinned_member = -1;
+    cpl_written_by.delete();
     out_owner.delete();
     hard_owner.delete();
     slot_owner.delete();
@@ -1800,8 +1918,9 @@ module cl_tb_top;
     u_mem.fill(longint'(job.out_addr), PAYLOAD_BYTES, OutFill);
   endtask
 
-  // Expected outcome from the ladder model, with the configuration as it is now
-  task automatic expect_job(tb_job job);
+  // Expected outcome from the ladder model, with the configuration as it is now. A list
+  // error goes to the model on its planned record, or on record list_record when given.
+  task automatic expect_job(tb_job job, int list_record = -1);
     /* verilator no_inline_task */
     int page_type;
     int history_index_value;
@@ -1812,7 +1931,9 @@ module cl_tb_top;
     for (int w = 0; w < 8; w++) job.desc_words[w] = job.words[w];
     foreach (extra[i]) extra[i] = 0;
     extra[X_RESTART_LIMIT] = cfg_restart_limit;
-    extra[X_LIST_ERROR] = int'(job.list_error);
+    if (job.list_error)
+      extra[X_LIST_ERROR] = 1 + ((list_record >= 0) ? list_record :
+                                 list_member.exists(job.index) ? list_member[job.index] : 0);
     extra[X_MEMBER_SENSE_FAIL] = int'(job.member_sense_fail);
     extra[X_MEMBER_STAGE_ERROR] = int'(job.member_stage_error);
     extra[X_MEMBER_LOAD_ERROR] = int'(job.member_load_error);
@@ -1889,11 +2010,105 @@ module cl_tb_top;
     reg_write(CL_REG_DESC_TAIL, 32'(desc_tail));
   endtask
 
+  // First member of each burst of a stripe list, split as the reader splits it: at most 16
+  // records, never across a 4 KB boundary
+  function automatic void list_bursts(tb_job job, output int starts[$]);
+    longint unsigned addr;
+    int member;
+    int count;
+    starts.delete();
+    addr = longint'(job.list_addr);
+    member = 0;
+    count = job.members.size();
+    while (member < count) begin
+      int length;
+      starts.push_back(member);
+      length = int'((4096 - addr % 4096) / 32);
+      if (length > 16) length = 16;
+      if (length > count - member) length = count - member;
+      member += length;
+      addr += 32 * longint'(length);
+    end
+  endfunction
+
+  // Where the list read fails. The one draw a list error has always taken decides between a
+  // whole failed burst and a single failed beat, half each, and the rest of it picks the
+  // burst, the beat and its response, so a longer list fails in any of its bursts.
+  function automatic void plan_list_error(tb_job job);
+    longint unsigned draw;
+    int starts[$];
+    int burst;
+    int length;
+    draw = rng.next64();
+    list_bursts(job, starts);
+    if (list_pinned_member >= 0) begin
+      list_whole[job.index] = 1'b0;
+      list_member[job.index] = list_pinned_member;
+      list_decerr[job.index] = list_pinned_decerr;
+      list_rule[job.index] = -1;
+      list_burst[job.index] = 0;
+      foreach (starts[b]) if (starts[b] <= list_pinned_member) list_burst[job.index] = b;
+      list_pinned_member = -1;
+      return;
+    end
+    list_whole[job.index] = (draw % 100) >= 50;
+    draw /= 100;
+    burst = int'(draw % longint'(starts.size()));
+    draw /= longint'(starts.size());
+    length = ((burst + 1 < starts.size()) ? starts[burst+1] : job.members.size()) - starts[burst];
+    list_burst[job.index] = burst;
+    list_member[job.index] = starts[burst] +
+        (list_whole[job.index] ? 0 : int'(draw % longint'(length)));
+    draw /= longint'(length);
+    list_decerr[job.index] = draw[0];
+    list_rule[job.index] = -1;
+  endfunction
+
+  // The model's runs with the error on each record ahead of the planned one whose member
+  // the planned run senses. The job keeps the planned run.
+  task automatic list_error_prefixes(tb_job job);
+    /* verilator no_inline_task */
+    int saved[RES_FIELDS];
+    byte saved_offsets[SENSES_MAX * CL_LEVELS];
+    byte unsigned saved_roles[SENSES_MAX];
+    byte unsigned saved_payload[PAYLOAD_BYTES];
+    int runs;
+    saved = job.result;
+    saved_offsets = job.sense_offsets;
+    saved_roles = job.sense_roles;
+    saved_payload = job.payload;
+    runs = 0;
+    for (int n = 0; n < saved[RES_SENSES]; n++)
+      if (int'(saved_roles[n]) >= int'(CL_ROLE_XOR_BASE)) runs++;
+    list_prefix[job.index].delete();
+    /* verilator unroll_disable */
+    for (int k = 0; k < runs; k++) begin
+      expect_job(job, k);
+      foreach (job.result[i]) list_prefix[job.index].push_back(job.result[i]);
+    end
+    foreach (saved[i]) list_prefix[job.index].push_back(saved[i]);
+    job.result = saved;
+    job.sense_offsets = saved_offsets;
+    job.sense_roles = saved_roles;
+    job.payload = saved_payload;
+  endtask
+
+  // A list error that launch placed and the scoreboard checks: not taken over by a test
+  // that stops the job or places the error itself
+  function automatic bit list_error_checked(tb_job job);
+    return job.list_error && !job.aborted_check && !job.race && list_member.exists(job.index);
+  endfunction
+
+  function automatic longint unsigned list_beat_addr(tb_job job);
+    return longint'(job.list_addr) + 32 * longint'(list_member[job.index]);
+  endfunction
+
   // Register the job with the models and the scoreboard, then submit it
   task automatic launch_now(tb_job job);
     /* verilator no_inline_task */
     longint unsigned key;
     int slot;
+    if (job.list_error && job.members.size() != 0) plan_list_error(job);
     if (job.race) begin
       int stopped[RES_FIELDS];
       expect_job(job);
@@ -1904,6 +2119,7 @@ module cl_tb_top;
       job.result = stopped;
     end else begin
       expect_job(job);
+      if (list_member.exists(job.index)) list_error_prefixes(job);
     end
     key = addr_key(job.address);
     if (live_by_addr.exists(key))
@@ -1935,9 +2151,20 @@ module cl_tb_top;
     if (job.members.size() != 0) begin
       for (int b = 0; b < job.members.size(); b++)
       list_owner[longint'(job.list_addr)/32+b] = job.index;
-      if (job.list_error)
-        u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_XOR), longint'(job.list_addr),
-                       longint'(job.list_addr) + 32 * job.members.size(), 0, 1, rng.chance(50));
+      if (job.list_error) begin
+        if (list_whole[job.index]) begin
+          list_rule[job.index] = u_mem.rules.size();
+          u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_XOR), longint'(job.list_addr),
+                         longint'(job.list_addr) + 32 * job.members.size(),
+                         list_burst[job.index], 1, 1'b0);
+        end else begin
+          u_mem.add_read_beat_rule(int'(CL_RD_CLIENT_XOR), list_beat_addr(job),
+                                   list_decerr[job.index] ? RESP_DECERR : RESP_SLVERR);
+        end
+        tb_note($sformatf("%s: list read fails on the record of member %0d (%s of burst %0d)",
+                          job.describe(), list_member[job.index],
+                          list_whole[job.index] ? "every beat" : "one beat", list_burst[job.index]));
+      end
     end
     if (job.hard_load_error)
       u_mem.add_rule(1'b0, int'(CL_RD_CLIENT_LOAD), longint'(job.hard_addr),
@@ -2062,6 +2289,100 @@ module cl_tb_top;
     else void'(tb_check_eq(job.senses_seen, job.result[RES_SENSES], {who, " sense requests"}));
   endtask
 
+  // Fields of a completion against run k of a list error plan
+  function automatic bit list_run_matches(cl_cpl_t cpl, int prefix[$], int k);
+    int base;
+    base = k * RES_FIELDS;
+    return int'(cpl.iterations) == prefix[base+RES_ITERATIONS] &&
+        int'(cpl.iterations_total) == prefix[base+RES_ITERATIONS_TOTAL] &&
+        int'(cpl.corrected_bits) == prefix[base+RES_CORRECTED] &&
+        int'(cpl.retry_reads) == prefix[base+RES_RETRY_READS] &&
+        int'(cpl.ones_disparity) == prefix[base+RES_DISPARITY] &&
+        int'($signed(cpl.offset0)) == prefix[base+RES_OFFSET0] &&
+        int'($signed(cpl.offset1)) == prefix[base+RES_OFFSET0+1] &&
+        int'($signed(cpl.offset2)) == prefix[base+RES_OFFSET0+2] &&
+        int'($signed(cpl.offset3)) == prefix[base+RES_OFFSET0+3] &&
+        int'($signed(cpl.offset4)) == prefix[base+RES_OFFSET0+4] &&
+        int'($signed(cpl.offset5)) == prefix[base+RES_OFFSET0+5] &&
+        int'($signed(cpl.offset6)) == prefix[base+RES_OFFSET0+6] &&
+        int'(cpl.retry_entry) == prefix[base+RES_RETRY_ENTRY];
+  endfunction
+
+  // A job whose stripe list read failed. Its senses other than the members' are the model's.
+  // The block decodes members in list order until it takes the error, so the completion
+  // must be that of one model run, in its fields and its reason, whose members were all
+  // sensed: a run with the error moved to an earlier record (STRIPE), or the planned run,
+  // which gives the reason of a member failure ahead of the record when that came first.
+  task automatic check_list_completion(cl_cpl_t cpl, tb_job job, string who, output int matched);
+    /* verilator no_inline_task */
+    int runs;
+    int others;
+    int members_seen;
+    int limit;
+    runs = list_prefix[job.index].size() / RES_FIELDS - 1;
+    others = job.result[RES_SENSES] - runs;
+    members_seen = $countones(job.member_seen);
+    limit = job.members_ahead ? list_member[job.index] : runs;
+    void'(tb_check(
+        job.senses_seen - members_seen == others,
+        $sformatf(
+            "%s: %0d sense requests besides its members, the model issues %0d",
+            who,
+            job.senses_seen - members_seen,
+            others)
+    ));
+    void'(tb_check(
+        members_seen <= limit,
+        $sformatf(
+            "%s: %0d members sensed, at most %0d of the %0d listed ahead of the failed record may be",
+            who,
+            members_seen,
+            limit,
+            list_member[job.index])
+    ));
+
+    // Run k senses members 0 to k - 1
+    matched = -1;
+    for (int k = 0; k <= runs && matched < 0; k++) begin
+      bit [31:0] needed;
+      needed = (32'd1 << k) - 1;
+      if ((job.member_seen & needed) == needed && list_run_matches(cpl, list_prefix[job.index], k)
+          && int'(cpl.reason) == list_prefix[job.index][k*RES_FIELDS+RES_REASON])
+        matched = k;
+    end
+    void'(tb_check(
+        matched >= 0,
+        $sformatf(
+            "%s: reason %0d, iterations %0d, total %0d, corrected bits %0d, ones disparity %0d with members %b sensed match no model run with 0 to %0d members (with %0d: reason %0d, %0d, %0d, %0d, %0d)",
+            who,
+            cpl.reason,
+            cpl.iterations,
+            cpl.iterations_total,
+            cpl.corrected_bits,
+            cpl.ones_disparity,
+            job.member_seen,
+            runs,
+            runs,
+            job.result[RES_REASON],
+            job.result[RES_ITERATIONS],
+            job.result[RES_ITERATIONS_TOTAL],
+            job.result[RES_CORRECTED],
+            job.result[RES_DISPARITY])
+    ));
+    progress($sformatf(
+             "%s: list read failed on the record of member %0d (%s of burst %0d), %0d members sensed, fields of %0d decoded, reason %0d",
+             who, list_member[job.index], list_whole[job.index] ? "every beat" : "one beat",
+             list_burst[job.index], members_seen, matched, cpl.reason));
+  endtask
+
+  // Whether the planned list error was answered on the bus, which logs its code 4 entry
+  function automatic bit list_error_fired(tb_job job);
+    if (list_whole[job.index])
+      return list_rule[job.index] < u_mem.rules.size() &&
+          u_mem.rules[list_rule[job.index]].count == 0;
+    return !u_mem.read_beat_rule_armed(list_beat_addr(job));
+  endfunction
+
   // A double-bit flip whose job is not known: it may be counted twice and logged twice, and
   // its stopped decode may be counted
   function automatic void double_slack(int memory);
@@ -2167,7 +2488,9 @@ module cl_tb_top;
     tb_job   job;
     string   who;
     int      failed_before;
+    int      list_run;
     failed_before = checks_failed;
+    list_run = -1;
     cpl = {words[7], words[6], words[5], words[4], words[3], words[2], words[1], words[0]};
     if (!live_by_tag.exists(int'(cpl.desc_tag))) begin
       tb_fail($sformatf(
@@ -2222,7 +2545,7 @@ module cl_tb_top;
     end
     job.completed = 1'b1;
     job.completed_ctx = int'(cpl.job);
-    job.done_cycle = cycle;
+    job.done_cycle = take_written();
 
     tb_note($sformatf("completion of %s: %s, context %0d", who, status_name(int'(cpl.status)), cpl.job));
     void'(tb_check_eq(cpl.status, job.result[RES_STATUS], {who, " status"}));
@@ -2245,7 +2568,8 @@ module cl_tb_top;
       ));
     end else begin
       void'(tb_check_eq(cpl.last_step, job.result[RES_LAST_STEP], {who, " last step"}));
-      void'(tb_check_eq(cpl.reason, job.result[RES_REASON], {who, " reason"}));
+      if (!list_error_checked(job))
+        void'(tb_check_eq(cpl.reason, job.result[RES_REASON], {who, " reason"}));
       void'(tb_check_eq(
           cpl.miscorrections, job.result[RES_MISCORRECTIONS], {who, " miscorrections"}
       ));
@@ -2263,6 +2587,8 @@ module cl_tb_top;
       // Data out stops before its next burst, so any number of whole bursts may have been
       // written, up to the whole payload; each was checked as it was written
       if (job.stop_fields) check_fields(cpl, job, who);
+    end else if (list_error_checked(job)) begin
+      check_list_completion(cpl, job, who, list_run);
     end else begin
       check_fields(cpl, job, who);
     end
@@ -2323,7 +2649,10 @@ module cl_tb_top;
 
     if (checks_failed == failed_before && !job.aborted_check) begin
       exact_jobs++;
-      for (int t = 0; t < int'(CL_STEPS); t++) exact_decodes[t] += job.result[RES_STEP_DECODES0+t];
+      for (int t = 0; t < int'(CL_STEPS); t++)
+        exact_decodes[t] += (list_run >= 0) ?
+            list_prefix[job.index][list_run*RES_FIELDS+RES_STEP_DECODES0+t] :
+            job.result[RES_STEP_DECODES0+t];
       if (job.result[RES_STATUS] == int'(CL_STATUS_DELIVERED))
         exact_payloads[job.result[RES_LAST_STEP]%CL_STEPS]++;
     end
@@ -2340,10 +2669,24 @@ module cl_tb_top;
       u_mem.drop_rules(longint'(cfg_staging_base) + longint'(cpl.job) * JOB_STAGING_BYTES,
                        longint'(cfg_staging_base) + longint'(cpl.job + 1) * JOB_STAGING_BYTES);
     end else begin
-      expect_decodes += job.result[RES_DECODES];
+      // Of a failed list read, the members decoded ahead of it are not known
+      if (list_error_checked(job)) begin
+        expect_decodes += job.result[RES_DECODES] - job.result[RES_STEP_DECODES0+STEP_XOR];
+        expect_decodes_slack += job.result[RES_STEP_DECODES0+STEP_XOR];
+      end else begin
+        expect_decodes += job.result[RES_DECODES];
+      end
       expect_decodes_slack += job.result[RES_DECODES_STOPPED];
       expect_miscorrections += job.result[RES_MISCORRECTIONS];
       expect_log[CL_LOG_MISCORRECTION] += job.result[RES_MISCORRECTIONS];
+    end
+    if (list_error_checked(job) && list_error_fired(job)) begin
+      list_log_t entry;
+      entry.ctx = int'(cpl.job);
+      entry.gen = job.generation;
+      entry.member = list_member[job.index];
+      entry.who = who;
+      list_logs.push_back(entry);
     end
     expect_log[CL_LOG_MEM_UNCORRECTED] += job.result[RES_MEM_UNCORRECTED];
     if (job.mem_choices != 0) begin
@@ -2426,6 +2769,7 @@ module cl_tb_top;
       reg_read(CL_REG_CPL_TAIL, tail_word);
       if (epoch != reset_epoch || !reader_run) break;
       tail = int'(tail_word[6:0]);
+      note_tail(tail);
       fill = (tail - cpl_head) & 127;
       if (fill > max_cpl_fill) max_cpl_fill = fill;
       if (fill > RING_ENTRIES)
@@ -2525,6 +2869,26 @@ module cl_tb_top;
     report_live();
     finish_run();
   endtask
+
+  // A code 4 entry read from the log, taken by the failed list read it names. A job known by
+  // its context and generation must name its own member; one that sensed nothing is known by
+  // its context only, where a decode input error of another job can sit too.
+  function automatic void claim_list_log(cl_log_t entry);
+    foreach (list_logs[i]) begin
+      if (int'(entry.job) != list_logs[i].ctx) continue;
+      if (list_logs[i].gen >= 0) begin
+        if (int'(entry.gen) != list_logs[i].gen) continue;
+        void'(tb_check_eq(entry.info[4:0], list_logs[i].member,
+                          {list_logs[i].who, ": member of its code 4 entry"}));
+        list_logs.delete(i);
+        return;
+      end
+      if (int'(entry.info[4:0]) == list_logs[i].member) begin
+        list_logs.delete(i);
+        return;
+      end
+    end
+  endfunction
 
   // Counters, error log and interrupt once the block is quiet
   task automatic check_counters(bit check_log);
@@ -2644,6 +3008,7 @@ module cl_tb_top;
         reg_read(CL_REG_ERRLOG_DATA, value);
         if (!tb_check(value[31], $sformatf("ERRLOG_DATA entry %0d not valid", i))) break;
         counts[value[3:0]]++;
+        if (value[3:0] == 4'(CL_LOG_AXI_READ)) claim_list_log(value[30:0]);
       end
       reg_read(CL_REG_ERRLOG_DATA, value);
       void'(tb_check_eq(value, 0, "ERRLOG_DATA of an empty log"));
@@ -2662,8 +3027,13 @@ module cl_tb_top;
                     expect_log[i] + log_slack[i])
             ));
         end
+        if (log_popped[CL_LOG_AXI_READ] == 0)
+          foreach (list_logs[i])
+          tb_fail($sformatf("%s: no code 4 entry of context %0d names member %0d, whose list record failed",
+                            list_logs[i].who, list_logs[i].ctx, list_logs[i].member));
       end
     end
+    list_logs.delete();
 
     // Interrupt follows the enabled status bits
     repeat (8) @(posedge clk);

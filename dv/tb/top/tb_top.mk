@@ -113,7 +113,7 @@ TB_TOP_SEEDS_TESTS ?= random random_stops watchdog storm valley xor abort_erased
   status_counts
 TB_TOP_SEEDS_RUNS = $(foreach t,$(TB_TOP_SEEDS_TESTS),$(addprefix $(t):,$(SEEDS)))
 # Sweep runs that fail today, each with its line in the README's known issues
-TB_TOP_SEEDS_KNOWN_FAIL ?= xor:2
+TB_TOP_SEEDS_KNOWN_FAIL ?=
 tb_top_empty :=
 tb_top_space := $(tb_top_empty) $(tb_top_empty)
 TB_TOP_SEEDS_NAME = seeds$(subst =,,$(subst $(tb_top_space),,$(subst +,_,$(strip $(TB_TOP_ARGS)))))

@@ -171,5 +171,4 @@ Each miss below gives its best figure.
 | Aborted jobs keep their contexts while a unit or the sense request port stalls, and descriptors wait once all 64 are held | A context is held until its queued entries leave and its shown sense request has been taken and answered, to avoid a dead entry meeting a later job with the same 4-bit generation. The completion itself does not wait for the sense request port |
 | An abort of an XOR job waits for `sense_req_ready_i` while another XOR job's lane holds 7 members sensing behind the stalled port | The other job's next member record blocks the shared list event path, so cl_xor's acknowledge waits, and later aborts wait behind it. Found by reasoning and a scratch run (stripes of 31 and 4 members); aborting the long stripe first completes. A cap of 7 outstanding member records per accumulator in cl_xor_list was not finished |
 | `cov_xor` fails: an XOR member sense request (tag 4201, member 0) is taken late in the run with no live job, after the aborted-stripe phase | Found by the last CI run of the abort change and not analysed. A shown request of an aborted job may now be taken after its completion, and the testbench accepts that where it can tie the request to the job (`shown_before_completion`), but this request could not be tied, so it may be a member request of an aborted stripe that was sent after its completion |
-| `xor` seeds other than 1 can fail (`xor:2` in `make tb-top-seeds`) | Testbench and model limit. The test and the C model still expect no member to be sensed before a failed stripe list beat, which the interface now allows for the records ahead of it |
 | `duplicates rtl` still pairs `cl_ram_1p` with `cl_ram_1r1w` | A shared module would pass the macro address straight from input to output, and synthesis buffers every such bit |
