@@ -20,7 +20,7 @@ COV_TESTS_ALL = $(TB_TOP_TESTS) $(COV_OWN_TESTS)
 COV_RUN_TIMEOUT ?= 1200
 # Runs that fail today, each with its line in the README's known issues. Their
 # checks still run and print, and their coverage is merged.
-COV_KNOWN_FAIL ?= cov_xor:1
+COV_KNOWN_FAIL ?=
 COV_RTL_ENTRIES = $(call rtl_list_entries,$(COV_RTL_F))
 COV_RTL_SRCS = $(filter %.sv,$(COV_RTL_ENTRIES)) \
   $(foreach d,$(patsubst +incdir+%,%,$(filter +incdir+%,$(COV_RTL_ENTRIES))),$(wildcard $(d)/*.svh))

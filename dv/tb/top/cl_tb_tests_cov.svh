@@ -94,8 +94,8 @@
     stop_anywhere(job, CL_STATUS_TIMEOUT);
     launch(job);
     await_completion(job);
-    // The shown member sense must leave before the completion, so the port opens once the
-    // expiry is due
+    // The shown member sense stays on the port through the expiry and may be taken after the
+    // completion
     u_sense.req_ready_pct = 0;
     xor_job(job, MaskXor, 1'b0, 5);
     stop_anywhere(job, CL_STATUS_TIMEOUT);

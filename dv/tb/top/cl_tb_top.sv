@@ -571,15 +571,15 @@ module cl_tb_top;
     for (int p = cpl_head; p != (tail & 127); p = (p + 1) & 127) note_written(p, cycle);
   endfunction
 
-  // Cycle at which the request on the port was first shown. A request shown before its job's
-  // completion was written counts as issued and may be taken after it. The irq_o rise is
-  // sampled in the same process, so both cycles are counted alike.
+  // Cycle at which each request taken on the port was first shown, in the order taken. A
+  // request shown before its job's completion counts as issued and may be taken after it.
+  // Sampled in the scoreboard's own clock block, so each entry pairs with one request of the
+  // channel model's log whichever block runs first.
   longint unsigned request_shown_cycle;
-  logic            request_held_q;
+  bit              request_held;
+  longint unsigned taken_shown_cycles  [$];
 
   always @(posedge clk) begin
-    if (sense_req_valid && !request_held_q) request_shown_cycle <= cycle;
-    request_held_q <= sense_req_valid && !sense_req_ready;
     if (!rst_n) irq_q <= 1'b0;
     else irq_q <= irq;
     if (rst_n && irq && !irq_q && irq_mask_quiet() && irq_mask_seen == 6'(1 << CL_IRQ_CPL_BIT)) begin
@@ -598,15 +598,34 @@ module cl_tb_top;
     return when;
   endfunction
 
-  function automatic bit shown_before_completion(sense_request_t request);
+  function automatic void note_request_port();
+    if (!rst_n) begin
+      request_held = 1'b0;
+      return;
+    end
+    if (sense_req_valid && !request_held) request_shown_cycle = cycle;
+    if (sense_req_valid && sense_req_ready) taken_shown_cycles.push_back(request_shown_cycle);
+    request_held = sense_req_valid && !sense_req_ready;
+  endfunction
+
+  // A completed job owns the request if the completion names its context, the generation
+  // matches once known, and the address is the job's own or that of the member the role
+  // names. The context comes from the completion, because a stopped job may have had no
+  // request taken before it.
+  function automatic bit shown_before_completion(sense_request_t request, longint unsigned shown);
     longint unsigned key;
     key = addr_key(request.address);
-    if (stopped_by_addr.exists(key))
-      return jobs[stopped_by_addr[key]].done_cycle > request_shown_cycle;
-    foreach (jobs[i])
-    if (jobs[i].completed && (jobs[i].ctx_index == int'(request.req.tag.job))
-        && (jobs[i].done_cycle > request_shown_cycle))
-      return 1'b1;
+    foreach (jobs[i]) begin
+      bit owned;
+      if (!jobs[i].completed || (jobs[i].completed_ctx != int'(request.req.tag.job))) continue;
+      if ((jobs[i].generation >= 0) && (jobs[i].generation != int'(request.req.tag.gen))) continue;
+      owned = (addr_key(jobs[i].address) == key);
+      foreach (jobs[i].members[m])
+      if ((addr_key(jobs[i].members[m]) == key)
+          && (int'(request.req.tag.role) == int'(CL_ROLE_XOR_BASE) + m))
+        owned = 1'b1;
+      if (owned && (jobs[i].done_cycle > shown)) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -616,9 +635,16 @@ module cl_tb_top;
     longint unsigned key;
     tb_job job;
     int n;
+    longint unsigned shown;
     key = addr_key(request.address);
+    if (taken_shown_cycles.size() == 0) begin
+      tb_fail($sformatf("sense request tag %h logged with no handshake seen", request.req.tag));
+      shown = cycle;
+    end else begin
+      shown = taken_shown_cycles.pop_front();
+    end
     if (!live_by_addr.exists(key) && !member_owner.exists(key)
-        && shown_before_completion(request))
+        && shown_before_completion(request, shown))
       return;
     // Queued senses of a stopped job are withdrawn before its completion is written
     if (!live_by_addr.exists(key) && stopped_by_addr.exists(key)) begin
@@ -1366,6 +1392,7 @@ module cl_tb_top;
 
   always @(posedge clk) begin
     cycle++;
+    note_request_port();
     while (u_sense.request_log.size() != 0) begin
       sense_request_t request;
       request = u_sense.request_log.pop_front();

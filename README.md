@@ -150,7 +150,7 @@ at a reduced size or as sub-modules, as listed in `pnr/units.txt`.
 
 ## Known issues
 
-No run of the top-level CI list is expected to fail (`TB_TOP_KNOWN_FAIL` is empty). The coverage run `cov_xor` fails and is listed in `COV_KNOWN_FAIL` (below); its checks still run and its coverage is merged.
+No run of the top-level CI list is expected to fail (`TB_TOP_KNOWN_FAIL` is empty).
 Each miss below gives its best figure.
 
 | issue | reason |
@@ -170,5 +170,4 @@ Each miss below gives its best figure.
 | The soft slot owner check is not reached from the ports | Testbench limit. cl_sense drains a stale soft response before it reaches cl_soft, so only the slot's assertions cover the check |
 | Aborted jobs keep their contexts while a unit or the sense request port stalls, and descriptors wait once all 64 are held | A context is held until its queued entries leave and its shown sense request has been taken and answered, to avoid a dead entry meeting a later job with the same 4-bit generation. The completion itself does not wait for the sense request port |
 | An abort of an XOR job waits for `sense_req_ready_i` while another XOR job's lane holds 7 members sensing behind the stalled port | The other job's next member record blocks the shared list event path, so cl_xor's acknowledge waits, and later aborts wait behind it. Found by reasoning and a scratch run (stripes of 31 and 4 members); aborting the long stripe first completes. A cap of 7 outstanding member records per accumulator in cl_xor_list was not finished |
-| `cov_xor` fails: an XOR member sense request (tag 4201, member 0) is taken late in the run with no live job, after the aborted-stripe phase | Found by the last CI run of the abort change and not analysed. A shown request of an aborted job may now be taken after its completion, and the testbench accepts that where it can tie the request to the job (`shown_before_completion`), but this request could not be tied, so it may be a member request of an aborted stripe that was sent after its completion |
 | `duplicates rtl` still pairs `cl_ram_1p` with `cl_ram_1r1w` | A shared module would pass the macro address straight from input to output, and synthesis buffers every such bit |
