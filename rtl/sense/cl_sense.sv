@@ -91,10 +91,6 @@ module cl_sense
     cl_slot_t      slot;
   } request_t;
 
-  function automatic logic owned_by(cl_job_t job, cl_gen_t gen, cl_jobref_t owner);
-    return (job == owner.job) && (gen == owner.gen);
-  endfunction
-
   // A withdrawn sense fails with reason none and names the slot it holds
   function automatic cl_sense_done_t withdrawn_done(cl_tag_t tag, logic staged, cl_slot_t slot);
     cl_sense_done_t done;
@@ -162,8 +158,12 @@ module cl_sense
   logic                            offer_kill;
   logic                            cmd_kill;
 
-  assign offer_kill = offer_kill_q || (abort_active_q && (sense_cmd_i.owner == abort_owner_q));
-  assign cmd_kill   = cmd_kill_q[cmd_read_q] || (abort_active_q && (cmd.owner == abort_owner_q));
+  function automatic logic aborted(cl_jobref_t owner);
+    return abort_active_q && (owner == abort_owner_q);
+  endfunction
+
+  assign offer_kill = offer_kill_q || aborted(sense_cmd_i.owner);
+  assign cmd_kill   = cmd_kill_q[cmd_read_q] || aborted(cmd.owner);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,7 +175,7 @@ module cl_sense
     end else begin
       offer_kill_q <= sense_cmd_valid_i && !cmd_push && offer_kill;
       for (int unsigned i = 0; i < CommandDepth; i++) begin
-        if (abort_active_q && (cmd_owner_q[i] == abort_owner_q)) cmd_kill_q[i] <= 1'b1;
+        if (aborted(cmd_owner_q[i])) cmd_kill_q[i] <= 1'b1;
       end
       if (cmd_pop) cmd_read_q <= cmd_read_q + 1'b1;
       if (cmd_push) begin
@@ -296,8 +296,8 @@ module cl_sense
 
   always_comb begin
     for (int unsigned i = 0; i < RequestDepth; i++) begin
-      withdraw_candidate[i] = abort_active_q && request_live_q[i] &&
-          owned_by(request_q[i].req.tag.job, request_q[i].req.tag.gen, abort_owner_q) &&
+      withdraw_candidate[i] = request_live_q[i] &&
+          aborted('{job: request_q[i].req.tag.job, gen: request_q[i].req.tag.gen}) &&
           !((RequestPtrBits'(i) == request_read_q) && presented_q);
     end
     withdraw_pick  = withdraw_candidate & (~withdraw_candidate + 1'b1);
@@ -727,11 +727,10 @@ module cl_sense
 
   // Abort
   `CL_ASSERT_KNOWN(cl_sense_abort_known, {abort_i.valid, abort_ack_o})
-  `CL_ASSERT(cl_sense_abort_no_request,
-             (sense_req_valid_o && !presented_q && abort_active_q) |-> !owned_by(
-             sense_req_o.tag.job, sense_req_o.tag.gen, abort_owner_q))
-  `CL_ASSERT(cl_sense_abort_no_issue, (issue && abort_active_q) |-> !owned_by(
-                                      issue_req.tag.job, issue_req.tag.gen, abort_owner_q))
+  `CL_ASSERT(cl_sense_abort_no_request, (sense_req_valid_o && !presented_q) |-> !aborted(
+                                        '{job: sense_req_o.tag.job, gen: sense_req_o.tag.gen}))
+  `CL_ASSERT(cl_sense_abort_no_issue, issue |-> !aborted('{job: issue_req.tag.job,
+                                                         gen: issue_req.tag.gen}))
   `CL_ASSERT(cl_sense_abort_bursts_range,
              (32'(bursts_q) <= 8) && (32'(bursts_before_q) <= 8) && (32'(bursts_after_q) <= 8))
   `CL_ASSERT(cl_sense_abort_bursts_end, burst_end |-> (bursts_q != '0))
