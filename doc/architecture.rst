@@ -1163,18 +1163,32 @@ cross a 4 KB boundary, so every request is exactly one AXI burst on read
 client 1. A list of 31 records starting five records below a 4 KB boundary
 takes three bursts (5, 16 and 10 records). Both accumulators can have a list
 in flight, and a small queue records which accumulator each burst belongs
-to. The first error beat gives one LIST_ERROR and ends the list. The events
-of both accumulators share one output register, so an event that cl_sched
-holds back also holds back the events of the other job.
+to. The first error beat gives one LIST_ERROR and ends the list.
 
-Each record's event first enters a two-entry queue in the reader. The
-queue is ready while it has a free entry, which is a register, so
-``rd_data_ready_o`` never follows ``xor_evt_ready_i`` in the same cycle.
-Two entries keep one record per cycle while cl_sched takes an event every
-cycle, and the queue adds one cycle between a record and its event. An
-event whose accumulator was aborted or failed while it waited in the queue
-is dropped, and an accumulator counts as drained only once the queue holds
-none of its events, so a queued event never reaches the next job.
+Each accumulator has its own queue of 16 records. A burst is requested only
+when the queue has room for its beats and for those of every burst still on
+its way, so ``rd_data_ready_o`` is tied high and list data never waits.
+The two queues take turns at the event output register. An event whose
+accumulator was aborted or failed while it waited in a queue is dropped,
+and an accumulator counts as drained only once no beat of it is on its way
+and its queue is empty, so a queued event never reaches the next job.
+
+The events of both jobs still share the path into cl_sched, and cl_sched's
+XOR lane holds seven members of a job at a time (a member leaves the lane
+when it has been streamed into the accumulator). A member record that
+cl_sched cannot place yet waits at the head of that path, and with the
+sense port stalled it can wait for good. We therefore count, for each
+accumulator, the member records sent to cl_sched whose members have not yet
+been streamed in. While one job has more than seven, its records still go
+out, but every event of the other job (member records, LIST_ERROR and
+MEMORY) waits in its own queue. An abort of that other job then drops its
+queued events and is acknowledged without waiting for the port. The count
+is cleared only when the accumulator is freed, because a failed member never
+reaches the accumulator and cl_sched learns of the failure only through
+events that may sit behind the waiting record. Only one job can be over the
+count at a time, so the two never wait for each other. The cost is that the
+second job can be held up by the first one's sensing while the first has
+more than seven members in flight.
 
 Accumulator storage
 ^^^^^^^^^^^^^^^^^^^

@@ -898,7 +898,10 @@ step with reason STRIPE when it reaches the scheduler, unless a member
 failure has already failed the step. Members whose records came before the
 failed beat may be sensed, and no member from the failed beat on is sensed.
 The list of a 31-member stripe is two bursts, or three when it crosses a
-4 KB boundary.
+4 KB boundary. While one XOR job has more than seven members sensed or
+decoding that have not yet reached its accumulator, the member senses of
+the other XOR job wait, and its list reads stop while 16 of its records
+wait.
 
 Aborts, timeouts and memory errors
 ----------------------------------
@@ -916,10 +919,11 @@ ports as follows:
 * No abort waits for ``sense_req_ready_i``. While the port stays low, the
   completion of an aborted or timed-out job is written anyway, and later
   aborts and expiries are carried out and complete as well. The completion
-  does wait for a decode inside an engine to stop and for room in the
-  completion ring. Bursts already issued end normally, and every decode
-  input read, list read and data out burst of the job has had its last
-  response when the completion is written.
+  does wait for a decode inside an engine to stop, for room in the
+  completion ring, and for the write responses of every staging burst open
+  when the abort is taken, of any job. Bursts already issued end normally,
+  and every decode input read, list read and data out burst of the job has
+  had its last response when the completion is written.
 * Sense requests already issued stay outstanding. Their responses must
   still be sent, and the block accepts and stages them as usual, before or
   after the completion is written. A request that is already shown on the

@@ -164,6 +164,17 @@ Tests
        low, within 2,000 cycles for each open job, no request may be shown
        first after its job's completion, and every episode must drain to
        no active and no quarantined context
+   * - top ``xor_abort``
+     - two stripes of 31 and 4 members with ``sense_req_ready_i`` held low
+       once the long one shows a member request, aborted short first and
+       long first, and both expired with ``WATCHDOG`` at 1 (one code 10
+       entry each, step XOR). Then two more stripes wait for an
+       accumulator and are aborted behind them. Each completion must come
+       within 2,000 cycles for every abort ahead of it while the port stays
+       low, the short stripe may show no member, the shown request must be
+       taken once the port opens and keep its context quarantined until
+       staged, no list read may follow a completion, and a stripe posted
+       afterwards must be delivered as the model says
    * - top ``stale_generation``
      - six RETRY jobs wait for a withheld read while copies of each job's
        tag go out with the previous, the next and a far generation, and
@@ -503,7 +514,7 @@ of the bit-exact requirement and ``latency`` measures its target. A column
 takes two 256-bit beats in the loader and in data out only at Z = 512, and
 ``abort``, ``memory`` and ``errors`` stop or fail loads and data out part way
 while ``soft`` loads from the soft slots. ``regs`` reads the size back from
-``BUILD``. The other 28 runs go at Z = 256. Before ``soft_first``,
+``BUILD``. The other 30 runs go at Z = 256. Before ``soft_first``,
 ``stale_generation`` and ``staging_hold`` joined it, the whole list took 651 s
 of CPU time there against 1,614 s at Z = 512 (both builds at ``-O1``, on the
 shared machine). The first two add about 5 s each at Z = 256,

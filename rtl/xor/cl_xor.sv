@@ -7,8 +7,8 @@
 // the job, unless the stream pass is the first to find it, in which case the
 // column goes out with rebuild_error_o and cl_post answers MEMORY. An abort
 // frees the job's accumulator and drains its list reads. Commands wait in a
-// one-entry holding register and list events in a two-entry queue, so
-// xor_cmd_ready_o and rd_data_ready_o come from registers only.
+// one-entry holding register, so xor_cmd_ready_o comes from registers only,
+// and the list reader takes every list beat as it comes.
 `include "cl_assert.svh"
 
 module cl_xor
@@ -167,6 +167,10 @@ module cl_xor
   acc_t                                                list_evt_acc;
   cl_xor_evt_t                                         list_evt;
   logic                                                list_evt_keep;
+  logic        [       Accs-1:0]                       list_free;
+  logic        [       Accs-1:0]                       member_end;
+  logic        [       Accs-1:0]                       list_beyond_lane;
+  logic        [       Accs-1:0]                       memory_ready;
   logic                                                evt_valid_q;
   cl_xor_evt_t                                         evt_q;
   logic                                                evt_load;
@@ -281,12 +285,19 @@ module cl_xor
   // stream pass always runs to its last column
   assign pass_cancel = pass_busy && !pass_stream_q && (state_q[pass_acc_q] != ACC_CHECK);
 
-  // Events: MEMORY first, then the list reader's events of live lists
+  // Events: MEMORY first, then the list reader's events of live lists. A
+  // MEMORY event waits like a record while the other lane has more members
+  // out than it holds, so it never queues behind a record that waits for
+  // the sense port.
+  for (genvar a = 0; a < Accs; a++) begin : g_memory_ready
+    assign memory_ready[a] = memory_q[a] && !list_beyond_lane[Accs-1-a];
+  end
+
   assign evt_load = !evt_valid_q || xor_evt_ready_i;
-  assign memory_send = evt_load && (memory_q != '0);
-  assign memory_acc = memory_q[0] ? acc_t'(0) : acc_t'(1);
+  assign memory_send = evt_load && (memory_ready != '0);
+  assign memory_acc = memory_ready[0] ? acc_t'(0) : acc_t'(1);
   assign list_evt_keep = held[list_evt_acc] && !failed_q[list_evt_acc];
-  assign list_evt_ready = !list_evt_keep || (evt_load && (memory_q == '0));
+  assign list_evt_ready = !list_evt_keep || (evt_load && (memory_ready == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -453,7 +464,9 @@ module cl_xor
 
   // Storage
   for (genvar a = 0; a < Accs; a++) begin : g_list_stop
-    assign list_stop[a] = !held[a] || failed_q[a];
+    assign list_stop[a]  = !held[a] || failed_q[a];
+    assign list_free[a]  = !held[a];
+    assign member_end[a] = xor_beat_valid_i && in_ready && push_match[a] && xor_beat_i.last;
   end
 
   assign inject_armed = inject_i.armed && (inject_i.mem == CL_MEM_XOR);
@@ -504,6 +517,9 @@ module cl_xor
       .start_members_i(cmd_q.members),
       .stop_i         (list_stop),
       .idle_o         (list_idle),
+      .free_i         (list_free),
+      .member_end_i   (member_end),
+      .beyond_lane_o  (list_beyond_lane),
       .rd_req_valid_o (rd_req_valid_o),
       .rd_req_ready_i (rd_req_ready_i),
       .rd_req_o       (rd_req_o),

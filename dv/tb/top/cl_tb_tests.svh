@@ -2815,6 +2815,7 @@
       "abort_port": test_abort_port();
       "list_error": test_list_error();
       "stall_abort": test_stall_abort();
+      "xor_abort": test_xor_abort();
       default: run_cov_test(name);
     endcase
   endtask

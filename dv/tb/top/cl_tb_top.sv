@@ -3144,6 +3144,7 @@ module cl_tb_top;
   `include "cl_tb_tests_log.svh"
   `include "cl_tb_tests_abort_port.svh"
   `include "cl_tb_tests_stall.svh"
+  `include "cl_tb_tests_xor_abort.svh"
 
   // Cycle watchdog
   initial begin

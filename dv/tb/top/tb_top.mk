@@ -39,6 +39,7 @@ TB_TOP_SV := \
 TB_TOP_DEPS := $(TB_TOP_SV) $(TB_TOP_DIR)/cl_tb_tests.svh $(TB_TOP_DIR)/cl_tb_tests_cov.svh \
   $(TB_TOP_DIR)/cl_tb_tests_stress.svh $(TB_TOP_DIR)/cl_tb_tests_status.svh $(TB_TOP_DIR)/cl_tb_tests_log.svh \
   $(TB_TOP_DIR)/cl_tb_tests_abort_port.svh $(TB_TOP_DIR)/cl_tb_tests_stall.svh \
+  $(TB_TOP_DIR)/cl_tb_tests_xor_abort.svh \
   $(TB_TOP_DIR)/cl_tb_dpi.c $(TB_TOP_MODELS)
 TB_TOP_C := $(abspath $(TB_TOP_DIR)/cl_tb_dpi.c $(CL_MODEL_SRCS))
 
@@ -70,6 +71,8 @@ TB_TOP_TESTS_Z256 := random:2 random_stops:3 watchdog:1 stall_abort:1 retry_long
   staging_failed_sense_clean:1 soft_first:1 stale_generation:1 errlog:1 smoke:1
 # Aborts and expiries with the sense port stalled, and stripe list errors on one beat
 TB_TOP_TESTS_Z256 += abort_port:1 list_error:1
+# XOR stripes aborted and expired with the sense port stalled
+TB_TOP_TESTS_Z256 += xor_abort:1 xor_abort:2
 
 TB_TOP_TESTS := $(TB_TOP_TESTS_Z512) $(TB_TOP_TESTS_Z256)
 TB_TOP_ARGS ?=

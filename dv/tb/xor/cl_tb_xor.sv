@@ -109,8 +109,25 @@ module cl_tb_xor;
   int unsigned beat_gap_pct;
   int unsigned list_gap_pct;
 
+  // Scheduler side: events wait in a two-entry input queue, as in cl_sched.
+  // In the lane tests a lane takes a member record only while fewer than
+  // seven of its members are out, unless it has failed, and the record at
+  // the head of the queue holds back every event behind it.
+  localparam int unsigned SchedDepth = 2;
+  localparam int unsigned LanePositions = 7;
+  cl_xor_evt_t sched_q[$];
+  int unsigned lane_taken[key_t];
+  int unsigned lane_done[key_t];
+  bit lane_failed[key_t];
+
+  function automatic bit lane_refuses(cl_xor_evt_t head);
+    if (head.kind != CL_XOR_EVT_MEMBER || !lane_taken.exists(head.owner)) return 1'b0;
+    return !lane_failed[head.owner]
+        && (lane_taken[head.owner] - lane_done[head.owner] >= LanePositions);
+  endfunction
+
   always @(negedge clk) begin
-    evt_ready <= (below(100) < evt_ready_pct);
+    evt_ready <= (below(100) < evt_ready_pct) && (sched_q.size() < SchedDepth);
     rebuild_ready <= (below(100) < rebuild_ready_pct);
     rd_req_ready <= (below(100) < rd_req_ready_pct);
   end
@@ -125,7 +142,6 @@ module cl_tb_xor;
   // Read client: requests queue up, and each returns after a random delay
   cl_axi_req_t read_q[$];
   int unsigned read_requests;
-  int unsigned list_stalls;
 
   always @(posedge clk) begin
     if (rst_n && rd_req_valid && rd_req_ready) begin
@@ -159,20 +175,20 @@ module cl_tb_xor;
         rd_data_last = (b == request.beats - 1);
         rd_data_error = list_bad.exists(index);
         #0.5;
-        while (!rd_data_ready) begin
-          list_stalls++;
-          @(negedge clk);
-          #0.5;
-        end
+        check(rd_data_ready, $sformatf("list beat at %h taken when shown", index * 32));
         @(negedge clk);
         rd_data_valid = 1'b0;
       end
     end
   end
 
-  // Events in arrival order
+  // Events in the order the scheduler takes them, and the cycles of the
+  // first and last event of each owner on the port
   cl_xor_evt_t event_q[$];
   bit aborted[key_t];
+  int unsigned events_sent[key_t];
+  longint unsigned event_first_cycle[key_t];
+  longint unsigned event_last_cycle[key_t];
 
   function automatic int unsigned event_count(key_t owner);
     int unsigned count;
@@ -195,8 +211,20 @@ module cl_tb_xor;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && sched_q.size() != 0 && !lane_refuses(sched_q[0])) begin
+      if (sched_q[0].kind == CL_XOR_EVT_MEMBER && lane_taken.exists(sched_q[0].owner)) begin
+        lane_taken[sched_q[0].owner]++;
+      end
+      event_q.push_back(sched_q.pop_front());
+    end
     if (rst_n && evt_valid && evt_ready) begin
-      event_q.push_back(evt);
+      sched_q.push_back(evt);
+      if (!events_sent.exists(evt.owner)) begin
+        events_sent[evt.owner] = 0;
+        event_first_cycle[evt.owner] = cycle;
+      end
+      events_sent[evt.owner]++;
+      event_last_cycle[evt.owner] = cycle;
       if ($test$plusargs("trace"))
         $display("[%0d] event %h kind %0d member %0d", cycle, evt.owner, evt.kind, evt.member);
       check(!aborted.exists(evt.owner), $sformatf("event for %h after its abort ack", evt.owner));
@@ -498,15 +526,15 @@ module cl_tb_xor;
 
   // A 16-record burst back to back while events are taken every cycle
   task automatic test_list_rate();
-    int unsigned stalls;
+    longint unsigned span;
     evt_ready_pct = 100;
     rd_req_ready_pct = 100;
     list_gap_pct = 0;
-    stalls = list_stalls;
     run_stripe(10'h0a7, 16, 32'h0004_1000, "list at full rate");
-    check(list_stalls == stalls, $sformatf(
-          "list records at one per cycle, %0d stalls", list_stalls - stalls));
-    $display("list rate: %0d stalls in a burst of 16 records", list_stalls - stalls);
+    span = event_last_cycle[10'h0a7] - event_first_cycle[10'h0a7] + 1;
+    check(events_sent[10'h0a7] == 16 && span == 16, $sformatf(
+          "list records at one per cycle, %0d events in %0d cycles", events_sent[10'h0a7], span));
+    $display("list rate: a burst of 16 records sent in %0d cycles", span);
     evt_ready_pct = 70;
     rd_req_ready_pct = 80;
     list_gap_pct = 20;
@@ -718,6 +746,220 @@ module cl_tb_xor;
     // Both accumulators are free again
     run_stripe(10'h188, 2, 32'h0008_3000, "after aborts, first");
     run_stripe(10'h199, 3, 32'h0008_4000, "after aborts, second");
+  endtask
+
+  // Lane model of one stripe
+  task automatic lane_open(key_t owner);
+    lane_taken[owner]  = 0;
+    lane_done[owner]   = 0;
+    lane_failed[owner] = 1'b0;
+  endtask
+
+  // Waits until the stripe's lane is full and its next record waits at the
+  // head of the scheduler's queue
+  task automatic wait_lane_full(key_t owner, string name);
+    int unsigned waited;
+    waited = 0;
+    while (!(lane_taken[owner] == LanePositions && sched_q.size() != 0
+             && sched_q[0].owner == owner) && waited < Wait) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(lane_taken[owner] == LanePositions && sched_q.size() != 0 && sched_q[0].owner == owner,
+          $sformatf("%s: lane full, %0d records taken", name, lane_taken[owner]));
+  endtask
+
+  // Lane cap: a 31-member stripe fills its lane while its members wait for
+  // senses, and a 4-member stripe started then sends nothing and still
+  // aborts. Then the first stripe's members accumulate one at a time, each
+  // letting one more record in. A third stripe whose lane fails after two
+  // members must still get its whole list, because its lane waits for the
+  // last record.
+  task automatic test_lane_cap();
+    bit [255:0] records_a[$];
+    bit [255:0] records_b[$];
+    bit [255:0] records_c[$];
+    codeword_t expected;
+    codeword_t result;
+    bit found;
+    key_t a;
+    key_t b;
+    key_t c;
+    int unsigned waited;
+    a = 10'h2c1;
+    b = 10'h2c2;
+    c = 10'h2c3;
+    foreach (expected[col]) expected[col] = '0;
+    lane_open(a);
+    lane_open(b);
+    write_list(32'h0010_0000, 31, records_a);
+    write_list(32'h0010_1000, 4, records_b);
+    send_cmd(CL_XOR_START, a, 32'h0010_0000, 31, 1'b0, 32'h1000_0000 + a);
+    wait_lane_full(a, "lane cap");
+    send_cmd(CL_XOR_START, b, 32'h0010_1000, 4, 1'b0, 0);
+    idle(400);
+    check(lane_taken[a] == LanePositions, $sformatf(
+          "lane cap: full lane took %0d records", lane_taken[a]));
+    check(event_count(a) == LanePositions, "lane cap: seven records of the full lane");
+    check(!events_sent.exists(b), "lane cap: no event of the second stripe");
+    send_abort(b);
+    while (event_count(b) != 0) void'(event_pop(b));
+
+    for (int unsigned m = 0; m < 31; m++) begin
+      codeword_t data;
+      waited = 0;
+      while (lane_taken[a] <= m && waited < Wait) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(lane_taken[a] > m, $sformatf("lane cap: record %0d taken", m));
+      data = random_codeword();
+      add_to(expected, data, Columns);
+      send_member(a, data);
+      lane_done[a]++;
+    end
+    check_members(a, records_a);
+    send_cmd(CL_XOR_REBUILD, a, 0, 0, 1'b0, 0);
+    wait_rebuild(a, result, found);
+    check(found && result == expected, "lane cap: full stripe rebuilt");
+
+    lane_open(c);
+    write_list(32'h0010_2000, 31, records_c);
+    send_cmd(CL_XOR_START, c, 32'h0010_2000, 31, 1'b0, 0);
+    for (int unsigned m = 0; m < 2; m++) begin
+      waited = 0;
+      while (lane_taken[c] <= m && waited < Wait) begin
+        @(negedge clk);
+        waited++;
+      end
+      send_member(c, random_codeword());
+      lane_done[c]++;
+    end
+    lane_failed[c] = 1'b1;
+    check_members(c, records_c);
+    send_cmd(CL_XOR_RELEASE, c, 0, 0, 1'b0, 0);
+    lane_taken.delete();
+    lane_done.delete();
+    lane_failed.delete();
+    run_stripe(10'h2c4, 2, 32'h0010_3000, "after the lane cap");
+  endtask
+
+  // Lane cap after a list error. The full stripe's list fails on the record
+  // after the one its lane refuses, so the LIST_ERROR stops our list while
+  // it waits behind that record in the scheduler's queue. The second stripe
+  // must still send nothing and abort. Then a member frees a position, the
+  // lane takes the record and the error, and nothing follows the error.
+  task automatic test_lane_cap_error();
+    bit [255:0] records_a[$];
+    bit [255:0] records_b[$];
+    cl_xor_evt_t e;
+    key_t a;
+    key_t b;
+    a = 10'h2d1;
+    b = 10'h2d2;
+    lane_open(a);
+    lane_open(b);
+    write_list(32'h0011_0000, 31, records_a);
+    list_bad[(32'h0011_0000>>5)+LanePositions+1] = 1'b1;
+    write_list(32'h0011_1000, 4, records_b);
+    send_cmd(CL_XOR_START, a, 32'h0011_0000, 31, 1'b0, 0);
+    wait_lane_full(a, "lane cap error");
+    idle(100);
+    check(
+        sched_q.size() == SchedDepth && sched_q[1].owner == a
+            && sched_q[1].kind == CL_XOR_EVT_LIST_ERROR,
+        "lane cap error: LIST_ERROR queued behind the refused record");
+    send_cmd(CL_XOR_START, b, 32'h0011_1000, 4, 1'b0, 0);
+    idle(400);
+    check(!events_sent.exists(b), "lane cap error: no event of the second stripe");
+    send_abort(b);
+    while (event_count(b) != 0) void'(event_pop(b));
+
+    send_member(a, random_codeword());
+    lane_done[a]++;
+    wait_events(a, LanePositions + 2);
+    idle(100);
+    check(event_count(a) == LanePositions + 2, $sformatf(
+          "lane cap error: %0d events of the failed list", event_count(a)));
+    for (int unsigned m = 0; m <= LanePositions && event_count(a) > 0; m++) begin
+      e = event_pop(a);
+      check(e.kind == CL_XOR_EVT_MEMBER && e.member == m && e.block == records_a[m][47:32],
+            $sformatf("lane cap error: member %0d", m));
+    end
+    if (event_count(a) > 0) begin
+      e = event_pop(a);
+      check(e.kind == CL_XOR_EVT_LIST_ERROR && e.member == LanePositions + 1, $sformatf(
+            "lane cap error: kind %0d member %0d after the members", e.kind, e.member));
+    end
+    send_cmd(CL_XOR_RELEASE, a, 0, 0, 1'b0, 0);
+    lane_taken.delete();
+    lane_done.delete();
+    lane_failed.delete();
+    run_stripe(10'h2d3, 3, 32'h0011_2000, "after the lane cap error, first");
+    run_stripe(10'h2d4, 2, 32'h0011_3000, "after the lane cap error, second");
+  endtask
+
+  // Lane cap and a MEMORY event. The second stripe's records are all taken
+  // before a 9-member stripe fills its lane, so the refused record and the
+  // one behind it fill the scheduler's queue and our event register is
+  // empty. A double-bit error in the second stripe's accumulator must then
+  // hold its MEMORY event back, and its abort must still be acknowledged.
+  task automatic test_lane_cap_memory();
+    bit [255:0] records_a[$];
+    bit [255:0] records_b[$];
+    codeword_t expected;
+    codeword_t result;
+    bit found;
+    key_t a;
+    key_t b;
+    int unsigned uncorrected_before;
+    a = 10'h2e1;
+    b = 10'h2e2;
+    lane_open(a);
+    lane_open(b);
+    write_list(32'h0012_0000, 4, records_b);
+    write_list(32'h0012_1000, 9, records_a);
+    send_cmd(CL_XOR_START, b, 32'h0012_0000, 4, 1'b0, 0);
+    check_members(b, records_b);
+    send_cmd(CL_XOR_START, a, 32'h0012_1000, 9, 1'b0, 32'h1000_0000 + a);
+    wait_lane_full(a, "lane cap memory");
+    idle(100);
+    check(sched_q.size() == SchedDepth && !evt_valid,
+          "lane cap memory: scheduler queue full and no event waiting");
+
+    uncorrected_before = uncorrected_count;
+    inject = '{
+        armed: 1'b1,
+        mem: CL_MEM_XOR,
+        engine: 1'b0,
+        double_bit: 1'b1,
+        at_iter: 1'b0,
+        iter: '0
+    };
+    send_member(b, random_codeword());
+    send_member(b, random_codeword());
+    idle(200);
+    check(uncorrected_count == uncorrected_before + 1, $sformatf(
+          "lane cap memory: %0d uncorrected events", uncorrected_count - uncorrected_before));
+    check(events_sent[b] == 4, $sformatf(
+          "lane cap memory: %0d events of the second stripe", events_sent[b]));
+    send_abort(b);
+
+    foreach (expected[col]) expected[col] = '0;
+    for (int unsigned m = 0; m < 9; m++) begin
+      codeword_t data;
+      data = random_codeword();
+      add_to(expected, data, Columns);
+      send_member(a, data);
+      lane_done[a]++;
+    end
+    check_members(a, records_a);
+    send_cmd(CL_XOR_REBUILD, a, 0, 0, 1'b0, 0);
+    wait_rebuild(a, result, found);
+    check(found && result == expected, "lane cap memory: rebuilt codeword");
+    lane_taken.delete();
+    lane_done.delete();
+    lane_failed.delete();
   endtask
 
   // REBUILD taken in the cycle the last member column arrives, while that
@@ -1373,6 +1615,7 @@ module cl_tb_xor;
   // Main sequence
   initial begin
     int unsigned seed;
+    int unsigned injections;
     string test;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test)) test = "all";
@@ -1401,9 +1644,14 @@ module cl_tb_xor;
     if (test == "all" || test == "abort") test_abort();
     if (test == "all" || test == "abort_start") test_abort_start();
     if (test == "all" || test == "rebuild_race") test_rebuild_race();
+    if (test == "all" || test == "lane_cap") test_lane_cap();
+    if (test == "all" || test == "lane_cap_error") test_lane_cap_error();
+    if (test == "all" || test == "lane_cap_memory") test_lane_cap_memory();
     if (test == "all" || test == "inject") begin
+      injections = inject_count;
       test_inject();
-      check(inject_count == 5, $sformatf("%0d injections applied", inject_count));
+      check(inject_count == injections + 5, $sformatf(
+            "%0d injections applied", inject_count - injections));
     end
     if (test == "all" || test == "upset") test_upset();
     if (test == "all" || test == "random") test_random(60);

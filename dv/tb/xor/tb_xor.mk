@@ -12,6 +12,7 @@ TB_XOR_SEEDS ?= 1 2 3
 TB_XOR_RTL := \
   rtl/pkg/cl_code_pkg_z$(TB_XOR_Z).sv \
   rtl/pkg/cl_pkg.sv \
+  rtl/pkg/cl_job_pkg.sv \
   rtl/common/cl_fifo.sv \
   rtl/common/cl_ram_1p.sv \
   rtl/common/cl_secded_enc.sv \
