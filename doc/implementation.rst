@@ -320,7 +320,7 @@ tests.
      - 20.5
      - 20,576
      - 0
-     - 32
+     - 20
      - pass
    * - cl_sense
      - cl_sense_hist, Z = 512
@@ -337,6 +337,22 @@ tests.
      - 1,888
      - 0
      - 6
+     - pass
+   * - cl_sense
+     - cl_sense_jobs16, Z = 512, JOBS=16
+     - 39,479
+     - 7
+     - 130.3 x 130.3
+     - 242.1 to 292.6
+     - 143.7 to 179.9
+     - hold WC 242.2/279.1, BC 143.8/168.9; setup 292.6/143.7
+     - 92.5
+     - 64.9
+     - 648.2
+     - 15.3
+     - 38,383
+     - 0
+     - 43
      - pass
    * - cl_regs
      - cl_regs, Z = 512
@@ -384,7 +400,7 @@ tests.
      - 13.8
      - 16,381
      - 0
-     - 26
+     - 16
      - pass
    * - cl_ldpc_engine
      - cl_ldpc_out, Z = 256
@@ -596,11 +612,14 @@ tests.
      - pass
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
-half size and cl_sense_ingest were laid out last, and their RTL is that of
-the release tree. The abort handling of the release tree changed cl_sense,
-cl_sense_plan and cl_sched_core, which no passing layout build covers (the
-cl_sense_jobs16 and whole cl_sched builds were not run on it), and only the
-header comment of cl_sched_abort. cl_sense_ingest misses hold by 3.1 ps at the fast corner on
+half size, cl_sense_ingest, cl_sense_jobs16, cl_sched_queues and
+cl_sched_abort were laid out last, and their RTL is that of the release
+tree. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
+job table, so it covers the abort handling of cl_sense and cl_sense_plan.
+It was laid out before one edit of cl_sense that gave its three abort tests
+one function, and Yosys proves the unit at its shipped size equivalent
+before and after that edit (``equiv_induct``, every one of 21,637 points).
+cl_sense_ingest misses hold by 3.1 ps at the fast corner on
 ``enable_i`` to ``claim_valid_o``, a path from an input straight to an
 output that the sub-module build cuts (inside cl_sense it runs from the
 reset release register to the job table). It passed on an earlier tree with
@@ -928,13 +947,6 @@ through the flow's synthesis on an earlier tree, with
      - 8
      - nothing
      - release
-   * - cl_sense
-     - the whole unit with 16 rows of the job table (``JOBS=16``), Z = 512
-       (``cl_sense_hist`` is laid out)
-     - 33,431
-     - 7
-     - 48 of the 64 rows of the job table
-     - earlier
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
        size (``LANES=128``, ``GROUPS=2``), Z = 256 (``cl_ldpc_ctrl`` and

@@ -661,8 +661,13 @@ runs, or of the planned run, and every member that run senses must have
 been sensed. For example, with the error on member 26 of a 31-member list
 and 25 members sensed, the completion may be that of the run with the error
 on member 20 (20 members decoded, reason STRIPE). Only the planned run can
-give the reason of a member failure ahead of the record. The code 4 entry
-must name the member of the failed record when the log is read.
+give the reason of a member failure ahead of the record. When the burst
+holding the failed record was never requested before the completion, the
+block cannot have seen the error, so the completion must equal the planned
+run with every one of its members sensed, and that run must not need the
+record. No CI run reaches this case yet, because every list-error job in
+them requested that burst before completing. The code 4 entry must name the
+member of the failed record when the log is read.
 
 The error log must hold one code 9 entry per double-bit error, one code 10
 entry per TIMEOUT and no code 8 entry, since corrected errors are counted

@@ -485,7 +485,7 @@ static void unpack_faults(const uint32_t f[FAULT_WORDS], cl_ladder_faults_t *fau
   faults->soft_sense_fail[1] = (uint8_t)f[FAULT_SOFT3_SENSE];
   faults->soft_stage_error[0] = (uint8_t)f[FAULT_SOFT2_STAGE];
   faults->soft_stage_error[1] = (uint8_t)f[FAULT_SOFT3_STAGE];
-  faults->list_error = f[FAULT_LIST] != 0;
+  faults->list_error = f[FAULT_LIST];
   faults->member_sense_fail = f[FAULT_MEMBER_SENSE];
   faults->member_stage_error = f[FAULT_MEMBER_STAGE];
   faults->member_load_error = f[FAULT_MEMBER_LOAD];

@@ -880,6 +880,179 @@ static void xor_stripes(void)
   }
 }
 
+static unsigned saturate_total(unsigned total)
+{
+  return total > 255 ? 255 : total;
+}
+
+/* Senses, decodes and reason of a list error job as read_members gives them */
+static int list_run_is(const cl_ladder_result_t *res, unsigned senses, unsigned decodes,
+                       unsigned reason)
+{
+  return res->status == CL_STATUS_UNCORRECTABLE && res->last_step == CL_STEP_XOR &&
+         res->reason == reason && res->senses == senses && res->decodes == decodes &&
+         res->step_decodes[CL_STEP_XOR] == decodes && !res->payload_written;
+}
+
+/* Stripe list read errors on a 20-member list: list_error is 1 + the member
+   whose record the failed beat carried */
+static void list_errors(void)
+{
+  enum { COUNT = 20, MIDDLE = 11, FAILED = 4 };
+  static job_case_t data[COUNT];
+  cl_page_addr_t members[COUNT];
+  cl_ladder_cfg_t cfg;
+  cl_ladder_result_t clean, res, next;
+  cl_ladder_faults_t faults;
+  uint8_t zero_payload[CL_PAYLOAD_BYTES], parity[CL_CW_BYTES], k[CL_CW_BYTES];
+  uint8_t ks[CL_CW_BYTES], stored[CL_CW_BYTES], read[CL_CW_BYTES];
+
+  /* Target 0, parity as the first record, data 1 to 19 after it */
+  memset(zero_payload, 0, sizeof zero_payload);
+  cl_encode(zero_payload, k);
+  memcpy(parity, k, CL_CW_BYTES);
+  for (unsigned d = 0; d < COUNT; d++) {
+    make_job(&data[d], 600 + d, d % 3, 0.0, CL_STEP_BIT(CL_STEP_XOR));
+    for (unsigned i = 0; i < CL_CW_BYTES; i++)
+      parity[i] ^= data[d].codeword[i];
+  }
+  cl_keystream(cl_page_seed(61, 1100, 9, 0), 2, ks);
+  cl_scramble(parity, ks, stored);
+  cl_nand_program_codeword(nand, 61, 1100, 9, 0, 2, stored);
+  members[0] = (cl_page_addr_t){61, 1100, 9, 0, 2};
+  for (unsigned d = 1; d < COUNT; d++) {
+    cl_page_addr_t a = {data[d].desc.die, data[d].desc.block, data[d].desc.page,
+                        data[d].desc.page_type, data[d].desc.codeword};
+    members[d] = a;
+  }
+  job_case_t job = data[0];
+  job.desc.stripe_members = COUNT;
+  job.desc.stripe_addr = 0x5000;
+  base_cfg(&cfg, job.desc.page_type);
+
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, NULL, &clean);
+  CHECK(clean.status == CL_STATUS_DELIVERED && clean.last_step == CL_STEP_XOR &&
+            clean.senses == COUNT && clean.decodes == COUNT &&
+            memcmp(clean.payload, job.payload, CL_PAYLOAD_BYTES) == 0,
+        "list error base case: status %u reason %u senses %u", clean.status, clean.reason,
+        clean.senses);
+
+  /* Error on the first record: nothing sensed */
+  memset(&faults, 0, sizeof faults);
+  faults.list_error = 1;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, 0, 0, CL_REASON_STRIPE) && res.iterations == 0 &&
+            res.iterations_total == 0,
+        "list error on record 0: reason %u senses %u decodes %u", res.reason, res.senses,
+        res.decodes);
+
+  /* Error in the middle: members 0 to 10 in list order, and the fields of member 10 */
+  faults.list_error = 1 + MIDDLE;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, MIDDLE, MIDDLE, CL_REASON_STRIPE),
+        "list error on record %u: reason %u senses %u decodes %u", MIDDLE, res.reason,
+        res.senses, res.decodes);
+  {
+    int order = res.senses == MIDDLE;
+    for (unsigned m = 0; m < res.senses && m < MIDDLE; m++)
+      order &= res.sense[m].role == CL_ROLE_XOR_BASE + m && res.sense[m].ok &&
+               res.sense[m].addr.die == members[m].die &&
+               res.sense[m].addr.block == members[m].block &&
+               res.sense[m].addr.page == members[m].page &&
+               memcmp(res.sense[m].offsets, zero_vector, CL_LEVELS) == 0;
+    CHECK(order, "list error on record %u: members sensed in list order", MIDDLE);
+  }
+  cl_ladder_nand_sense(nand, &members[MIDDLE - 1], CL_ROLE_XOR_BASE, zero_vector, read);
+  CHECK(res.ones_disparity == cl_ones_disparity(read) && res.retry_entry == 0 &&
+            memcmp(res.offsets, zero_vector, CL_LEVELS) == 0,
+        "list error on record %u: disparity %d of member %u", MIDDLE, res.ones_disparity,
+        MIDDLE - 1);
+
+  /* Each record in turn: one more member, its iterations added to the total */
+  {
+    int prefix_ok = 1;
+    faults.list_error = 1;
+    cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+    for (unsigned m = 1; m < COUNT; m++) {
+      faults.list_error = (int)(1 + m);
+      cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults,
+                    &next);
+      if (!list_run_is(&next, m, m, CL_REASON_STRIPE) ||
+          next.iterations_total != saturate_total(res.iterations_total + next.iterations)) {
+        prefix_ok = 0;
+        printf("list error on record %u: senses %u decodes %u reason %u total %u after %u\n", m,
+               next.senses, next.decodes, next.reason, next.iterations_total,
+               res.iterations_total);
+      }
+      res = next;
+    }
+    CHECK(prefix_ok, "list error on every record of %u", COUNT);
+  }
+
+  /* A member failure ahead of the record gives its own reason */
+  memset(&faults, 0, sizeof faults);
+  faults.member_sense_fail = 1u << FAILED;
+  faults.list_error = 1 + MIDDLE;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, FAILED + 1, FAILED, CL_REASON_SENSE) && !res.sense[FAILED].ok,
+        "sense failure of member %u ahead of record %u: reason %u senses %u decodes %u", FAILED,
+        MIDDLE, res.reason, res.senses, res.decodes);
+  faults.list_error = 1 + FAILED + 1;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, FAILED + 1, FAILED, CL_REASON_SENSE),
+        "sense failure of member %u, record %u fails: reason %u", FAILED, FAILED + 1, res.reason);
+  faults.member_sense_fail = 0;
+  faults.member_stage_error = 1u << FAILED;
+  faults.list_error = 1 + MIDDLE;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, FAILED + 1, FAILED, CL_REASON_AXI),
+        "staging error of member %u ahead of record %u: reason %u", FAILED, MIDDLE, res.reason);
+
+  /* A member on or after the failed record is never sensed, so its failure is not seen */
+  faults.member_stage_error = 0;
+  faults.member_sense_fail = 1u << FAILED;
+  faults.list_error = 1 + FAILED;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, FAILED, FAILED, CL_REASON_STRIPE),
+        "sense failure of member %u on the failed record: reason %u senses %u", FAILED,
+        res.reason, res.senses);
+
+  /* A member decode stopped by a double-bit error ahead of the record */
+  memset(&faults, 0, sizeof faults);
+  faults.list_error = 1 + MIDDLE;
+  faults.mem_kind = CL_MEM_FAULT_DECODE;
+  faults.mem_events = 1;
+  faults.mem_decode = FAILED;
+  faults.mem_stop_iterations = 3;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, FAILED + 1, FAILED, CL_REASON_MEMORY) && res.restarts == 0 &&
+            res.decodes_stopped == 1,
+        "member memory error ahead of record %u: reason %u senses %u", MIDDLE, res.reason,
+        res.senses);
+
+  /* Past the last record every member runs and the step still fails with STRIPE */
+  memset(&faults, 0, sizeof faults);
+  faults.list_error = 1 + COUNT;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, COUNT, COUNT, CL_REASON_STRIPE) &&
+            res.iterations == clean.iterations && res.iterations_total == clean.iterations_total &&
+            res.ones_disparity == clean.ones_disparity,
+        "list error past the list: reason %u senses %u decodes %u", res.reason, res.senses,
+        res.decodes);
+  faults.list_error = 1 + CL_XOR_MEMBERS_MAX;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(list_run_is(&res, COUNT, COUNT, CL_REASON_STRIPE),
+        "list error past the longest list: reason %u senses %u", res.reason, res.senses);
+
+  /* A step ahead of XOR that delivers never reads the list */
+  job.desc.step_mask = CL_STEP_BIT(CL_STEP_HARD) | CL_STEP_BIT(CL_STEP_XOR);
+  faults.list_error = 1 + MIDDLE;
+  cl_ladder_run(&job.desc, &cfg, job.raw, members, cl_ladder_nand_sense, nand, &faults, &res);
+  CHECK(res.status == CL_STATUS_DELIVERED && res.last_step == CL_STEP_HARD && res.senses == 0 &&
+            res.decodes == 1,
+        "list error behind a HARD delivery: status %u step %u", res.status, res.last_step);
+}
+
 /* Stressed wordlines on the top-level testbench's NAND (raw BER 0.04% fresh):
    codewords that HARD and RETRY cannot correct and SOFT2, SOFT3 or VALLEY can */
 static void stress_cases(void)
@@ -979,6 +1152,7 @@ int main(void)
   descriptors();
   memory_errors();
   xor_stripes();
+  list_errors();
   later_steps();
   stress_cases();
 

@@ -270,13 +270,16 @@ module cl_tb_top;
   // with SLVERR or DECERR, the index of a burst rule, and the model's runs with the error
   // moved to each earlier record (RES_FIELDS words a run, the planned run last). Those are
   // the completions the block may give when it takes the error before all the members
-  // listed ahead of it have been decoded.
+  // listed ahead of it have been decoded. The planned run needs the failed record unless a
+  // member failure ahead of it, or a step before XOR, ends the job the same way with the
+  // error placed past the list.
   int list_member[int];
   int list_burst[int];
   bit list_whole[int];
   bit list_decerr[int];
   int list_rule[int];
   int list_prefix[int][$];
+  bit list_record_needed[int];
   // A test may fix the record and response of the next list error launched (one beat)
   int list_pinned_member = -1;
   bit list_pinned_decerr;
@@ -1749,6 +1752,7 @@ module cl_tb_top;
     list_decerr.delete();
     list_rule.delete();
     list_prefix.delete();
+    list_record_needed.delete();
     list_logs.delete();
     list_pinned_member = -1;
     cpl_written_by.delete();
@@ -2092,7 +2096,8 @@ module cl_tb_top;
   endfunction
 
   // The model's runs with the error on each record ahead of the planned one whose member
-  // the planned run senses. The job keeps the planned run.
+  // the planned run senses, and one with the error past the list. The job keeps the planned
+  // run.
   task automatic list_error_prefixes(tb_job job);
     /* verilator no_inline_task */
     int saved[RES_FIELDS];
@@ -2114,6 +2119,9 @@ module cl_tb_top;
       foreach (job.result[i]) list_prefix[job.index].push_back(job.result[i]);
     end
     foreach (saved[i]) list_prefix[job.index].push_back(saved[i]);
+    expect_job(job, job.members.size());
+    list_record_needed[job.index] = 1'b0;
+    foreach (saved[i]) if (job.result[i] != saved[i]) list_record_needed[job.index] = 1'b1;
     job.result = saved;
     job.sense_offsets = saved_offsets;
     job.sense_roles = saved_roles;
@@ -2340,6 +2348,8 @@ module cl_tb_top;
   // must be that of one model run, in its fields and its reason, whose members were all
   // sensed: a run with the error moved to an earlier record (STRIPE), or the planned run,
   // which gives the reason of a member failure ahead of the record when that came first.
+  // While no list read has carried the failed record, the block cannot have taken the
+  // error, so only the planned run fits, and it must not need the record.
   task automatic check_list_completion(cl_cpl_t cpl, tb_job job, string who, output int matched);
     /* verilator no_inline_task */
     int runs;
@@ -2396,10 +2406,45 @@ module cl_tb_top;
             job.result[RES_CORRECTED],
             job.result[RES_DISPARITY])
     ));
+    if (!list_error_fired(job)) begin
+      bit [31:0] needed;
+      bit planned;
+      needed = (32'd1 << runs) - 1;
+      planned = (job.member_seen & needed) == needed &&
+          list_run_matches(cpl, list_prefix[job.index], runs) &&
+          int'(cpl.reason) == list_prefix[job.index][runs*RES_FIELDS+RES_REASON];
+      void'(tb_check(
+          !list_record_needed[job.index],
+          $sformatf(
+              "%s completed before a list read carried the failed record of member %0d, which the model's run needs",
+              who,
+              list_member[job.index])
+      ));
+      void'(tb_check(
+          planned,
+          $sformatf(
+              "%s: no list read carried the failed record, so the completion must be the member failure's (reason %0d, iterations %0d, total %0d, corrected bits %0d, ones disparity %0d, members 0 to %0d sensed), not reason %0d, %0d, %0d, %0d, %0d with members %b sensed",
+              who,
+              job.result[RES_REASON],
+              job.result[RES_ITERATIONS],
+              job.result[RES_ITERATIONS_TOTAL],
+              job.result[RES_CORRECTED],
+              job.result[RES_DISPARITY],
+              runs - 1,
+              cpl.reason,
+              cpl.iterations,
+              cpl.iterations_total,
+              cpl.corrected_bits,
+              cpl.ones_disparity,
+              job.member_seen)
+      ));
+      if (planned) matched = runs;
+    end
     progress($sformatf(
-             "%s: list read failed on the record of member %0d (%s of burst %0d), %0d members sensed, fields of %0d decoded, reason %0d",
+             "%s: list read failed on the record of member %0d (%s of burst %0d, %s), %0d members sensed, fields of %0d decoded, reason %0d",
              who, list_member[job.index], list_whole[job.index] ? "every beat" : "one beat",
-             list_burst[job.index], members_seen, matched, cpl.reason));
+             list_burst[job.index], list_error_fired(job) ? "requested" : "not requested",
+             members_seen, matched, cpl.reason));
   endtask
 
   // Whether the planned list error was answered on the bus, which logs its code 4 entry
