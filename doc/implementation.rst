@@ -77,10 +77,10 @@ paths of each unit.
      - 152.2
    * - cl_xor
      - 1
-     - 59,900
-     - 8,931
+     - 66,662
+     - 9,969
      - 84 fakeram7_64x28
-     - 579.2
+     - 327.8
    * - cl_regs
      - 1
      - 17,598
@@ -119,11 +119,13 @@ an earlier tree, whose units were synthesized in three parallel groups
 its ``chip`` and ``unit`` steps. Yosys took 42 minutes for cl_dmem, the
 longest unit. The RTL of those units is the same in the release tree. The
 rows of cl_sched, cl_sense and cl_axi come from ``make synth
-SYNTH_UNITS="cl_sense cl_sched cl_axi"`` on the release tree, and those of
-cl_regs, cl_soft and cl_xor from ``make synth SYNTH_UNITS=<unit>`` on the
-tree before its abort handling and read error flags, after each of them
-gained registers at its boundary, and the whole design was not timed again
-with them. The worst path of the whole design on the earlier tree lay inside
+SYNTH_UNITS="cl_sense cl_sched cl_axi"`` and that of cl_xor from ``make
+synth SYNTH_UNITS=cl_xor``, both on the release tree. Those of cl_regs and
+cl_soft come from ``make synth SYNTH_UNITS=<unit>`` on the tree before its
+abort handling and read error flags, after each of them gained registers at
+its boundary. The whole design was not timed again with these units. The
+worst path of cl_xor now runs through the list address update of the
+stripe list reader, whose two record queues add about 6,800 cells. The worst path of the whole design on the earlier tree lay inside
 cl_soft, from one slot word register to another.
 
 In the earlier tree the worst paths of cl_regs, cl_sense, cl_sched, cl_xor

@@ -1285,13 +1285,34 @@ each proof took at most as long as in the table.
    * - ``fv_axi_rd_buffer``
      - cl_axi_rd_buffer, 4 beats, 2 burst records, bursts of 1 to 4 beats
      - beat number k (any k below 16) reaches the client as output number k
-       with its data, the error of its burst and ``last`` on the last beat of
-       the request; only beats of complete bursts are shown, and a beat of a
-       complete burst waits at most two cycles to be shown
+       with its data, its own error flag and ``last`` on the last beat of
+       the request, and the burst error at a burst's last beat is the OR of
+       its beats' errors; only beats of complete bursts are shown, and a
+       beat of a complete burst waits at most two cycles to be shown
      - a burst is reserved only when it fits, and R beats come in the order
        of the reservations with ``last`` on the last beat of each burst
      - k-induction, 10
-     - 30 s
+     - 20 s
+   * - ``fv_xor_list``
+     - cl_xor_list with both accumulators, lists of up to 31 records and the
+       shipped 16-record queues, with a read subordinate that answers in
+       order with free data, errors and stalls
+     - list requests of 1 to 16 beats that never cross 4 KB, in address
+       order, none after a stop and held until taken; list data always
+       accepted; per accumulator, members 0, 1, 2 and so on with ``last``
+       on the final one, one LIST_ERROR at the first error beat and nothing
+       after either, each event from a received beat with the record's
+       fields (one record the solver picks); a waiting event is stable; the
+       lane flag is exactly more than seven members out, cleared only when
+       the accumulator is freed, never up on both accumulators, and no live
+       record leaves while the other lane is past it; idle only when nothing
+       of the list is left, and within 17 cycles of a stop once its bursts
+       have returned
+     - as cl_xor drives it: a start only on a freed and idle accumulator, a
+       freed one also stopped, a member end only while members are out, and
+       a stopped list's events always taken; at most 4 bursts outstanding
+     - k-induction, 2 (bitwuzla)
+     - 44 s
    * - ``fv_axi_wr_buffer``
      - cl_axi_wr_buffer, 4 beats
      - the W side's read number k returns the client's beat number k; the
@@ -1366,9 +1387,11 @@ under ``build/``, and each failed: for the new harnesses, a slot write kept
 through a claim or release of its slot, a bypass into the head queue while a RAM read is in
 flight, a bank picked from the allocated half of a pair, a hard request
 popped together with a soft one, a completion requested after the first
-acknowledge, an abort ignored while the decode runs, the earlier
-beats' errors dropped from a burst record, a write pointer held on a
-simultaneous read, and a request's error taken from its last burst only.
+acknowledge, an abort ignored while the decode runs, a beat's error flag
+taken from the errors of its burst so far, a write pointer held on a
+simultaneous read, a request's error taken from its last burst only, and
+in ``fv_xor_list`` the lane flag tied low (a trace from reset, 13 steps) and
+the queue room left out of the request check (4 steps).
 The valley search proofs fail on a tie given to the higher bin and on a
 wrong midpoint for the last bin, and their Verilator run fails on the tie.
 When the response's copy of the request (``tail_req_q``) is taken with the

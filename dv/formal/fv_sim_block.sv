@@ -333,6 +333,44 @@ module fv_sim_block
       .pick_i            (errlog_pick)
   );
 
+  // cl_xor_list
+  logic            xor_restart = 1'b0;
+  logic            xor_start = 1'b0;
+  logic            xor_start_acc = 1'b0;
+  logic     [31:0] xor_start_addr = '0;
+  logic     [ 4:0] xor_start_members = '0;
+  logic     [ 1:0] xor_stop = '0;
+  logic     [ 1:0] xor_free = '0;
+  logic     [ 1:0] xor_member_end = '0;
+  logic            xor_req_ready = 1'b0;
+  logic            xor_beat_valid = 1'b0;
+  cl_beat_t        xor_beat = '0;
+  logic            xor_beat_error = 1'b0;
+  logic            xor_evt_ready = 1'b0;
+  logic            xor_pick_acc = 1'b0;
+  logic     [ 4:0] xor_pick_member = '0;
+  int              xor_end_rate = 4;
+  int              xor_evt_rate = 8;
+
+  fv_xor_list u_xor_list (
+      .clk_i          (clk),
+      .restart_i      (xor_restart),
+      .start_i        (xor_start),
+      .start_acc_i    (xor_start_acc),
+      .start_addr_i   (xor_start_addr),
+      .start_members_i(xor_start_members),
+      .stop_i         (xor_stop),
+      .free_i         (xor_free),
+      .member_end_i   (xor_member_end),
+      .req_ready_i    (xor_req_ready),
+      .beat_valid_i   (xor_beat_valid),
+      .beat_i         (xor_beat),
+      .beat_error_i   (xor_beat_error),
+      .evt_ready_i    (xor_evt_ready),
+      .pick_acc_i     (xor_pick_acc),
+      .pick_member_i  (xor_pick_member)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -361,6 +399,12 @@ module fv_sim_block
   int errlog_drops = 0;
   int errlog_probes = 0;
   int errlog_longest_wait = 0;
+  int xor_records = 0;
+  int xor_list_errors = 0;
+  int xor_picks = 0;
+  int xor_beyond = 0;
+  int xor_held_back = 0;
+  int xor_stopped_ends = 0;
 
   always @(posedge clk) begin
     if (u_soft.write != '0) soft_writes++;
@@ -398,6 +442,19 @@ module fv_sim_block
         if (u_errlog.pending_q[s] && (int'(u_errlog.wait_q[s]) > errlog_longest_wait))
           errlog_longest_wait = int'(u_errlog.wait_q[s]);
       end
+    end
+    if (u_xor_list.rst_ni) begin
+      for (int a = 0; a < 2; a++) begin
+        if (u_xor_list.deliver[a]) begin
+          if (u_xor_list.evt.kind == CL_XOR_EVT_LIST_ERROR) xor_list_errors++;
+          else xor_records++;
+        end
+        if (u_xor_list.u_list.queue_valid[a] && !u_xor_list.stop[a] && u_xor_list.beyond_lane[1-a])
+          xor_held_back++;
+        if (u_xor_list.member_end[a] && u_xor_list.stop[a]) xor_stopped_ends++;
+      end
+      if (u_xor_list.pick_delivered) xor_picks++;
+      if (u_xor_list.beyond_lane != '0) xor_beyond++;
     end
   end
 
@@ -606,6 +663,36 @@ module fv_sim_block
     endcase
     errlog_access.addr[1:0] = 2'($urandom);
 
+    // Stripe lists: starts at random beat addresses, a quarter of them near
+    // the end of a 4 KB page, and stops and frees of either accumulator. The
+    // member end and event rates are drawn again at every restart, so some
+    // runs keep one lane beyond its positions for long stretches.
+    xor_restart = (cycle % 1024 == 512);
+    if (xor_restart) begin
+      xor_end_rate = $urandom_range(0, 8);
+      xor_evt_rate = $urandom_range(1, 16);
+      xor_pick_acc = 1'($urandom);
+      xor_pick_member = 5'($urandom_range(0, 15));
+    end
+    xor_start = ($urandom_range(0, 3) == 0);
+    xor_start_acc = 1'($urandom);
+    xor_start_addr = $urandom;
+    if ($urandom_range(0, 3) == 0) xor_start_addr[11:5] = 7'($urandom_range(112, 127));
+    xor_start_members = ($urandom_range(0, 1) == 0) ? 5'($urandom_range(1, 31)) :
+        5'($urandom_range(8, 20));
+    for (int a = 0; a < 2; a++) begin
+      xor_stop[a] = ($urandom_range(0, 127) == 0);
+      xor_free[a] = ($urandom_range(0, 63) == 0);
+      xor_member_end[a] = ($urandom_range(0, 15) < xor_end_rate);
+    end
+    xor_req_ready = ($urandom_range(0, 2) != 0);
+    xor_beat_valid = ($urandom_range(0, 3) != 0);
+    xor_beat = cl_beat_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
+    xor_beat_error = ($urandom_range(0, 127) == 0);
+    xor_evt_ready = ($urandom_range(0, 15) < xor_evt_rate);
+
     if (cycle == Cycles) begin
       $display("fv_sim_block: %0d slot writes, %0d killed picks, %0d loads, %0d abort completions",
                soft_writes, queue_kills, dispatch_loads, abort_completions);
@@ -625,6 +712,11 @@ module fv_sim_block
           errlog_tracked, errlog_drops, errlog_longest_wait);
       $display("fv_sim_block: %0d cycles with the copy's valid bits changed while matched",
                errlog_probes);
+      $display("fv_sim_block: %0d stripe records delivered, %0d list errors, %0d picked records",
+               xor_records, xor_list_errors, xor_picks);
+      $display(
+          "fv_sim_block: %0d cycles with a lane beyond, %0d with records held back, %0d stopped ends",
+          xor_beyond, xor_held_back, xor_stopped_ends);
       $display("fv_sim_block: %0d cycles, seed %0d, 0 assertion failures", Cycles, seed);
       $finish;
     end

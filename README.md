@@ -85,7 +85,7 @@ checks are in `doc/implementation.rst`.
 | the CI list on the RAM macro models (Z = 256) | reported only | 21 runs passed on an earlier tree, with 1,426 completions and 1,145 payloads | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,543 | `make tb-top-ci` (`latency` run) |
-| proofs (listed in `doc/verification.rst`) | every one proven | 16 of 16, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
+| proofs (listed in `doc/verification.rst`) | every one proven | 17 of 17, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
 | RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.55% | `make coverage` |
 | RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.11% | `make coverage` |
 | cover points of the test plan | all | 7 of 7 | `make coverage` |
