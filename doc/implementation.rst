@@ -404,6 +404,22 @@ tests.
      - 0
      - 16
      - pass
+   * - cl_sched
+     - cl_sched, Z = 512
+     - 75,784
+     - 8
+     - 193.3 x 193.3
+     - 296.2 to 335.3
+     - 176.9 to 204.2
+     - hold WC 296.2/331.9, BC 177.0/201.6; setup 335.3/176.9
+     - 111.8
+     - 81.5
+     - 674.5
+     - 17.6
+     - 72,815
+     - 0
+     - 71
+     - pass
    * - cl_ldpc_engine
      - cl_ldpc_out, Z = 256
      - 27,954
@@ -614,9 +630,9 @@ tests.
      - pass
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
-half size, cl_sense_ingest, cl_sense_jobs16, cl_sched_queues and
-cl_sched_abort were laid out last, and their RTL is that of the release
-tree. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
+half size, cl_sense_ingest, cl_sense_jobs16, the whole of cl_sched,
+cl_sched_queues and cl_sched_abort were laid out last, and their RTL is that
+of the release tree. The whole of cl_sched ran with the machine to itself. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
 job table, so it covers the abort handling of cl_sense and cl_sense_plan.
 It was laid out before one edit of cl_sense that gave its three abort tests
 one function, and Yosys proves the unit at its shipped size equivalent
@@ -942,13 +958,6 @@ through the flow's synthesis on an earlier tree, with
      - 0 and 10
      - cl_post's own source pick, decisions and abort
      - earlier
-   * - cl_sched
-     - the whole unit, Z = 512 (``cl_sched_abort`` and ``cl_sched_queues``
-       are laid out)
-     - 66,943 (from ``make synth``)
-     - 8
-     - nothing
-     - release
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
        size (``LANES=128``, ``GROUPS=2``), Z = 256 (``cl_ldpc_ctrl`` and
@@ -975,7 +984,8 @@ The split builds ``cl_sched_core`` and ``cl_soft_slots`` missed their port
 budgets alone before placement (by 352.7 ps from ``cfg_i`` into the job queue
 pushes and by 175.0 ps from ``tap_i`` to ``rd_gnt_o``), because their ports cut
 paths that lie inside the unit. They were replaced by the whole units: cl_sched
-at full size, which must run alone, and cl_soft with two slots and 128 lanes
+at full size, which passes with the machine to itself, and cl_soft with two
+slots and 128 lanes
 (41,129 cells against 75,480 with two slots alone and 101,624 at the shipped
 size, from the flow's synthesis on the release tree).
 
