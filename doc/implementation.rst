@@ -1221,15 +1221,37 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 4, 3 of them named for the build
      - 4
      - ``make gate-xreset UNIT=cl_post_buffer``
+   * - cl_sched
+     - 72,056 cells, 8 macros
+     - 18, with ``idle_o``
+     - 18
+     - ``make gate-xreset UNIT=cl_sched``
+   * - cl_sense_jobs16
+     - 37,675 cells, 7 macros
+     - 14
+     - 14
+     - ``make gate-xreset UNIT=cl_sense_jobs16``
+   * - cl_sense_ingest
+     - 13,420 cells
+     - 11, 2 of them named for the build
+     - 11
+     - ``make gate-xreset UNIT=cl_sense_ingest``
+   * - cl_axi_rd_buffer
+     - 7,092 cells, 4 macros
+     - 1
+     - 1
+     - ``make gate-xreset UNIT=cl_axi_rd_buffer``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
 cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
-cl_post_crc, cl_post_count, cl_dmem_emem_min and cl_dmem_emem_seen come
-from their layouts with the current port clock, and the others from those
-with the earlier one. cl_xor, cl_soft, cl_ldpc_out and
-cl_post_buffer are the routed netlists of builds with timing misses (see
-Layout). The two outputs of cl_ecc_seen are its inputs gated by a
+cl_post_crc, cl_post_count, cl_dmem_emem_min, cl_dmem_emem_seen, cl_sched,
+cl_sense_jobs16, cl_sense_ingest and cl_axi_rd_buffer come from their
+layouts with the current port clock, and the others from those with the
+earlier one. cl_xor, cl_soft, cl_ldpc_out, cl_post_buffer and
+cl_sense_ingest are the routed netlists of builds with timing misses (see
+Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so
+the check has nothing to look at there and fails by design. The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
