@@ -1107,7 +1107,7 @@ to build. We added the ``valley`` run because ``smoke`` makes no valley
 decode, and it took about 9 minutes.
 
 The reset check has run on the routed netlist of every release-tree build
-whose layout finished, and all of them passed. Cell counts leave out taps, fillers and decaps and give the
+whose layout finished but cl_ldpc_shifter (below), and all of them passed. Cell counts leave out taps, fillers and decaps and give the
 macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
 5 s to run (cl_xor).
 
@@ -1251,7 +1251,7 @@ layouts with the current port clock, and the others from those with the
 earlier one. cl_xor, cl_soft, cl_ldpc_out, cl_post_buffer and
 cl_sense_ingest are the routed netlists of builds with timing misses (see
 Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so
-the check has nothing to look at there and fails by design. The two outputs of cl_ecc_seen are its inputs gated by a
+the check has nothing to look at and stops with an error there. The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
 state, and that row tells us nothing about its reset.
 
