@@ -356,6 +356,22 @@ tests.
      - 0
      - 43
      - pass
+   * - cl_xor
+     - cl_xor, Z = 256
+     - 56,508
+     - 56
+     - 152.7 x 152.7
+     - 279.3 to 344.6
+     - 168.1 to 220.3
+     - hold WC 280.7/344.3, BC 171.6/220.0; setup 344.6/168.1
+     - 295.7
+     - 61.1
+     - 843.6
+     - 0.6
+     - 53,655
+     - 0
+     - 57
+     - pass
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -631,7 +647,7 @@ tests.
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
 half size, cl_sense_ingest, cl_sense_jobs16, the whole of cl_sched,
-cl_sched_queues and cl_sched_abort were laid out last, and their RTL is that
+cl_sched_queues, cl_sched_abort and cl_xor were laid out last, and their RTL is that
 of the release tree. The whole of cl_sched ran with the machine to itself. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
 job table, so it covers the abort handling of cl_sense and cl_sense_plan.
 It was laid out before one edit of cl_sense that gave its three abort tests
@@ -699,9 +715,8 @@ times are on 8 cores shared with another layout and with the tests. Some
 rows predate edits of formatting, assertions and names, after which the
 synthesized netlist of every changed module was the same as before or proven
 equivalent to it with Yosys (``equiv_status``). The RTL of the RAM wrapper
-build is that of the release tree. The cl_xor and cl_soft rows come from an
-earlier tree, before cl_xor gained its command and list event holding
-registers and cl_soft its registered injection report.
+build is that of the release tree. The cl_soft row comes from an earlier
+tree, before cl_soft gained its registered injection report.
 
 .. list-table::
    :header-rows: 1
@@ -722,22 +737,6 @@ registers and cl_soft its registered injection report.
      - DRC
      - run (min)
      - result
-   * - cl_xor
-     - cl_xor, Z = 256
-     - 48,774
-     - 56
-     - 142.4 x 142.4
-     - 180.3 to 395.0
-     - 118.8 to 313.5
-     - 118.8 to 395.0
-     - 18.1
-     - 41.1
-     - 234.7
-     - -1.0
-     - 46,292
-     - 0
-     - 141
-     - negative slack
    * - cl_dmem
      - cl_dmem_emem_app, cl_ram_ecc_1r1w, Z = 256, DEPTH=72,WIDTH=448
      - 12,323
@@ -834,31 +833,17 @@ would be a clock tree that balances the macro and register sinks, which the
 flow's clock tree synthesis does not offer, or a unit floorplan that gives
 the macros rows of their own, and neither was tried.
 
-cl_xor failed twice before timing was reached. At 40% core utilization the
-power grid could not cover a channel on M2 between its 56 macros
-(PDN-0179), and at 30% detailed placement after global placement could not
-place 2 of its 31,690 instances. Both come from the flow's macro placement,
-which leaves narrow channels and short rows between the macros.
-
-For a third attempt, ``pnr/macro_columns.tcl`` places cl_xor's macros by
-hand (``MACRO_PLACEMENT_TCL`` for this build only). The macros of a column
-abut, two columns stand back to back with their pins facing out, and each
-pair starts on the pitch of the M5 power straps, so that every macro has a
-VDD and a VSS strap over its power pins and the channels between pairs are
-21.4 um wide. Everything is computed from the macro and core sizes. At 40%
-(142.4 x 142.4 um) the build passed the power grid, placement and clock tree
-synthesis (sinks at 268 to 448 ps at the slow corner and 193 to 353 ps at
-the fast one, 9,081 hold buffers), and global routing with setup at +7.3 ps
-on ``xor_cmd_ready_o`` and 3,517 more hold buffers. Detailed routing
-ended with no violation, and at sign-off setup is met at both corners, but
-hold misses by 1.0 ps at the fast corner, from the register ``we_q`` of an
-accumulator bank's RAM wrapper to the chip enable of one of its macros. The
-macro gets the clock later than the register, and the routed tree moved
-further than the 20 ps of ``HOLD_SLACK_MARGIN``. The run time in the table is
-that of a restart from detailed placement after the disk of the machine ran
-full (the first 15 minutes are not in it). cl_xor is listed with this best
-figure after three attempts. It was not laid out again after its command
-and list event holding registers went in, nor with the current port clock.
+cl_xor's 56 macros are placed by hand with ``pnr/macro_columns.tcl``
+(``MACRO_PLACEMENT_TCL`` for this build only), because the flow's macro
+placement left a channel between them that the power grid could not cover
+at 40% core utilization (PDN-0179), and rows too short to place every
+instance at 30%. The macros of a column abut, two columns stand back to back
+with their pins facing out, and each pair starts on the pitch of the M5
+power straps, so that every macro has a VDD and a VSS strap over its power
+pins and the channels between pairs are 21.4 um wide. Everything is computed
+from the macro and core sizes. The release tree's cl_xor, with the record
+queues of its stripe list reader, passes this way at 40%. Its worst hold is
+0.6 ps at the fast corner, so it has little margin there.
 
 cl_soft was laid out whole with two of its four slots and 128 of its 256
 lanes (``SLOTS=2,LANES=128``, 35%, 174.5 x 174.5 um). It routed with no
@@ -1107,9 +1092,10 @@ to build. We added the ``valley`` run because ``smoke`` makes no valley
 decode, and it took about 9 minutes.
 
 The reset check has run on the routed netlist of every release-tree build
-whose layout finished but cl_ldpc_shifter (below), and all of them passed. Cell counts leave out taps, fillers and decaps and give the
-macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
-5 s to run (cl_xor).
+whose layout finished but cl_ldpc_shifter (below), and all of them passed.
+Cell counts leave out taps, fillers and decaps and give the macros apart. No
+check took Icarus more than 6 s and 0.75 GB to compile or 5 s to run
+(cl_sched).
 
 .. list-table::
    :header-rows: 1
@@ -1170,7 +1156,7 @@ macros apart. No check took Icarus more than 6 s and 0.43 GB to compile or
      - 11
      - ``make gate-xreset UNIT=cl_regs``
    * - cl_xor
-     - 44,740 cells, 56 macros
+     - 52,176 cells, 56 macros
      - 8, with ``inject_done_o`` and ``abort_ack_o``
      - 8
      - ``make gate-xreset UNIT=cl_xor``
@@ -1246,10 +1232,10 @@ The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
 cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
 cl_post_crc, cl_post_count, cl_dmem_emem_min, cl_dmem_emem_seen, cl_sched,
-cl_sense_jobs16, cl_sense_ingest and cl_axi_rd_buffer come from their
-layouts with the current port clock, and the others from those with the
-earlier one. cl_xor, cl_soft, cl_ldpc_out, cl_post_buffer and
-cl_sense_ingest are the routed netlists of builds with timing misses (see
+cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer and cl_xor come from
+their layouts with the current port clock, and the others from those with
+the earlier one. cl_soft, cl_ldpc_out, cl_post_buffer and cl_sense_ingest
+are the routed netlists of builds with timing misses (see
 Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so
 the check has nothing to look at and stops with an error there. The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
