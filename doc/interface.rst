@@ -628,7 +628,9 @@ has left the holding register, so a read of ``ERRLOG_COUNT`` or
      - cl_sense
      - as code 0
    * - 3
-     - AXI write error on data out
+     - AXI write error on data out, logged with the job's DELIVERY_ERROR
+       result (a job stopped by an abort or expiry before its result logs
+       none, and the error is only counted in ``AXI_ERRORS``)
      - cl_post
      - the bank as {engine, bank}
    * - 4
