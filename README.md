@@ -170,4 +170,5 @@ Each miss below gives its best figure.
 | Aborted jobs keep their contexts while a unit or the sense request port stalls, and descriptors wait once all 64 are held | A context is held until its queued entries leave and its shown sense request has been taken and answered, to avoid a dead entry meeting a later job with the same 4-bit generation. The completion itself does not wait for the sense request port |
 | While one XOR job has more than 7 members out (sensed or decoding, not yet accumulated), the other XOR job's member records, list error and memory events wait | The scheduler's XOR lane holds 7 members of a job, and a record it cannot place would block the shared event path for both jobs. The count is cleared only when the accumulator is freed, so a failed member keeps it raised until then. The other job can therefore wait on the first one's sensing, though an abort or expiry of it never waits |
 | In cl_sense a killed staged read still waits in plan stage D for a free staging slot of its job before it leaves as withdrawn, and the commands behind it wait too | Found by reading, not run. It delays other jobs' sense commands, not an abort, while the sense port is stalled. That a slot always frees again was not proven |
+| A data-out write error of a job stopped by an abort or expiry before its result is counted in `AXI_ERRORS` but not logged, while a read error of an aborted decode input load is logged | cl_post logs code 3 with the DELIVERY_ERROR result, and a stopped job's codeword is dropped without one. The interface states the rule. Found by a seed sweep of `stall_abort` (seed 29) |
 | `duplicates rtl` still pairs `cl_ram_1p` with `cl_ram_1r1w` | A shared module would pass the macro address straight from input to output, and synthesis buffers every such bit |
