@@ -372,6 +372,23 @@ tests.
      - 0
      - 57
      - pass
+     - result
+   * - cl_post
+     - cl_post_syndrome, Z = 256
+     - 39,722
+     - 0
+     - 115.3 x 115.3
+     - 208.5 to 241.7
+     - 122.8 to 146.4
+     - hold WC 209.4/237.8, BC 124.4/145.6; setup 241.7/122.8
+     - 239.5
+     - 68.0
+     - 712.3
+     - 27.0
+     - 38,165
+     - 0
+     - 53
+     - pass
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -647,7 +664,8 @@ tests.
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
 half size, cl_sense_ingest, cl_sense_jobs16, the whole of cl_sched,
-cl_sched_queues, cl_sched_abort and cl_xor were laid out last, and their RTL is that
+cl_sched_queues, cl_sched_abort, cl_xor and cl_post_syndrome were laid out
+last, and their RTL is that
 of the release tree. The whole of cl_sched ran with the machine to itself. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
 job table, so it covers the abort handling of cl_sense and cl_sense_plan.
 It was laid out before one edit of cl_sense that gave its three abort tests
@@ -657,9 +675,9 @@ cl_sense_ingest misses hold by 3.1 ps at the fast corner on
 ``enable_i`` to ``claim_valid_o``, a path from an input straight to an
 output that the sub-module build cuts (inside cl_sense it runs from the
 reset release register to the job table). It passed on an earlier tree with
-an older SDC and was tried once with the current one. The layout of
-cl_post_syndrome was stopped in detailed routing when the machine ran out of
-memory beside other builds, and has no result.
+an older SDC and was tried once with the current one. cl_post_syndrome
+passed once it had the machine to itself. An earlier attempt beside another
+layout ran out of memory in detailed routing.
 
 cl_regs passes with the holding registers of its error log. Before them it
 missed setup by 0.4 ps at the slow corner in two attempts with the earlier
@@ -936,11 +954,11 @@ through the flow's synthesis on an earlier tree, with
      - what the builds leave out
      - tree
    * - cl_post
-     - ``cl_post_syndrome`` and ``cl_post_out`` (``QUEUE_COLUMNS=16``),
-       Z = 256 (``cl_post_buffer``, ``cl_post_crc`` and ``cl_post_count``
-       are laid out)
-     - 40,738 and 32,193
-     - 0 and 10
+     - ``cl_post_out`` (``QUEUE_COLUMNS=16``), Z = 256 (``cl_post_buffer``,
+       ``cl_post_crc``, ``cl_post_count`` and ``cl_post_syndrome`` are laid
+       out)
+     - 32,193
+     - 10
      - cl_post's own source pick, decisions and abort
      - earlier
    * - cl_ldpc_engine
@@ -1227,13 +1245,18 @@ check took Icarus more than 6 s and 0.75 GB to compile or 5 s to run
      - 1
      - 1
      - ``make gate-xreset UNIT=cl_axi_rd_buffer``
+   * - cl_post_syndrome
+     - 38,042 cells
+     - 1 (``done_o``)
+     - 1
+     - ``make gate-xreset UNIT=cl_post_syndrome``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
 cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
 cl_post_crc, cl_post_count, cl_dmem_emem_min, cl_dmem_emem_seen, cl_sched,
-cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer and cl_xor come from
-their layouts with the current port clock, and the others from those with
+cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer, cl_xor and
+cl_post_syndrome come from their layouts with the current port clock, and the others from those with
 the earlier one. cl_soft, cl_ldpc_out, cl_post_buffer and cl_sense_ingest
 are the routed netlists of builds with timing misses (see
 Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so

@@ -185,6 +185,7 @@ GATE_XRESET_CONTROL_cl_dmem_dispatch := abort_ack_o bank_loading_o bank_decoding
 GATE_XRESET_CONTROL_cl_sense_ingest := burst_open_o burst_end_o
 GATE_XRESET_CONTROL_cl_ldpc_ctrl := idle_o done_o app_read_o q_pop_o stall_o
 GATE_XRESET_CONTROL_cl_post_count := done_o
+GATE_XRESET_CONTROL_cl_post_syndrome := done_o
 GATE_XRESET_CONTROL_cl_dmem_emem_app := corrected_o uncorrected_o
 GATE_XRESET_CONTROL_cl_dmem_emem_q := corrected_o uncorrected_o
 GATE_XRESET_CONTROL_cl_dmem_emem_sign := corrected_o uncorrected_o
