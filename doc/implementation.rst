@@ -372,7 +372,6 @@ tests.
      - 0
      - 57
      - pass
-     - result
    * - cl_post
      - cl_post_syndrome, Z = 256
      - 39,722
