@@ -163,7 +163,11 @@ Tests
        expiry of a job waiting for a sense must complete while the port is
        low, within 2,000 cycles for each open job, no request may be shown
        first after its job's completion, and every episode must drain to
-       no active and no quarantined context
+       no active and no quarantined context. Jobs posted after the port
+       opens must complete within a bound taken from the backlog: the
+       model's iterations of every live job at 350 cycles each and 1,000
+       cycles a decode, shared by the two engines, plus the longest job
+       whole and every sense in series
    * - top ``xor_abort``
      - two stripes of 31 and 4 members with ``sense_req_ready_i`` held low
        once the long one shows a member request, aborted short first and
@@ -940,11 +944,12 @@ Seed sweep
 
 ``make tb-top-seeds`` runs the random and stress tests with other seeds
 than CI, at Z = 256 unless ``TB_TOP_SEEDS_Z`` says otherwise. Every test of
-``TB_TOP_SEEDS_TESTS`` (``random``, ``random_stops``, ``watchdog``,
-``storm``, ``valley``, ``xor``, ``abort_erased``, ``ring_full``,
-``abort_edges``, ``reset_edges``, ``soft_slots``, ``reset_mid``,
-``abort_reuse``, ``abort_slots``, ``soft_errors``, ``erased`` and
-``status_counts``) runs with every seed in ``SEEDS`` (2 to 8 unless given).
+``TB_TOP_SEEDS_TESTS`` (``random``, ``random_stops``, ``stall_abort``,
+``watchdog``, ``storm``, ``valley``, ``xor``, ``abort_erased``,
+``ring_full``, ``abort_edges``, ``reset_edges``, ``soft_slots``,
+``reset_mid``, ``abort_reuse``, ``abort_slots``, ``soft_errors``,
+``erased``, ``status_counts``, ``xor_abort``, ``abort`` and
+``list_error``) runs with every seed in ``SEEDS`` (2 to 8 unless given).
 A failed run does not stop the others. The target ends with one line per
 run that gives its result, the completions read, the completions equal to
 the model, the checks passed and failed, and the cycles used against the
@@ -954,8 +959,27 @@ does not list. Arguments in ``TB_TOP_ARGS``
 folder of their own (``seeds_jobs300``). The sweep is not part of
 ``make ci``.
 
-The sweep was run once on this tree at Z = 256, before the two testbench
-changes described below, with the testbench built at ``-O1`` and two runs
+The abort and stripe list tests were swept on the release tree with one
+build at Z = 256 and ``-O1``: ``stall_abort`` with seeds 2 to 30,
+``xor_abort`` 3 to 30, ``abort_port`` and ``list_error`` 2 to 12, ``abort``
+2 to 16, ``random_stops`` 1 to 6, ``xor`` 3 to 8, ``watchdog`` 2 to 5,
+``storm`` 1 and 2, and ``abort_edges``, ``abort_reuse``, ``xor_hold``,
+``staging_hold``, ``cov_xor`` and ``cov_stops`` 1 to 4. Of the 136 runs,
+128 passed, and the eight failures came from the testbench. Six
+``stall_abort`` runs waited a fixed 60,000 cycles for the jobs posted after
+the port opened, which the backlog can exceed, and the bound is now taken
+from the backlog. ``abort`` with seed 4 went on to its expiry while another
+job's data out had only begun, so that job timed out, and the wait now
+covers every payload still open. ``stall_abort`` with seed 29 met a
+data-out write error of a job that expired with the burst out, which the
+block counts but does not log. The interface now states that, and the log
+check allows it. With these changes ``stall_abort`` with seeds 1, 7, 11,
+14, 18, 19, 22 and 29, ``abort`` 1 to 8, ``watchdog`` 1 to 3, and
+``ring_full``, ``errors``, ``random`` and ``random_stops`` with one seed
+each pass. The sweep was not repeated in full after them.
+
+The sweep of the whole list was run once on an earlier tree at Z = 256,
+before the two testbench changes described below, with the testbench built at ``-O1`` and two runs
 at a time on the shared machine. Every test ran with seeds 2 to 8, except
 ``random`` and ``storm``, whose seeds 1 and 2 are already in CI or in
 ``make tb-top-extra``, and ``random_stops``, whose seed 3 is in CI. These

@@ -111,6 +111,8 @@ module cl_tb_axi_mem
   axi_burst_t              b_q                     [Ids]              [$];
   axi_burst_t              r_q                     [Ids]              [$];
   axi_burst_t              burst_log               [  $];
+  // Every failed write burst in order, so entry n is failure n of failed_write_bursts
+  axi_burst_t              failed_writes           [  $];
   tb_random                rng;
   longint unsigned         cycle;
   int                      writes_outstanding;
@@ -389,7 +391,10 @@ module cl_tb_axi_mem
         done.due = cycle + longint'(rng.range(0, b_delay_max));
         b_q[done.id].push_back(done);
         burst_log.push_back(done);
-        if (done.fail) failed_write_bursts++;
+        if (done.fail) begin
+          failed_writes.push_back(done);
+          failed_write_bursts++;
+        end
       end
     end
   endfunction

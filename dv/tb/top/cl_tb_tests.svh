@@ -1931,11 +1931,23 @@
     progress("abort sweep: quarantine released");
   endtask
 
-  // Wait until the job behind a full completion ring has its outcome decided: every decode
-  // counted and the whole payload written with every response back. A counted decode with
-  // the buffer idle is not enough, because the buffer is idle too before the first data-out
-  // burst and between two of them, and an abort taken there stops the job. The result then
-  // gets 64 cycles to reach the scheduler.
+  // Live jobs whose model run writes a payload that is not all written yet
+  function automatic int payloads_open();
+    int count;
+    count = 0;
+    foreach (jobs[i])
+    if (jobs[i].submitted && !jobs[i].completed && !jobs[i].abandoned &&
+        jobs[i].result[RES_PAYLOAD_WRITTEN] != 0 && jobs[i].out_beats < CL_PAYLOAD_BEATS)
+      count++;
+    return count;
+  endfunction
+
+  // Wait until every job ahead of and behind a full completion ring has its outcome decided:
+  // every decode counted and every payload written with every response back. A counted
+  // decode with the buffer idle is not enough, because the buffer is idle too before the
+  // first data-out burst and between two of them, and an abort or expiry taken there stops
+  // the job. That holds for the jobs in the ring as much as for the one behind it. The
+  // result then gets 64 cycles to reach the scheduler.
   task automatic wait_delivered_in_full_ring(tb_job job, int decodes_before);
     /* verilator no_inline_task */
     logic [31:0] value;
@@ -1954,9 +1966,10 @@
                            job.out_beats, CL_PAYLOAD_BEATS, job.describe()));
       end
     end while ((int'(value) < decodes_before + RING_ENTRIES + 1 || job.out_beats < CL_PAYLOAD_BEATS ||
-                !u_mem.idle()) && waited < 400_000);
+                payloads_open() != 0 || !u_mem.idle()) && waited < 400_000);
     void'(tb_check(int'(value) >= decodes_before + RING_ENTRIES + 1,
                    "every decode done with the completion ring full"));
+    void'(tb_check_eq(payloads_open(), 0, "jobs with data out unfinished with the completion ring full"));
     void'(tb_check_eq(job.out_beats, CL_PAYLOAD_BEATS,
                       "data-out beats written with the completion ring full"));
     void'(tb_check_eq(u_mem.writes_open(longint'(job.out_addr), longint'(job.out_addr) + PAYLOAD_BYTES), 0,

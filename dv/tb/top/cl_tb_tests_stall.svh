@@ -5,7 +5,10 @@
   localparam int StallObserveSlack = 400;
   localparam int StallGroupJobs = 64;
   localparam int StallFollowUps = 3;
-  localparam int StallFollowUpLimit = 60_000;
+  // Engine time of one decode: the iteration budget, and the start, check sweep and output
+  // pass around the iterations
+  localparam int StallIterationCycles = 350;
+  localparam int StallDecodeCycles = 1000;
   localparam int StallFetchLimit = 20_000;
   // An episode's budget covers its drain and its longest hold, 2,000 cycles for each job
   localparam int StallEpisodeBudget = 300_000;
@@ -660,6 +663,42 @@
     void'(tb_check(stall_head_seen == desc_tail, {what, ": every descriptor fetched while contexts are free"}));
   endtask
 
+  // Cycles to finish every live job, from the model's decodes, iterations and senses of its
+  // whole run. The two engines share the decodes, but the decodes of one job run one after
+  // another, so the longest job is added whole. Senses are counted one after another,
+  // because a job waiting for its sense can leave an engine idle.
+  function automatic longint unsigned stall_backlog_cycles(output longint unsigned engine_cycles,
+                                                           output longint unsigned sense_cycles);
+    longint unsigned per_sense;
+    longint unsigned longest;
+    longest = 0;
+    per_sense = longint'(u_sense.sense_max) + 2 * longint'(CL_SENSE_BEATS);
+    engine_cycles = 0;
+    sense_cycles = 0;
+    foreach (jobs[i]) begin
+      tb_job job;
+      int iterations;
+      int decodes;
+      longint unsigned decode_cycles;
+      job = jobs[i];
+      if (!job.submitted || job.completed || job.abandoned) continue;
+      iterations = job.result[RES_ITERATIONS_TOTAL];
+      decodes = job.result[RES_DECODES] + job.result[RES_DECODES_STOPPED];
+      if (job.race) begin
+        iterations = (job.alt_result[RES_ITERATIONS_TOTAL] > iterations) ? job.alt_result[RES_ITERATIONS_TOTAL] :
+            iterations;
+        decodes = (job.alt_result[RES_DECODES] + job.alt_result[RES_DECODES_STOPPED] > decodes) ?
+            job.alt_result[RES_DECODES] + job.alt_result[RES_DECODES_STOPPED] : decodes;
+      end
+      decode_cycles = longint'(iterations + job.total_slack) * StallIterationCycles +
+          longint'(decodes + 1) * StallDecodeCycles;
+      engine_cycles += decode_cycles;
+      if (decode_cycles > longest) longest = decode_cycles;
+      sense_cycles += longint'(stall_model_senses(job)) * per_sense;
+    end
+    return engine_cycles / 2 + longest + sense_cycles;
+  endfunction
+
   task automatic stall_hold(longint unsigned hold_until);
     /* verilator no_inline_task */
     int rounds;
@@ -709,7 +748,21 @@
       stall_launch(job, 1'b0);
       follow.push_back(job);
     end
-    foreach (follow[i]) await_job(follow[i], StallFollowUpLimit, {what, ": new descriptor after the release"}, 1'b1);
+    // Both engines work through the backlog first, so the bound grows with it
+    foreach (follow[i]) begin
+      longint unsigned limit;
+      longint unsigned engine_cycles;
+      longint unsigned sense_cycles;
+      longint unsigned start;
+      int live;
+      if (follow[i].completed) continue;
+      limit = stall_backlog_cycles(engine_cycles, sense_cycles);
+      start = cycle;
+      live = live_count;
+      await_job(follow[i], int'(limit), {what, ": new descriptor after the release"}, 1'b1);
+      progress($sformatf("%s: job %0d of the release done after %0d of %0d cycles (%0d of decodes, %0d of senses) with %0d jobs live",
+                         what, follow[i].index, cycle - start, limit, engine_cycles, sense_cycles, live));
+    end
     stall_drain(what);
   endtask
 

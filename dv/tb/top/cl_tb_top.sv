@@ -2962,6 +2962,28 @@ module cl_tb_top;
     end
   endfunction
 
+  // Failed data-out bursts since the reset of jobs that ended ABORTED or TIMEOUT. Such a
+  // job logs no code 3 entry when the stop came before its result, so these may be missing
+  // from the log.
+  function automatic int stopped_write_failures();
+    int count;
+    count = 0;
+    for (int i = mem_write_fail_base; i < u_mem.failed_writes.size(); i++) begin
+      axi_burst_t burst;
+      burst = u_mem.failed_writes[i];
+      if (burst.id != int'(CL_WR_CLIENT_POST)) continue;
+      foreach (jobs[j]) begin
+        if (burst.addr < longint'(jobs[j].out_addr) ||
+            burst.addr >= longint'(jobs[j].out_addr) + PAYLOAD_BYTES)
+          continue;
+        if (jobs[j].completed && jobs[j].result[RES_STATUS] inside {int'(CL_STATUS_ABORTED), int'(CL_STATUS_TIMEOUT)})
+          count++;
+        break;
+      end
+    end
+    return count;
+  endfunction
+
   // Counters, error log and interrupt once the block is quiet
   task automatic check_counters(bit check_log);
     /* verilator no_inline_task */
@@ -3024,15 +3046,20 @@ module cl_tb_top;
       drain_log_exact("error log at the end");
     end else if (check_log) begin
       int counts[16];
+      int slack[16];
       int total_expected;
       int total_flexible;
       int popped;
+      int write_fail_stopped;
       bit [15:0] flexible;
       logic [31:0] count_word;
+      write_fail_stopped = stopped_write_failures();
+      foreach (slack[i]) slack[i] = log_slack[i];
       expect_log[CL_LOG_SENSE_FAIL] = u_sense.failed_sent - sense_failed_base;
       expect_log[CL_LOG_SENSE_LENGTH] = u_sense.length_errors_sent - sense_length_base;
       expect_log[CL_LOG_SENSE_TAG] = u_sense.spurious_sent - sense_spurious_base;
-      expect_log[CL_LOG_AXI_WRITE] = write_fail_bursts;
+      expect_log[CL_LOG_AXI_WRITE] = write_fail_bursts - write_fail_stopped;
+      slack[CL_LOG_AXI_WRITE] += write_fail_stopped;
       expect_log[CL_LOG_AXI_READ] = read_fail_bursts;
       expect_log[CL_LOG_REG_REFUSED] = refused_writes;
       // Corrected errors are counted, never logged, and stale events of aborted jobs
@@ -3047,7 +3074,7 @@ module cl_tb_top;
           total_flexible += 64;
         end else begin
           total_expected += expect_log[i];
-          total_flexible += log_slack[i];
+          total_flexible += slack[i];
         end
       end
       popped = 0;
@@ -3090,13 +3117,13 @@ module cl_tb_top;
         foreach (counts[i]) begin
           if (!flexible[i])
             void'(tb_check(
-                counts[i] >= expect_log[i] && counts[i] <= expect_log[i] + log_slack[i],
+                counts[i] >= expect_log[i] && counts[i] <= expect_log[i] + slack[i],
                 $sformatf(
                     "error log entries with code %0d: %0d, expected %0d to %0d",
                     i,
                     counts[i],
                     expect_log[i],
-                    expect_log[i] + log_slack[i])
+                    expect_log[i] + slack[i])
             ));
         end
         if (log_popped[CL_LOG_AXI_READ] == 0)

@@ -111,9 +111,9 @@ tb-top-extra:
 SEEDS ?= 2 3 4 5 6 7 8
 TB_TOP_SEEDS_Z ?= 256
 # Longest first, for make -j
-TB_TOP_SEEDS_TESTS ?= random random_stops watchdog storm valley xor abort_erased ring_full \
-  abort_edges reset_edges soft_slots reset_mid abort_reuse abort_slots soft_errors erased \
-  status_counts
+TB_TOP_SEEDS_TESTS ?= random random_stops stall_abort watchdog storm valley xor abort_erased \
+  ring_full abort_edges reset_edges soft_slots reset_mid abort_reuse abort_slots soft_errors \
+  erased status_counts xor_abort abort list_error
 TB_TOP_SEEDS_RUNS = $(foreach t,$(TB_TOP_SEEDS_TESTS),$(addprefix $(t):,$(SEEDS)))
 # Sweep runs that fail today, each with its line in the README's known issues
 TB_TOP_SEEDS_KNOWN_FAIL ?=
