@@ -388,6 +388,22 @@ tests.
      - 0
      - 53
      - pass
+   * - cl_post
+     - cl_post_out, Z = 256, QUEUE_COLUMNS=16
+     - 43,123
+     - 10
+     - 145.0 x 145.0
+     - 282.8 to 337.9
+     - 166.7 to 205.9
+     - hold WC 284.1/324.9, BC 166.7/199.7; setup 337.9/166.7
+     - 14.5
+     - 55.1
+     - 141.4
+     - -30.3
+     - 41,800
+     - 0
+     - 56
+     - negative slack
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -663,8 +679,8 @@ tests.
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
 half size, cl_sense_ingest, cl_sense_jobs16, the whole of cl_sched,
-cl_sched_queues, cl_sched_abort, cl_xor and cl_post_syndrome were laid out
-last, and their RTL is that
+cl_sched_queues, cl_sched_abort, cl_xor, cl_post_syndrome and cl_post_out
+were laid out last, and their RTL is that
 of the release tree. The whole of cl_sched ran with the machine to itself. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
 job table, so it covers the abort handling of cl_sense and cl_sense_plan.
 It was laid out before one edit of cl_sense that gave its three abort tests
@@ -677,6 +693,14 @@ reset release register to the job table). It passed on an earlier tree with
 an older SDC and was tried once with the current one. cl_post_syndrome
 passed once it had the machine to itself. An earlier attempt beside another
 layout ran out of memory in detailed routing.
+
+cl_post_out (``QUEUE_COLUMNS=16``, a column queue of 16 where the shipped
+setting at Z = 256 holds 24) misses hold by
+30.3 ps at the fast corner on its only path from an input straight to an
+output, from ``column_valid_i`` through the injection match of its output
+buffers to ``inject_done_o`` (one attempt). Inside cl_post the column valid
+comes from a register of the check stage, so the path is one of the
+sub-module build's cuts, as in cl_post_buffer. Setup is met at both corners.
 
 cl_regs passes with the holding registers of its error log. Before them it
 missed setup by 0.4 ps at the slow corner in two attempts with the earlier
@@ -952,14 +976,6 @@ through the flow's synthesis on an earlier tree, with
      - macros
      - what the builds leave out
      - tree
-   * - cl_post
-     - ``cl_post_out`` (``QUEUE_COLUMNS=16``), Z = 256 (``cl_post_buffer``,
-       ``cl_post_crc``, ``cl_post_count`` and ``cl_post_syndrome`` are laid
-       out)
-     - 32,193
-     - 10
-     - cl_post's own source pick, decisions and abort
-     - earlier
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
        size (``LANES=128``, ``GROUPS=2``), Z = 256 (``cl_ldpc_ctrl`` and
@@ -1249,15 +1265,20 @@ check took Icarus more than 6 s and 0.75 GB to compile or 5 s to run
      - 1 (``done_o``)
      - 1
      - ``make gate-xreset UNIT=cl_post_syndrome``
+   * - cl_post_out
+     - 41,066 cells, 10 macros
+     - 8
+     - 8
+     - ``make gate-xreset UNIT=cl_post_out``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
 cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
 cl_post_crc, cl_post_count, cl_dmem_emem_min, cl_dmem_emem_seen, cl_sched,
-cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer, cl_xor and
-cl_post_syndrome come from their layouts with the current port clock, and the others from those with
-the earlier one. cl_soft, cl_ldpc_out, cl_post_buffer and cl_sense_ingest
-are the routed netlists of builds with timing misses (see
+cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer, cl_xor,
+cl_post_syndrome and cl_post_out come from their layouts with the current port clock, and the others from those with
+the earlier one. cl_soft, cl_ldpc_out, cl_post_buffer, cl_post_out and
+cl_sense_ingest are the routed netlists of builds with timing misses (see
 Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so
 the check has nothing to look at and stops with an error there. The two outputs of cl_ecc_seen are its inputs gated by a
 first-report flag, so with the inputs at zero they are known whatever its
