@@ -1541,9 +1541,10 @@ the other time.
 
 The table is from the tree on which the list was chosen. On the release
 tree, whose error log, scheduler, history table, soft slots and XOR unit
-gained registers at their boundaries, ``make ci`` measured 98.54% of the
-lines (4,455 of 4,521) and 97.09% of the branches (2,738 of 2,820), with 7
-of 7 cover points and 410 records left out. The whole list was not run
+gained registers at their boundaries and whose abort handling and stripe
+list reader changed since, ``make ci`` measured 98.56% of the lines (4,502
+of 4,568) and 97.12% of the branches (2,761 of 2,843), with 7 of 7 cover
+points and 501 records left out. The whole list was not run
 again on the release tree, so a run outside the list may reach a record
 that the list misses there.
 

@@ -81,17 +81,17 @@ checks are in `doc/implementation.rst`.
 | girth of the code at Z = 512 | at least 8 | 6 (26 closed 6-cycle classes) | `make code-check` |
 | RTL bit-exact with the C model, engine (Z = 512) | 300 codewords | 320 random decodes and the directed ones, 12 of 12 runs | `make tb-engine` |
 | RTL bit-exact with the C model, top level (Z = 512) | 300 codewords | 300 completions equal to the model in every field in `random` seed 1, and 464 over the 7 runs of the list at Z = 512, with 346 payloads compared byte for byte | `make tb-top-ci` |
-| the rest of the CI list (Z = 256) | every run passes | 28 of 28 runs passed; 1,176 completions equal to the model and 940 payloads over the 25 runs of the earlier tree | `make tb-top-ci` |
+| the rest of the CI list (Z = 256) | every run passes | 30 of 30 runs passed, with 1,281 completions equal to the model and 1,033 payloads compared | `make tb-top-ci` |
 | the CI list on the RAM macro models (Z = 256) | reported only | 21 runs passed on an earlier tree, with 1,426 completions and 1,145 payloads | `make tb-top TB_TOP_Z=256 TB_TOP_MACROS=1` |
 | last sense beat of a SOFT3 read to decoder start, an engine free | at most 700 cycles | 190 | `make tb-top-ci` (`latency` run) |
 | the same with both engines in 20-iteration decodes | reported only | 4,543 | `make tb-top-ci` (`latency` run) |
 | proofs (listed in `doc/verification.rst`) | every one proven | 17 of 17, the two bounded valley search proofs at 32 and 52 cycles, their whole search | `make formal` |
-| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.55% | `make coverage` |
-| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.11% | `make coverage` |
+| RTL line coverage, top-level tests at Z = 256 | at least 90% | 98.56% | `make coverage` |
+| RTL branch coverage, top-level tests at Z = 256 | at least 90% | 97.12% | `make coverage` |
 | cover points of the test plan | all | 7 of 7 | `make coverage` |
 | planted faults | every row killed, at most two waived | 27 killed, 1 proven equivalent, 2 waived with reasons | `make mutants` |
 | whole design at 384 MHz, slow corner, before placement | no negative setup slack on data pins | +141.5 ps, no failing endpoint (1,967,618 cells, 792 macros), on the tree before the boundary registers of cl_regs, cl_sched, cl_sense, cl_soft and cl_xor, whose units alone have no failing endpoint on the release tree | `make synth` |
-| `.ci/run` | about half an hour, 75 CPU minutes | 10 min 4 s and 46 CPU minutes on 8 cores beside a layout and other builds, 47% of the compiles ccache hits (empty cache at start) | `make ci` |
+| `.ci/run` | about half an hour, 75 CPU minutes | 13 min 53 s and 66 CPU minutes on 8 cores beside a layout, 17% of the compiles ccache hits (empty cache at start) | `make ci` |
 
 ## Building and testing
 
