@@ -404,6 +404,22 @@ tests.
      - 0
      - 56
      - negative slack
+   * - cl_soft
+     - cl_soft_map, Z = 256
+     - 45,886
+     - 0
+     - 176.9 x 176.9
+     - 215.5 to 273.9
+     - 128.9 to 174.1
+     - hold WC 217.3/273.5, BC 129.8/173.8; setup 273.9/128.9
+     - 570.4
+     - 65.9
+     - 899.6
+     - 2.5
+     - 43,300
+     - 0
+     - 59
+     - pass
    * - cl_regs
      - cl_regs, Z = 512
      - 29,657
@@ -679,8 +695,8 @@ tests.
 
 cl_axi_rd_buffer (with its per-beat read error flags), cl_ldpc_shifter at
 half size, cl_sense_ingest, cl_sense_jobs16, the whole of cl_sched,
-cl_sched_queues, cl_sched_abort, cl_xor, cl_post_syndrome and cl_post_out
-were laid out last, and their RTL is that
+cl_sched_queues, cl_sched_abort, cl_xor, cl_post_syndrome, cl_post_out and
+cl_soft_map were laid out last, and their RTL is that
 of the release tree. The whole of cl_sched ran with the machine to itself. cl_sense_jobs16 is the whole of cl_sense with 16 of the 64 rows of its
 job table, so it covers the abort handling of cl_sense and cl_sense_plan.
 It was laid out before one edit of cl_sense that gave its three abort tests
@@ -977,19 +993,12 @@ through the flow's synthesis on an earlier tree, with
      - what the builds leave out
      - tree
    * - cl_ldpc_engine
-     - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``) and at half
-       size (``LANES=128``, ``GROUPS=2``), Z = 256 (``cl_ldpc_ctrl`` and
-       ``cl_ldpc_out`` are laid out)
-     - 34,490 and 16,670
+     - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``), Z = 256
+       (``cl_ldpc_ctrl``, ``cl_ldpc_out`` and the half-size shifter are laid
+       out)
+     - 34,490
      - 0
      - the engine's own logic, which is wiring and one buffer
-     - earlier
-   * - cl_soft
-     - ``cl_soft_map``, Z = 256 (the whole unit with two slots and 128
-       lanes, ``cl_descr`` and ``cl_soft_load`` are laid out)
-     - 33,435
-     - 0
-     - nothing
      - earlier
    * - cl_top
      - none
@@ -1270,13 +1279,18 @@ check took Icarus more than 6 s and 0.75 GB to compile or 5 s to run
      - 8
      - 8
      - ``make gate-xreset UNIT=cl_post_out``
+   * - cl_soft_map
+     - 42,321 cells
+     - 2
+     - 2
+     - ``make gate-xreset UNIT=cl_soft_map``
 
 The netlists of cl_vref, cl_descr, cl_dmem_dispatch, cl_dmem_emem_q,
 cl_dmem_emem_sign, cl_regs, cl_ldpc_ctrl, cl_soft_load, cl_sched_abort,
 cl_ldpc_out, cl_sched_queues, cl_sense_hist, cl_post_buffer,
 cl_post_crc, cl_post_count, cl_dmem_emem_min, cl_dmem_emem_seen, cl_sched,
 cl_sense_jobs16, cl_sense_ingest, cl_axi_rd_buffer, cl_xor,
-cl_post_syndrome and cl_post_out come from their layouts with the current port clock, and the others from those with
+cl_post_syndrome, cl_post_out and cl_soft_map come from their layouts with the current port clock, and the others from those with
 the earlier one. cl_soft, cl_ldpc_out, cl_post_buffer, cl_post_out and
 cl_sense_ingest are the routed netlists of builds with timing misses (see
 Layout). cl_ldpc_shifter has no valid, ready, enable or interrupt output, so
