@@ -995,7 +995,9 @@ through the flow's synthesis on an earlier tree, with
    * - cl_ldpc_engine
      - ``cl_ldpc_shifter`` whole (``LANES=256``, ``GROUPS=4``), Z = 256
        (``cl_ldpc_ctrl``, ``cl_ldpc_out`` and the half-size shifter are laid
-       out)
+       out). One attempt on the release tree, alone on the machine with 7
+       threads, passed global routing, and detailed routing was killed when
+       it reached the machine's 24 GB
      - 34,490
      - 0
      - the engine's own logic, which is wiring and one buffer

@@ -156,7 +156,7 @@ Each miss below gives its best figure.
 | issue | reason |
 |---|---|
 | The code has girth 6, not 8. The best code found has 26 closed 6-cycle classes at Z = 512 | Three searches, the last with `dv/code/cl_girth_search.c`, stopped there. 66 weight-4 columns on 6 rows appear to need a larger Z or an algebraic construction |
-| Not every build of `pnr/units.txt` has a passing layout with the current SDC, and the whole design was never laid out | A layout takes about half an hour to an hour per 30,000 cells and two run at a time. The results are in `doc/implementation.rst` (Layout). With the current port clock cl_vref, cl_regs, cl_sched (whole), cl_sched_abort, cl_sched_queues, cl_sense_hist, cl_sense_jobs16, cl_xor, cl_post_syndrome, cl_soft_map, cl_descr, cl_soft_load, cl_dmem_dispatch, cl_ldpc_ctrl, cl_post_crc, cl_post_count, cl_axi_rd_buffer, cl_ldpc_shifter at half size and the RAM wrappers of the Q words, the compressed rows, the edge signs and the ECC seen bits pass. cl_ldpc_out misses hold by 59.2 ps, cl_post_buffer setup by 20.9 ps and hold by 5.3 ps, cl_sense_ingest hold by 3.1 ps (one attempt), cl_post_out hold by 30.3 ps (one attempt, `column_valid_i` to `inject_done_o`, a path the sub-module build cuts), and cl_axi and cl_dmem_bank failed placement (rows below). With the earlier port clock and the release RTL, the RAM wrapper of the APP words pass, and cl_ldpc_lanes passed on an earlier tree with an older SDC. cl_soft (11.2 ps hold) missed with the earlier port clock on an earlier tree and was not laid out again. cl_sense_jobs16 (the whole of cl_sense with 16 of its 64 job rows) passes on the release tree. The whole of cl_sched and cl_xor pass on the release tree. Not started: the full cl_ldpc_shifter |
+| Not every build of `pnr/units.txt` has a passing layout with the current SDC, and the whole design was never laid out | A layout takes about half an hour to an hour per 30,000 cells and two run at a time. The results are in `doc/implementation.rst` (Layout). With the current port clock cl_vref, cl_regs, cl_sched (whole), cl_sched_abort, cl_sched_queues, cl_sense_hist, cl_sense_jobs16, cl_xor, cl_post_syndrome, cl_soft_map, cl_descr, cl_soft_load, cl_dmem_dispatch, cl_ldpc_ctrl, cl_post_crc, cl_post_count, cl_axi_rd_buffer, cl_ldpc_shifter at half size and the RAM wrappers of the Q words, the compressed rows, the edge signs and the ECC seen bits pass. cl_ldpc_out misses hold by 59.2 ps, cl_post_buffer setup by 20.9 ps and hold by 5.3 ps, cl_sense_ingest hold by 3.1 ps (one attempt), cl_post_out hold by 30.3 ps (one attempt, `column_valid_i` to `inject_done_o`, a path the sub-module build cuts), and cl_axi and cl_dmem_bank failed placement (rows below). With the earlier port clock and the release RTL, the RAM wrapper of the APP words pass, and cl_ldpc_lanes passed on an earlier tree with an older SDC. cl_soft (11.2 ps hold) missed with the earlier port clock on an earlier tree and was not laid out again. cl_sense_jobs16 (the whole of cl_sense with 16 of its 64 job rows) passes on the release tree. The whole of cl_sched and cl_xor pass on the release tree. The full cl_ldpc_shifter (34,490 cells, one attempt) ran out of memory in detailed routing with the machine to itself, and has no result |
 | cl_soft (two slots, 128 lanes) missed hold at the slow corner by 11.2 ps, on paths from inputs (`rst_ni` removal and `rd_data_i[54]`) into registers (`make pnr PNR_UNIT=cl_soft`, one attempt, with the earlier port clock and before the registered injection report) | The earlier port clock launched an input at the fast corner's earliest sink in the slow corner's hold check, which the current one no longer does (cl_soft_load, which missed by 2.0 ps the same way, now passes). Setup was met at both corners and hold at the fast one. A second attempt needs about three hours and the router's 19.2 GB, so the machine nearly to itself |
 | cl_axi fails layout: hold repair after clock tree synthesis adds 9,113 to 11,307 hold buffers and detailed placement then fails (`make pnr PNR_UNIT=cl_axi`, three attempts, the last with the current port clock at 15% core utilization) | The flow builds one clock tree for the 20 macros (2 to 3 buffers deep) and one for the registers (5 deep), so the registers get the clock up to 137 ps after the earliest macro at the fast corner and 183 ps at the slow corner. The port clock per corner cut the worst hold before repair from -240.1 to -99.5 ps, but the buffers moved to paths inside the unit, from registers to the macros' write data pins. A balanced macro and register tree or a floorplan with macro rows was not tried |
 | cl_ldpc_out misses hold by 59.2 ps at the fast corner on `abort_i` to `decode_abort_o` (`make pnr PNR_UNIT=cl_ldpc_out`, one attempt) | The only path from an input straight to an output of this sub-module build. It has 4.3 ps of setup slack, so hold buffers would break setup. Inside cl_ldpc_engine the output goes straight to a register of cl_ldpc_ctrl, so the path has a whole period less one input budget there. Registering it would delay the abort past the cycle in which the control may report the decode done, and was not done |
