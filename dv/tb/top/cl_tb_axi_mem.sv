@@ -111,7 +111,7 @@ module cl_tb_axi_mem
   axi_burst_t              b_q                     [Ids]              [$];
   axi_burst_t              r_q                     [Ids]              [$];
   axi_burst_t              burst_log               [  $];
-  // Every failed write burst in order, so entry n is failure n of failed_write_bursts
+  // Every failed write burst in order
   axi_burst_t              failed_writes           [  $];
   tb_random                rng;
   longint unsigned         cycle;
@@ -119,7 +119,6 @@ module cl_tb_axi_mem
   int                      reads_outstanding;
   int                      max_outstanding_seen;
   int                      w_wait_cycles;
-  int                      failed_write_bursts = 0;
   int                      failed_read_bursts;
   int                      failed_read_beats;
   int                      r_cur_id;
@@ -391,10 +390,7 @@ module cl_tb_axi_mem
         done.due = cycle + longint'(rng.range(0, b_delay_max));
         b_q[done.id].push_back(done);
         burst_log.push_back(done);
-        if (done.fail) begin
-          failed_writes.push_back(done);
-          failed_write_bursts++;
-        end
+        if (done.fail) failed_writes.push_back(done);
       end
     end
   endfunction

@@ -684,11 +684,13 @@
       if (!job.submitted || job.completed || job.abandoned) continue;
       iterations = job.result[RES_ITERATIONS_TOTAL];
       decodes = job.result[RES_DECODES] + job.result[RES_DECODES_STOPPED];
+      // A race job takes the longer of its stopped and unstopped runs
       if (job.race) begin
-        iterations = (job.alt_result[RES_ITERATIONS_TOTAL] > iterations) ? job.alt_result[RES_ITERATIONS_TOTAL] :
-            iterations;
-        decodes = (job.alt_result[RES_DECODES] + job.alt_result[RES_DECODES_STOPPED] > decodes) ?
-            job.alt_result[RES_DECODES] + job.alt_result[RES_DECODES_STOPPED] : decodes;
+        int alt_decodes;
+        alt_decodes = job.alt_result[RES_DECODES] + job.alt_result[RES_DECODES_STOPPED];
+        if (job.alt_result[RES_ITERATIONS_TOTAL] > iterations)
+          iterations = job.alt_result[RES_ITERATIONS_TOTAL];
+        if (alt_decodes > decodes) decodes = alt_decodes;
       end
       decode_cycles = longint'(iterations + job.total_slack) * StallIterationCycles +
           longint'(decodes + 1) * StallDecodeCycles;

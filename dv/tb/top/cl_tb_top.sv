@@ -1818,7 +1818,7 @@ module cl_tb_top;
     sense_failed_base = u_sense.failed_sent;
     sense_length_base = u_sense.length_errors_sent;
     sense_spurious_base = u_sense.spurious_sent;
-    mem_write_fail_base = u_mem.failed_write_bursts;
+    mem_write_fail_base = u_mem.failed_writes.size();
     mem_read_fail_base = u_mem.failed_read_bursts;
     mem_read_beat_fail_base = u_mem.failed_read_beats;
     u_mem.clear_rules();
@@ -3020,7 +3020,7 @@ module cl_tb_top;
                  + (u_sense.spurious_sent - sense_spurious_base);
     reg_read(CL_REG_SENSE_ERRORS, value);
     void'(tb_check_eq(value, sense_errors, "SENSE_ERRORS"));
-    write_fail_bursts = u_mem.failed_write_bursts - mem_write_fail_base;
+    write_fail_bursts = u_mem.failed_writes.size() - mem_write_fail_base;
     read_fail_bursts  = u_mem.failed_read_bursts - mem_read_fail_base;
     read_fail_beats   = u_mem.failed_read_beats - mem_read_beat_fail_base;
     reg_read(CL_REG_AXI_ERRORS, value);
@@ -3267,7 +3267,7 @@ module cl_tb_top;
         exact_payloads[2], exact_payloads[3], exact_payloads[4], exact_payloads[5]);
     $display(
         "summary: %0d slots staged, %0d loaded, %0d loaded again; SLVERR on %0d write and %0d read bursts; %0d bursts outstanding at most; ring fill %0d at most",
-        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_write_bursts,
+        staged_slots, loaded_slots, reloaded_slots, u_mem.failed_writes.size(),
         u_mem.failed_read_bursts, u_mem.max_outstanding_seen, max_cpl_fill);
     $display(
         "summary: %0d staging bursts of failed or scratch fills compared as written; %0d fills behind a failed response tied by their data; %0d beats written past the end of failed responses",
